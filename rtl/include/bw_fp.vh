@@ -1,0 +1,13 @@
+// Floating-point pipeline latencies, in cycles from in_valid to out_valid.
+
+localparam BW_FP32_ADD_LAT = 2;
+localparam BW_FP32_MUL_LAT = 2;
+localparam BW_FP32_MADD_LAT = 4;  // unfused a * b + c
+localparam BW_FP16_MAC_LAT = 3;  // exact FP16 product plus FP32, one rounding
+localparam BW_FP32_RECIP_LAT = 6;
+localparam BW_FP32_RSQRT_LAT = 6;
+localparam BW_FP32_EXP_LAT = 6;
+
+// CANONICAL VALUES
+localparam [31:0] BW_FP32_QNAN = 32'h7FC0_0000;
+localparam [15:0] BW_FP16_QNAN = 16'h7E00;

@@ -1,0 +1,746 @@
+// DMA engine and the block's only AXI master.
+module bw_dma (
+    input clk,
+    input rst_n,
+    input abort,
+    output idle,
+
+    input op_valid,
+    output op_ready,
+    input [255:0] op_desc,
+    input [2:0] op_tag,
+    input op_skip,
+
+    output ret_valid,
+    output [2:0] ret_tag,
+    output [4:0] ret_fault,
+
+    output [5:0] axi_awid,
+    output [39:0] axi_awaddr,
+    output [7:0] axi_awlen,
+    output [2:0] axi_awsize,
+    output [1:0] axi_awburst,
+    output [3:0] axi_awcache,
+    output [2:0] axi_awprot,
+    output axi_awvalid,
+    input axi_awready,
+    output [255:0] axi_wdata,
+    output [31:0] axi_wstrb,
+    output axi_wlast,
+    output axi_wvalid,
+    input axi_wready,
+    input [5:0] axi_bid,
+    input [1:0] axi_bresp,
+    input axi_bvalid,
+    output axi_bready,
+    output [5:0] axi_arid,
+    output [39:0] axi_araddr,
+    output [7:0] axi_arlen,
+    output [2:0] axi_arsize,
+    output [1:0] axi_arburst,
+    output [3:0] axi_arcache,
+    output [2:0] axi_arprot,
+    output axi_arvalid,
+    input axi_arready,
+    input [5:0] axi_rid,
+    input [255:0] axi_rdata,
+    input [1:0] axi_rresp,
+    input axi_rlast,
+    input axi_rvalid,
+    output axi_rready,
+
+    input fetch_req_valid,
+    output fetch_req_ready,
+    input [39:0] fetch_req_addr,
+    input [4:0] fetch_req_beats,
+    output fetch_rsp_valid,
+    input fetch_rsp_ready,
+    output [255:0] fetch_rsp_data,
+    output [1:0] fetch_rsp_resp,
+    output fetch_rsp_last,
+
+    input fill_req_valid,
+    output fill_req_ready,
+    input [39:0] fill_req_addr,
+    input [12:0] fill_req_spm,
+    output fill_done_valid,
+    output [1:0] fill_done_resp,
+
+    input wr_aw_valid,
+    output wr_aw_ready,
+    input [39:0] wr_aw_addr,
+    input [3:0] wr_aw_len,
+    input wr_w_valid,
+    output wr_w_ready,
+    input [255:0] wr_w_data,
+    input [31:0] wr_w_strb,
+    input wr_w_last,
+    output wr_b_valid,
+    output [1:0] wr_b_resp,
+
+    output hyp_wr_valid,
+    output [8:0] hyp_wr_addr,
+    output [255:0] hyp_wr_data,
+
+    output spm_req_valid,
+    input spm_req_ready,
+    output spm_req_write,
+    output [12:0] spm_req_addr,
+    output [511:0] spm_req_wdata,
+    output [63:0] spm_req_wstrb,
+    input spm_rsp_valid,
+    input [511:0] spm_rsp_data,
+
+    output perf_rd_beat,
+    output perf_wr_beat
+);
+
+  `include "bw_defs.vh"
+  `include "bw_dma.vh"
+
+  localparam OPS = 8;
+  localparam STREAMS = 4;
+  localparam [1:0] LANE_LOAD = 2'd0;
+  localparam [1:0] LANE_FILL = 2'd1;
+  localparam [1:0] LANE_STORE = 2'd2;
+
+  integer t;
+  integer k;
+  integer m;
+  integer n;
+
+  // ISSUE
+  wire is_store = (op_desc[BW_I_OPC+:BW_OPC_W] == BW_OPC_DMA_STORE);
+  wire [1:0] op_stream = op_desc[BW_DMA_STREAM+:2];
+  wire ld_queue_ready;
+  wire st_queue_ready;
+  reg [3:0] stream_count[0:STREAMS-1];
+  wire stream_room = (stream_count[op_stream] < OPS);
+  wire queue_room = op_skip || (is_store ? st_queue_ready : ld_queue_ready);
+
+  assign op_ready = !abort && stream_room && queue_room;
+  wire issue = op_valid && op_ready;
+
+  wire ld_op_valid;
+  wire ld_op_ready;
+  wire [258:0] ld_op;
+  wire st_op_valid;
+  wire st_op_ready;
+  wire [258:0] st_op;
+
+  bw_fifo #(
+      .W(259),
+      .DEPTH(2)
+  ) u_ld_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(issue && !op_skip && !is_store),
+      .in_ready(ld_queue_ready),
+      .in_data({op_tag, op_desc}),
+      .out_valid(ld_op_valid),
+      .out_ready(ld_op_ready || abort),
+      .out_data(ld_op),
+      .count()
+  );
+
+  bw_fifo #(
+      .W(259),
+      .DEPTH(2)
+  ) u_st_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(issue && !op_skip && is_store),
+      .in_ready(st_queue_ready),
+      .in_data({op_tag, op_desc}),
+      .out_valid(st_op_valid),
+      .out_ready(st_op_ready || abort),
+      .out_data(st_op),
+      .count()
+  );
+
+  // LOAD ENGINE
+  wire ld_ar_valid;
+  wire ld_ar_ready;
+  wire [39:0] ld_ar_addr;
+  wire [4:0] ld_ar_beats;
+  wire ld_beat_valid;
+  wire ld_beat_ready;
+  wire [255:0] ld_beat_data;
+  wire [1:0] ld_beat_resp;
+  wire ld_word_valid;
+  wire ld_word_ready;
+  wire [12:0] ld_word_addr;
+  wire [511:0] ld_word_data;
+  wire [63:0] ld_word_strb;
+  wire ld_word_table;
+  wire ld_word_drop;
+  wire [2:0] ld_word_tag;
+  wire ld_word_last;
+  wire ld_fault_valid;
+  wire [2:0] ld_fault_tag;
+  wire [4:0] ld_fault_bits;
+  wire ld_idle;
+
+  bw_dma_ld u_ld (
+      .clk(clk),
+      .rst_n(rst_n),
+      .abort(abort),
+      .op_valid(ld_op_valid && !abort),
+      .op_ready(ld_op_ready),
+      .op_tag(ld_op[258:256]),
+      .op_desc(ld_op[255:0]),
+      .ar_valid(ld_ar_valid),
+      .ar_ready(ld_ar_ready),
+      .ar_addr(ld_ar_addr),
+      .ar_beats(ld_ar_beats),
+      .beat_valid(ld_beat_valid),
+      .beat_ready(ld_beat_ready),
+      .beat_data(ld_beat_data),
+      .beat_resp(ld_beat_resp),
+      .word_valid(ld_word_valid),
+      .word_ready(ld_word_ready),
+      .word_addr(ld_word_addr),
+      .word_data(ld_word_data),
+      .word_strb(ld_word_strb),
+      .word_table(ld_word_table),
+      .word_drop(ld_word_drop),
+      .word_tag(ld_word_tag),
+      .word_last(ld_word_last),
+      .fault_valid(ld_fault_valid),
+      .fault_tag(ld_fault_tag),
+      .fault_bits(ld_fault_bits),
+      .idle(ld_idle)
+  );
+
+  // STORE ENGINE
+  wire st_aw_valid;
+  wire st_aw_ready;
+  wire [39:0] st_aw_addr;
+  wire [4:0] st_aw_beats;
+  wire [2:0] st_aw_tag;
+  wire st_aw_last;
+  wire st_w_valid;
+  wire st_w_ready;
+  wire [255:0] st_w_data;
+  wire [31:0] st_w_strb;
+  wire st_w_last;
+  wire st_rd_valid;
+  wire st_rd_ready;
+  wire [12:0] st_rd_addr;
+  wire [1:0] st_fault_valid;
+  wire [5:0] st_fault_tag;
+  wire st_idle;
+
+  bw_dma_st u_st (
+      .clk(clk),
+      .rst_n(rst_n),
+      .abort(abort),
+      .op_valid(st_op_valid && !abort),
+      .op_ready(st_op_ready),
+      .op_tag(st_op[258:256]),
+      .op_desc(st_op[255:0]),
+      .aw_valid(st_aw_valid),
+      .aw_ready(st_aw_ready),
+      .aw_addr(st_aw_addr),
+      .aw_beats(st_aw_beats),
+      .aw_tag(st_aw_tag),
+      .aw_last(st_aw_last),
+      .w_valid(st_w_valid),
+      .w_ready(st_w_ready),
+      .w_data(st_w_data),
+      .w_strb(st_w_strb),
+      .w_last(st_w_last),
+      .rd_valid(st_rd_valid),
+      .rd_ready(st_rd_ready),
+      .rd_addr(st_rd_addr),
+      .rsp_valid(spm_rsp_valid),
+      .rsp_data(spm_rsp_data),
+      .fault_valid(st_fault_valid),
+      .fault_tag(st_fault_tag),
+      .idle(st_idle)
+  );
+
+  // READ SLOTS
+  wire [2:0] rob_req_valid;
+  wire [2:0] rob_req_ready;
+  wire [2:0] rob_out_valid;
+  wire [2:0] rob_out_ready;
+  wire [767:0] rob_out_data;
+  wire [5:0] rob_out_resp;
+  wire [2:0] rob_out_last;
+  wire rob_idle;
+  wire fill_info_ready;
+
+  assign rob_req_valid = {ld_ar_valid, fill_req_valid && fill_info_ready, fetch_req_valid};
+  assign fetch_req_ready = rob_req_ready[0];
+  assign fill_req_ready = rob_req_ready[1];
+  assign ld_ar_ready = rob_req_ready[2];
+
+  bw_dma_rob #(
+      .CLIENTS(3)
+  ) u_rob (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req_valid(rob_req_valid),
+      .req_ready(rob_req_ready),
+      .req_addr({ld_ar_addr, fill_req_addr, fetch_req_addr}),
+      .req_beats({ld_ar_beats, 5'd16, fetch_req_beats}),
+      .ar_id(axi_arid),
+      .ar_addr(axi_araddr),
+      .ar_len(axi_arlen),
+      .ar_valid(axi_arvalid),
+      .ar_ready(axi_arready),
+      .r_id(axi_rid),
+      .r_data(axi_rdata),
+      .r_resp(axi_rresp),
+      .r_valid(axi_rvalid),
+      .r_ready(axi_rready),
+      .out_valid(rob_out_valid),
+      .out_ready(rob_out_ready),
+      .out_data(rob_out_data),
+      .out_resp(rob_out_resp),
+      .out_last(rob_out_last),
+      .idle(rob_idle)
+  );
+
+  assign axi_arsize = 3'd5;
+  assign axi_arburst = 2'b01;
+  assign axi_arcache = 4'b0011;
+  assign axi_arprot = 3'b000;
+
+  // FETCH RESPONSES
+  assign fetch_rsp_valid = rob_out_valid[0];
+  assign rob_out_ready[0] = fetch_rsp_ready;
+  assign fetch_rsp_data = rob_out_data[255:0];
+  assign fetch_rsp_resp = rob_out_resp[1:0];
+  assign fetch_rsp_last = rob_out_last[0];
+
+  // LOAD BEATS
+  assign ld_beat_valid = rob_out_valid[2];
+  assign rob_out_ready[2] = ld_beat_ready;
+  assign ld_beat_data = rob_out_data[767:512];
+  assign ld_beat_resp = rob_out_resp[5:4];
+
+  // FILL WORDS
+  wire fill_info_valid;
+  wire [12:0] fill_info_spm;
+  reg fill_half;
+  reg [3:0] fill_beat;
+  reg [255:0] fill_low;
+  reg [1:0] fill_resp;
+  reg fill_word_valid;
+  reg [511:0] fill_word;
+  reg [1:0] fill_word_resp;
+  reg [2:0] fill_word_index;
+  wire fill_word_take;
+  wire fill_word_done;
+  wire fill_beat_take = rob_out_valid[1] && rob_out_ready[1];
+  wire [1:0] fill_resp_next = ((fill_beat == 4'd0) ? 2'b00 : fill_resp) | rob_out_resp[3:2];
+
+  assign rob_out_ready[1] = !fill_half || !fill_word_valid || fill_word_take;
+
+  bw_fifo #(
+      .W(13),
+      .DEPTH(BW_DMA_RD_SLOTS)
+  ) u_fill_info (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(fill_req_valid && fill_req_ready),
+      .in_ready(fill_info_ready),
+      .in_data(fill_req_spm),
+      .out_valid(fill_info_valid),
+      .out_ready(fill_word_take && fill_word_index == 3'd7),
+      .out_data(fill_info_spm),
+      .count()
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_half <= 1'b0;
+      fill_beat <= 4'd0;
+      fill_resp <= 2'b00;
+      fill_word_valid <= 1'b0;
+      fill_word_index <= 3'd0;
+    end else begin
+      if (fill_beat_take) begin
+        fill_half <= !fill_half;
+        fill_beat <= fill_beat + 1'b1;
+        fill_resp <= fill_resp_next;
+      end
+      if (fill_beat_take && fill_half) fill_word_valid <= 1'b1;
+      else if (fill_word_take) fill_word_valid <= 1'b0;
+      if (fill_word_take) fill_word_index <= fill_word_index + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fill_beat_take && !fill_half) fill_low <= rob_out_data[511:256];
+    if (fill_beat_take && fill_half) begin
+      fill_word <= {rob_out_data[511:256], fill_low};
+      fill_word_resp <= fill_resp_next;
+    end
+  end
+
+  // TABLE WRITES
+  reg table_busy;
+  reg table_last;
+  reg [8:0] table_addr;
+  reg [255:0] table_high;
+  reg table_hyp_valid;
+  reg [8:0] table_hyp_addr;
+  reg [255:0] table_hyp_data;
+  reg table_done;
+  reg [2:0] table_done_tag;
+  wire table_take = ld_word_valid && ld_word_table && !table_busy;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_busy <= 1'b0;
+      table_hyp_valid <= 1'b0;
+      table_done <= 1'b0;
+    end else begin
+      table_busy <= table_take && ld_word_strb[32];
+      table_hyp_valid <= table_take || table_busy;
+      table_done <= (table_take && !ld_word_strb[32] && ld_word_last) || (table_busy && table_last);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (table_take) begin
+      table_addr <= ld_word_addr[8:0] + 1'b1;
+      table_high <= ld_word_data[511:256];
+      table_last <= ld_word_last;
+      table_done_tag <= ld_word_tag;
+      table_hyp_addr <= ld_word_addr[8:0];
+      table_hyp_data <= ld_word_data[255:0];
+    end else if (table_busy) begin
+      table_hyp_addr <= table_addr;
+      table_hyp_data <= table_high;
+    end
+  end
+
+  assign hyp_wr_valid = table_hyp_valid;
+  assign hyp_wr_addr = table_hyp_addr;
+  assign hyp_wr_data = table_hyp_data;
+
+  // SCRATCHPAD LANE
+  reg lane_valid;
+  reg lane_write;
+  reg [12:0] lane_addr;
+  reg [511:0] lane_wdata;
+  reg [63:0] lane_wstrb;
+  reg [1:0] lane_src;
+  reg [2:0] lane_tag;
+  reg lane_last;
+  reg [1:0] lane_turn;
+
+  wire ld_lane_req = ld_word_valid && !ld_word_table && !ld_word_drop;
+  wire [2:0] lane_req = {st_rd_valid, fill_word_valid, ld_lane_req};
+  wire lane_load = (!lane_valid || spm_req_ready) && (lane_req != 3'd0);
+  reg [1:0] lane_pick;
+  always @(*) begin
+    lane_pick = lane_turn;
+    for (m = 5; m >= 0; m = m - 1) begin
+      if (m >= lane_turn && m < lane_turn + 3 && lane_req[m%3]) lane_pick = m % 3;
+    end
+  end
+
+  wire lane_take = lane_valid && spm_req_ready;
+  assign fill_word_take = lane_load && lane_pick == LANE_FILL;
+  assign st_rd_ready = lane_load && lane_pick == LANE_STORE;
+  // A dropped last word waits for the lane, so that the operation is not marked
+  // done while one of its writes is still queued.
+  assign ld_word_ready = ld_word_drop ? (!ld_word_last || !lane_valid) :
+      (ld_word_table ? !table_busy : (lane_load && lane_pick == LANE_LOAD));
+  assign fill_word_done = lane_take && lane_src == LANE_FILL && lane_last;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_valid <= 1'b0;
+      lane_turn <= 2'd0;
+    end else begin
+      if (lane_load) begin
+        lane_valid <= 1'b1;
+        lane_turn <= (lane_pick == 2'd2) ? 2'd0 : lane_pick + 1'b1;
+      end else if (spm_req_ready) begin
+        lane_valid <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (lane_load) begin
+      lane_src <= lane_pick;
+      case (lane_pick)
+        LANE_LOAD: begin
+          lane_write <= 1'b1;
+          lane_addr <= ld_word_addr;
+          lane_wdata <= ld_word_data;
+          lane_wstrb <= ld_word_strb;
+          lane_tag <= ld_word_tag;
+          lane_last <= ld_word_last;
+        end
+        LANE_FILL: begin
+          lane_write <= 1'b1;
+          lane_addr <= fill_info_spm + {10'd0, fill_word_index};
+          lane_wdata <= fill_word;
+          lane_wstrb <= {64{1'b1}};
+          lane_tag <= {1'b0, fill_word_resp};
+          lane_last <= (fill_word_index == 3'd7);
+        end
+        default: begin
+          lane_write <= 1'b0;
+          lane_addr <= st_rd_addr;
+          lane_wdata <= 512'd0;
+          lane_wstrb <= 64'd0;
+          lane_tag <= 3'd0;
+          lane_last <= 1'b0;
+        end
+      endcase
+    end
+  end
+
+  assign spm_req_valid = lane_valid;
+  assign spm_req_write = lane_write;
+  assign spm_req_addr = lane_addr;
+  assign spm_req_wdata = lane_wdata;
+  assign spm_req_wstrb = lane_wstrb;
+
+  reg fill_done_q;
+  reg [1:0] fill_done_resp_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_done_q <= 1'b0;
+      fill_done_resp_q <= 2'b00;
+    end else begin
+      fill_done_q <= fill_word_done;
+      if (fill_word_done) fill_done_resp_q <= lane_tag[1:0];
+    end
+  end
+
+  assign fill_done_valid = fill_done_q;
+  assign fill_done_resp = fill_done_resp_q;
+
+  // AW ARBITRATION
+  reg aw_valid_q;
+  reg aw_rec_q;
+  reg [5:0] aw_id_q;
+  reg [39:0] aw_addr_q;
+  reg [7:0] aw_len_q;
+  reg aw_turn;
+  reg [3:0] writes_out;
+  wire aw_room = (writes_out < BW_DMA_WR_MAX);
+  wire order_ready;
+  wire bq_ready;
+  wire aw_free = !aw_valid_q || axi_awready;
+  wire pick_rec = wr_aw_valid && (aw_turn || !st_aw_valid);
+  wire aw_load = aw_free && aw_room && order_ready && bq_ready && (st_aw_valid || wr_aw_valid);
+  wire aw_sent = aw_valid_q && axi_awready;
+  wire b_take = axi_bvalid && axi_bready;
+
+  assign st_aw_ready = aw_load && !pick_rec;
+  assign wr_aw_ready = aw_load && pick_rec;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_valid_q <= 1'b0;
+      aw_turn <= 1'b0;
+      writes_out <= 4'd0;
+    end else begin
+      if (aw_load) begin
+        aw_valid_q <= 1'b1;
+        aw_turn <= !pick_rec;
+      end else if (axi_awready) begin
+        aw_valid_q <= 1'b0;
+      end
+      writes_out <= writes_out + aw_load - b_take;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (aw_load) begin
+      aw_rec_q <= pick_rec;
+      aw_id_q <= pick_rec ? BW_DMA_ID_REC : BW_DMA_ID_STORE;
+      aw_addr_q <= pick_rec ? wr_aw_addr : st_aw_addr;
+      aw_len_q <= pick_rec ? {4'd0, wr_aw_len} : {3'd0, st_aw_beats - 1'b1};
+    end
+  end
+
+  assign axi_awvalid = aw_valid_q;
+  assign axi_awid = aw_id_q;
+  assign axi_awaddr = aw_addr_q;
+  assign axi_awlen = aw_len_q;
+  assign axi_awsize = 3'd5;
+  assign axi_awburst = 2'b01;
+  assign axi_awcache = 4'b0011;
+  assign axi_awprot = 3'b000;
+
+  // W ORDER
+  // Data follows the address handshake, so no beat reaches the fabric before its burst.
+  wire order_valid;
+  wire order_rec;
+  wire w_take = axi_wvalid && axi_wready;
+
+  bw_fifo #(
+      .W(1),
+      .DEPTH(BW_DMA_WR_MAX)
+  ) u_w_order (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(aw_sent),
+      .in_ready(order_ready),
+      .in_data(aw_rec_q),
+      .out_valid(order_valid),
+      .out_ready(w_take && axi_wlast),
+      .out_data(order_rec),
+      .count()
+  );
+
+  assign axi_wvalid = order_valid && (order_rec ? wr_w_valid : st_w_valid);
+  assign axi_wdata = order_rec ? wr_w_data : st_w_data;
+  assign axi_wstrb = order_rec ? wr_w_strb : st_w_strb;
+  assign axi_wlast = order_rec ? wr_w_last : st_w_last;
+  assign wr_w_ready = order_valid && order_rec && axi_wready;
+  assign st_w_ready = order_valid && !order_rec && axi_wready;
+
+  // B RESPONSES
+  reg b_ready_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) b_ready_q <= 1'b0;
+    else b_ready_q <= 1'b1;
+  end
+  assign axi_bready = b_ready_q;
+
+  wire bq_valid;
+  wire [3:0] bq_head;
+  wire b_store = b_take && (axi_bid == BW_DMA_ID_STORE);
+
+  bw_fifo #(
+      .W(4),
+      .DEPTH(BW_DMA_WR_MAX)
+  ) u_b_order (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(aw_load && !pick_rec),
+      .in_ready(bq_ready),
+      .in_data({st_aw_last, st_aw_tag}),
+      .out_valid(bq_valid),
+      .out_ready(b_store),
+      .out_data(bq_head),
+      .count()
+  );
+
+  assign wr_b_valid = b_take && (axi_bid == BW_DMA_ID_REC);
+  assign wr_b_resp = axi_bresp;
+
+  // OPERATION STATE
+  reg [OPS-1:0] done;
+  reg [BW_FAULT_W-1:0] fault[0:OPS-1];
+  wire b_bad = b_store && bq_valid && axi_bresp[1];
+
+  wire ld_done = ld_word_valid && ld_word_ready && ld_word_last && ld_word_drop;
+  wire lane_done = lane_take && lane_src == LANE_LOAD && lane_last;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done <= {OPS{1'b0}};
+      for (t = 0; t < OPS; t = t + 1) fault[t] <= {BW_FAULT_W{1'b0}};
+    end else begin
+      for (t = 0; t < OPS; t = t + 1) begin
+        if (issue && op_tag == t) begin
+          done[t] <= op_skip;
+          fault[t] <= {BW_FAULT_W{1'b0}};
+        end else begin
+          if ((ld_done && ld_word_tag == t) || (lane_done && lane_tag == t) ||
+              (table_done && table_done_tag == t) ||
+              (b_store && bq_valid && bq_head[3] && bq_head[2:0] == t))
+            done[t] <= 1'b1;
+          fault[t] <= fault[t] |
+              ((ld_fault_valid && ld_fault_tag == t) ? ld_fault_bits : 5'd0) |
+              (((st_fault_valid[0] && st_fault_tag[2:0] == t) ||
+                (st_fault_valid[1] && st_fault_tag[5:3] == t)) ? 5'b00010 : 5'd0) |
+              ((b_bad && bq_head[2:0] == t) ? {!axi_bresp[0], axi_bresp[0], 3'd0} : 5'd0);
+        end
+      end
+    end
+  end
+
+  // RETIRE IN ORDER PER STREAM
+  reg [2:0] stream_tags[0:STREAMS*OPS-1];
+  reg [2:0] stream_wr[0:STREAMS-1];
+  reg [2:0] stream_rd[0:STREAMS-1];
+  reg [STREAMS-1:0] head_done;
+  reg [2:0] head_tag[0:STREAMS-1];
+  always @(*) begin
+    for (k = 0; k < STREAMS; k = k + 1) begin
+      head_tag[k] = stream_tags[k*OPS+stream_rd[k]];
+      head_done[k] = (stream_count[k] != 4'd0) && done[head_tag[k]];
+    end
+  end
+
+  reg [1:0] ret_pick;
+  reg ret_any;
+  always @(*) begin
+    ret_pick = 2'd0;
+    ret_any = 1'b0;
+    for (n = STREAMS - 1; n >= 0; n = n - 1) begin
+      if (head_done[n]) begin
+        ret_pick = n[1:0];
+        ret_any = 1'b1;
+      end
+    end
+  end
+  wire retire = ret_any && !abort;
+
+  reg ret_valid_q;
+  reg [2:0] ret_tag_q;
+  reg [4:0] ret_fault_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ret_valid_q <= 1'b0;
+      for (k = 0; k < STREAMS; k = k + 1) begin
+        stream_wr[k] <= 3'd0;
+        stream_rd[k] <= 3'd0;
+        stream_count[k] <= 4'd0;
+      end
+    end else begin
+      ret_valid_q <= retire;
+      for (k = 0; k < STREAMS; k = k + 1) begin
+        if (abort) begin
+          stream_wr[k] <= 3'd0;
+          stream_rd[k] <= 3'd0;
+          stream_count[k] <= 4'd0;
+        end else begin
+          if (issue && op_stream == k) stream_wr[k] <= stream_wr[k] + 1'b1;
+          if (retire && ret_pick == k) stream_rd[k] <= stream_rd[k] + 1'b1;
+          stream_count[k] <= stream_count[k] + (issue && op_stream == k) -
+              (retire && ret_pick == k);
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (issue) stream_tags[op_stream*OPS+stream_wr[op_stream]] <= op_tag;
+    if (retire) begin
+      ret_tag_q <= head_tag[ret_pick];
+      ret_fault_q <= fault[head_tag[ret_pick]];
+    end
+  end
+
+  assign ret_valid = ret_valid_q;
+  assign ret_tag = ret_tag_q;
+  assign ret_fault = ret_fault_q;
+
+  // IDLE AND COUNTERS
+  assign idle = ld_idle && st_idle && rob_idle && !ld_op_valid && !st_op_valid && !lane_valid &&
+      !fill_word_valid && !fill_half && !fill_info_valid && !table_busy && !table_hyp_valid &&
+      !aw_valid_q && (writes_out == 4'd0) && !order_valid;
+
+  assign perf_rd_beat = axi_rvalid && axi_rready;
+  assign perf_wr_beat = w_take;
+
+  wire unused = axi_rlast;
+
+endmodule

@@ -1,0 +1,251 @@
+// Read burst slots: AR issue, out-of-order R capture and in-order delivery per client.
+module bw_dma_rob #(
+    parameter CLIENTS = 3
+) (
+    input clk,
+    input rst_n,
+
+    input [CLIENTS-1:0] req_valid,
+    output [CLIENTS-1:0] req_ready,
+    input [40*CLIENTS-1:0] req_addr,
+    input [5*CLIENTS-1:0] req_beats,
+
+    output [5:0] ar_id,
+    output [39:0] ar_addr,
+    output [7:0] ar_len,
+    output ar_valid,
+    input ar_ready,
+
+    input [5:0] r_id,
+    input [255:0] r_data,
+    input [1:0] r_resp,
+    input r_valid,
+    output r_ready,
+
+    output [CLIENTS-1:0] out_valid,
+    input [CLIENTS-1:0] out_ready,
+    output [256*CLIENTS-1:0] out_data,
+    output [2*CLIENTS-1:0] out_resp,
+    output [CLIENTS-1:0] out_last,
+
+    output idle
+);
+
+  localparam SLOTS = 32;
+  localparam OUT_DEPTH = 4;
+  localparam CW = (CLIENTS > 2) ? 2 : 1;
+
+  integer c;
+  integer s;
+
+  // SLOT STATE
+  reg [SLOTS-1:0] slot_busy;
+  reg [4:0] slot_count[0:SLOTS-1];
+  reg [4:0] free_slot;
+  reg any_free;
+  always @(*) begin
+    free_slot = 5'd0;
+    any_free = 1'b0;
+    for (s = SLOTS - 1; s >= 0; s = s - 1) begin
+      if (!slot_busy[s]) begin
+        free_slot = s[4:0];
+        any_free = 1'b1;
+      end
+    end
+  end
+
+  // AR ARBITRATION
+  reg ar_v;
+  reg [5:0] ar_id_q;
+  reg [39:0] ar_addr_q;
+  reg [7:0] ar_len_q;
+  reg [CW-1:0] ar_turn;
+  reg [CW-1:0] ar_pick;
+  reg ar_any;
+  always @(*) begin
+    ar_pick = ar_turn;
+    ar_any = 1'b0;
+    for (c = 2 * CLIENTS - 1; c >= 0; c = c - 1) begin
+      if (c >= ar_turn && c < ar_turn + CLIENTS && req_valid[c%CLIENTS]) begin
+        ar_pick = c % CLIENTS;
+        ar_any = 1'b1;
+      end
+    end
+  end
+  wire ar_load = (!ar_v || ar_ready) && any_free && ar_any;
+
+  genvar g;
+  generate
+    for (g = 0; g < CLIENTS; g = g + 1) begin : g_req_ready
+      assign req_ready[g] = ar_load && (ar_pick == g);
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_v <= 1'b0;
+      ar_turn <= {CW{1'b0}};
+    end else begin
+      if (ar_load) begin
+        ar_v <= 1'b1;
+        ar_turn <= (ar_pick == CLIENTS - 1) ? {CW{1'b0}} : ar_pick + 1'b1;
+      end else if (ar_ready) begin
+        ar_v <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ar_load) begin
+      ar_id_q <= {1'b0, free_slot};
+      ar_addr_q <= req_addr[40*ar_pick+:40];
+      ar_len_q <= {3'd0, req_beats[5*ar_pick+:5] - 1'b1};
+    end
+  end
+
+  assign ar_valid = ar_v;
+  assign ar_id = ar_id_q;
+  assign ar_addr = ar_addr_q;
+  assign ar_len = ar_len_q;
+
+  // PER-CLIENT SLOT ORDER
+  reg [4:0] order_slot[0:CLIENTS*SLOTS-1];
+  reg [4:0] order_beats[0:CLIENTS*SLOTS-1];
+  reg [5:0] order_wr[0:CLIENTS-1];
+  reg [5:0] order_rd[0:CLIENTS-1];
+  reg [3:0] beat_index[0:CLIENTS-1];
+  reg [2:0] out_count[0:CLIENTS-1];
+
+  // R CAPTURE
+  reg r_ready_q;
+  wire r_take = r_valid && r_ready_q;
+  wire [8:0] ram_wr_addr = {r_id[4:0], slot_count[r_id[4:0]][3:0]};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) r_ready_q <= 1'b0;
+    else r_ready_q <= 1'b1;
+  end
+  assign r_ready = r_ready_q;
+
+  // DRAIN ARBITRATION
+  reg [CLIENTS-1:0] can_read;
+  reg [4:0] head_slot[0:CLIENTS-1];
+  reg [4:0] head_beats[0:CLIENTS-1];
+  always @(*) begin
+    for (c = 0; c < CLIENTS; c = c + 1) begin
+      head_slot[c] = order_slot[c*SLOTS+order_rd[c][4:0]];
+      head_beats[c] = order_beats[c*SLOTS+order_rd[c][4:0]];
+      can_read[c] = (order_wr[c] != order_rd[c]) &&
+          (slot_count[head_slot[c]] > {1'b0, beat_index[c]}) && (out_count[c] < OUT_DEPTH);
+    end
+  end
+
+  reg [CW-1:0] rd_turn;
+  reg [CW-1:0] rd_pick;
+  reg rd_any;
+  always @(*) begin
+    rd_pick = rd_turn;
+    rd_any = 1'b0;
+    for (c = 2 * CLIENTS - 1; c >= 0; c = c - 1) begin
+      if (c >= rd_turn && c < rd_turn + CLIENTS && can_read[c%CLIENTS]) begin
+        rd_pick = c % CLIENTS;
+        rd_any = 1'b1;
+      end
+    end
+  end
+
+  wire [4:0] rd_slot = head_slot[rd_pick];
+  wire rd_last = ({1'b0, beat_index[rd_pick]} == head_beats[rd_pick] - 1'b1);
+  wire [8:0] ram_rd_addr = {rd_slot, beat_index[rd_pick]};
+
+  reg rd_v;
+  reg [CW-1:0] rd_client;
+  reg rd_last_q;
+
+  // ORDER AND SLOT BOOKKEEPING
+  reg [CLIENTS-1:0] pop;
+  always @(*) begin
+    for (c = 0; c < CLIENTS; c = c + 1) pop[c] = out_valid[c] && out_ready[c];
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_busy <= {SLOTS{1'b0}};
+      for (s = 0; s < SLOTS; s = s + 1) slot_count[s] <= 5'd0;
+      for (c = 0; c < CLIENTS; c = c + 1) begin
+        order_wr[c] <= 6'd0;
+        order_rd[c] <= 6'd0;
+        beat_index[c] <= 4'd0;
+        out_count[c] <= 3'd0;
+      end
+      rd_turn <= {CW{1'b0}};
+      rd_v <= 1'b0;
+    end else begin
+      for (s = 0; s < SLOTS; s = s + 1) begin
+        if (ar_load && free_slot == s) slot_busy[s] <= 1'b1;
+        else if (rd_any && rd_last && rd_slot == s) slot_busy[s] <= 1'b0;
+        if (rd_any && rd_last && rd_slot == s) slot_count[s] <= 5'd0;
+        else if (r_take && r_id[4:0] == s) slot_count[s] <= slot_count[s] + 1'b1;
+      end
+      for (c = 0; c < CLIENTS; c = c + 1) begin
+        if (ar_load && ar_pick == c) order_wr[c] <= order_wr[c] + 1'b1;
+        if (rd_any && rd_pick == c) begin
+          beat_index[c] <= rd_last ? 4'd0 : beat_index[c] + 1'b1;
+          if (rd_last) order_rd[c] <= order_rd[c] + 1'b1;
+        end
+        out_count[c] <= out_count[c] + (rd_any && rd_pick == c) - pop[c];
+      end
+      if (rd_any) rd_turn <= (rd_pick == CLIENTS - 1) ? {CW{1'b0}} : rd_pick + 1'b1;
+      rd_v <= rd_any;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ar_load) begin
+      order_slot[ar_pick*SLOTS+order_wr[ar_pick][4:0]] <= free_slot;
+      order_beats[ar_pick*SLOTS+order_wr[ar_pick][4:0]] <= req_beats[5*ar_pick+:5];
+    end
+    rd_client <= rd_pick;
+    rd_last_q <= rd_last;
+  end
+
+  // BEAT STORE
+  wire [257:0] ram_rd_data;
+
+  bw_ram_1r1w #(
+      .DEPTH(512),
+      .WIDTH(258)
+  ) u_beats (
+      .clk(clk),
+      .wr_en(r_take),
+      .wr_addr(ram_wr_addr),
+      .wr_data({r_resp, r_data}),
+      .rd_en(rd_any),
+      .rd_addr(ram_rd_addr),
+      .rd_data(ram_rd_data)
+  );
+
+  // CLIENT OUTPUT QUEUES
+  wire [CLIENTS-1:0] queue_ready;
+  generate
+    for (g = 0; g < CLIENTS; g = g + 1) begin : g_out
+      bw_fifo #(
+          .W(259),
+          .DEPTH(OUT_DEPTH)
+      ) u_queue (
+          .clk(clk),
+          .rst_n(rst_n),
+          .in_valid(rd_v && rd_client == g),
+          .in_ready(queue_ready[g]),
+          .in_data({rd_last_q, ram_rd_data}),
+          .out_valid(out_valid[g]),
+          .out_ready(out_ready[g]),
+          .out_data({out_last[g], out_resp[2*g+:2], out_data[256*g+:256]}),
+          .count()
+      );
+    end
+  endgenerate
+
+  assign idle = (slot_busy == {SLOTS{1'b0}}) && !ar_v && !rd_v && (out_valid == {CLIENTS{1'b0}});
+
+endmodule

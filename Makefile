@@ -21,3 +21,22 @@ $(PY): dv/requirements.txt
 	touch $(PY)
 
 test: $(UNIT_TESTS) $(TOP_TESTS)
+
+# LINT: Verilator and slang on each shipped build
+lint: lint-default lint-minimal
+lint-%:
+	verilator --lint-only -Wall -Irtl/include rtl/lint.vlt -f rtl/bw_$*.f --top-module bw_top
+	slang -q --std 1364-2005 -f rtl/bw_$*.f --top bw_top
+	@echo "lint-$*: 2 passed, 0 failed"
+
+# ELAB: synthesis read of each build, no latch, loop, undriven or multiply driven net
+elab: elab-default elab-minimal
+elab-%:
+	$(call elab_run,rtl/bw_$*.f,bw_top)
+	@echo "elab-$*: 1 passed, 0 failed"
+
+# MUTANTS: deliberate one-line faults, each run against the test that must catch it
+mutants-ci: venv
+	python3 dv/mutants/run.py --units dv/mutants/ci_units.txt
+mutants: venv
+	python3 dv/mutants/run.py --all

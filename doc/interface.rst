@@ -428,8 +428,12 @@ The opcodes are:
 
 Any other opcode, a nonzero reserved field, a range outside the scratchpad, a
 class-specific field outside its legal values, or a BILINEAR that breaks the
-lag rule is an illegal instruction. The class-specific fields are specified
-in the sections that follow this one.
+lag rule is an illegal instruction. The command processor checks the common
+fields, the opcode and the lag rule at decode. The class-specific fields are
+specified in the sections that follow this one, and the unit that executes the
+class checks them when the operation starts. An operation found illegal there
+has no effect and retires with the illegal-instruction fault, which is then
+reported like any other fault of that operation.
 
 SET and FENCE
 ~~~~~~~~~~~~~

@@ -1,0 +1,1 @@
+rtl/reg/bw_reg.v

@@ -1,0 +1,268 @@
+import numpy as np
+
+from . import isa, regs
+from .mem import Memory
+
+WORD = 64
+FAULT_ILLEGAL = 0
+FAULT_RANGE = 1
+FAULT_QUAT = 2
+FAULT_DECERR = 3
+FAULT_SLVERR = 4
+
+
+class JobHang(Exception):
+    pass
+
+
+class Build:
+    def __init__(self, dcache=True, saes=True, sh23=True):
+        self.dcache = dcache
+        self.saes = saes
+        self.sh23 = sh23
+
+
+class Job:
+    """Shadow copy of the job registers, decoded."""
+
+    def __init__(self, registers):
+        get = registers.get
+        self.raw = {name: get(name) for offset, name, mask, reset in regs.JOB_REGS}
+        self.views = get("VIEWS")
+        self.width = get("MAP_SIZE") & 0x1FF
+        self.height = (get("MAP_SIZE") >> 16) & 0x1FF
+        self.channels = get("CHANNELS")
+        self.hyps = get("HYPS")
+        self.log2r = get("WINDOW")
+        self.log2t = get("TILE")
+        self.sig_k = get("SIG_K")
+        self.sh_degree = get("SH_DEGREE")
+        self.lag = get("LAG")
+        self.ham_thresh = get("HAM_THRESH")
+        self.rec_base = registers.address("REC_BASE")
+        self.tile_tab_base = registers.address("TILE_TAB_BASE")
+        self.pix_tab_base = registers.address("PIX_TAB_BASE")
+
+    def f32(self, name):
+        return np.uint32(self.raw[name]).view(np.float32)
+
+    def legal(self, build):
+        checks = [
+            2 <= self.views <= 4,
+            1 <= self.width <= 256,
+            1 <= self.height <= 256,
+            32 <= self.channels <= 256 and self.channels % 32 == 0,
+            16 <= self.hyps <= 256 and self.hyps % 16 == 0,
+            1 <= self.log2r <= 3,
+            2 <= self.log2t <= 5,
+            8 <= self.sig_k <= 32,
+            1 <= self.lag <= 128,
+            build.sh23 or self.sh_degree <= 1,
+        ]
+        return all(checks)
+
+
+class Operation:
+    def __init__(self, index, word, slots):
+        self.index = index
+        self.word = word
+        self.f = isa.decode(word)
+        self.opc = self.f.opc
+        self.slot = None
+        if self.opc != isa.SET and self.f.xuse:
+            self.slot = isa.decode_slot(self.opc, slots[self.f.xslot])
+        self.skip = False
+        self.seq = None
+        self.faults = set()
+
+    def ranges(self):
+        out = {}
+        for name in ("ra", "rb", "w"):
+            base, length = self.f[name + "_base"], self.f[name + "_len"]
+            if length:
+                out[name] = (base, length)
+        return out
+
+    def field(self, name):
+        if name in self.f:
+            return self.f[name]
+        return self.slot[name] if self.slot is not None else 0
+
+
+def overlaps(first, second):
+    return first[0] < second[0] + second[1] and second[0] < first[0] + first[1]
+
+
+class Machine:
+    """Sequential reference of one job, run from START to its end."""
+
+    # Class handlers: opcode -> (check(machine, op) -> legal, run(machine, op))
+    handlers = {}
+    unit_types = {}
+
+    def __init__(self, memory=None, registers=None, build=None, spm_seed=None):
+        self.memory = memory if memory is not None else Memory()
+        self.registers = registers if registers is not None else regs.RegisterFile()
+        self.build = build or Build()
+        self.spm = np.zeros(isa.SPM_WORDS * WORD, dtype=np.uint8)
+        if spm_seed is not None:
+            self.spm[:] = np.random.default_rng(spm_seed).integers(0, 256, self.spm.size, dtype=np.uint8)
+        self.hyper_table = np.zeros(512 * 32, dtype=np.uint8)  # kept across jobs, never cleared
+        self.trace = []
+        self.units = {name: kind() for name, kind in self.unit_types.items()}
+        self.counters = {name: 0 for name in regs.PERF_NAMES}
+        self.max_ops = 1 << 22
+
+    def commit(self, seq, depth):
+        if "dcache" in self.units:
+            self.units["dcache"].commit(self, seq, depth)
+
+    def check_common(self, op):
+        f = op.f
+        if op.opc not in self.handlers:
+            return False
+        if f.rsvd or f.npix > 64:
+            return False
+        for base, length in op.ranges().values():
+            if base + length > isa.SPM_WORDS:
+                return False
+        return True
+
+    def reads_own_write(self, op):
+        declared = op.ranges()
+        if "w" not in declared:
+            return False
+        return any(name in declared and overlaps(declared[name], declared["w"]) for name in ("ra", "rb"))
+
+    # JOB
+
+    def start(self):
+        r = self.registers
+        self.job = Job(r)
+        self.slots = [0] * 16
+        self.path = None
+        self.seq_lookup = 0
+        self.seq_commit = 0
+        self.status_fault = None
+        self.fault_index = r.values[regs.FAULT_INDEX]
+        for unit in self.units.values():
+            unit.job_start(self)
+        head = r.values[regs.RING_HEAD]
+        tail = r.values[regs.RING_TAIL]
+        size = r.values[regs.RING_SIZE]
+        if not self.job.legal(self.build):
+            return self.finish(head, FAULT_ILLEGAL, head)
+        if size < 32 or size > 65536 or size % 32:
+            # A ring size outside its range is taken as illegal job parameters
+            # (the register map lists the range, the fault list does not).
+            return self.finish(head, FAULT_ILLEGAL, head)
+        base = r.ring_base()
+        index = head
+        decoded = 0
+        while True:
+            if index == tail:
+                raise JobHang(f"ring empty at index {index} before FENCE END")
+            decoded += 1
+            if decoded > self.max_ops:
+                raise JobHang("too many instructions")
+            entry_address = base + 16 * index
+            beat = entry_address & ~31
+            codes = self.memory.error_for(beat, 32, "R")
+            word = isa.from_bytes(self.memory.read(entry_address, 16))
+            following = (index + 1) % size
+            if codes:
+                return self.finish(index, min(codes), following)
+            outcome = self.issue(index, word)
+            if outcome == "end":
+                return self.finish(None, None, following)
+            if outcome is not None:
+                return self.finish(index, outcome, following)
+            index = following
+
+    def issue(self, index, word):
+        opc = isa.get_bits(word, 0, 6)
+        if opc == isa.SET:
+            slot = isa.get_bits(word, 6, 4)
+            half = isa.get_bits(word, 10, 1)
+            data = isa.get_bits(word, 64, 64)
+            if half:
+                self.slots[slot] = (self.slots[slot] & ((1 << 64) - 1)) | (data << 64)
+            else:
+                self.slots[slot] = (self.slots[slot] & ~((1 << 64) - 1)) | data
+            self.trace.append((index, "SET"))
+            return None
+        op = Operation(index, word, self.slots)
+        if not self.check_common(op):
+            self.trace.append((index, "illegal"))
+            return FAULT_ILLEGAL
+        check, run = self.handlers[op.opc]
+        if self.reads_own_write(op) or not check(self, op):
+            self.trace.append((index, "illegal"))
+            return FAULT_ILLEGAL
+        # Lag rule: the last lookup n of the batch needs commit n - LAG, which
+        # an earlier REDUCE in program order must have taken.
+        if op.f.seqf and op.opc == isa.BILINEAR:
+            last = self.seq_lookup + op.f.npix - 1
+            if last - self.job.lag >= self.seq_commit:
+                self.trace.append((index, "lag rule"))
+                return FAULT_ILLEGAL
+            op.seq = self.seq_lookup
+            self.seq_lookup += op.f.npix
+        elif op.f.seqf and op.opc == isa.REDUCE:
+            op.seq = self.seq_commit
+            self.seq_commit += op.f.npix
+        if op.f.pmask:
+            # before the first PATH.BEGIN the path is taken as Full
+            path = 2 if self.path is None else self.path
+            op.skip = not (op.f.pmask >> path) & 1
+        run(self, op)
+        self.trace.append((index, isa.OPCODE_NAMES[op.opc], op.skip, sorted(op.faults)))
+        if op.faults:
+            return min(op.faults)
+        self.counters["retired"] += 1
+        if op.opc == isa.FENCE and op.f.end:
+            return "end"
+        return None
+
+    def finish(self, fault_index, fault, head):
+        r = self.registers.values
+        if fault is None:
+            r[regs.STATUS] = 0x2
+            r[regs.IRQ_STATUS] = 0x1
+        else:
+            r[regs.STATUS] = 1 << (4 + fault)
+            r[regs.IRQ_STATUS] = 0x2
+            r[regs.FAULT_INDEX] = fault_index
+        r[regs.RING_HEAD] = head
+        self.fault = fault
+        self.fault_at = fault_index
+        return fault
+
+
+def handler(opc):
+    def register(pair):
+        Machine.handlers[opc] = pair
+        return pair
+    return register
+
+
+# FENCE
+
+def _fence_check(machine, op):
+    f = op.f
+    # FENCE declares nothing, so a range, a pixel count or a slot is taken
+    # as illegal.
+    if f.ra_len or f.rb_len or f.w_len or f.npix or f.seqf or f.xuse or f.pmask:
+        return False
+    return isa.get_bits(op.word, 104, 24) == 0
+
+
+def _fence_run(machine, op):
+    if op.f.frame:
+        machine.seq_lookup = 0
+        machine.seq_commit = 0
+        for unit in machine.units.values():
+            unit.frame_start(machine)
+
+
+handler(isa.FENCE)((_fence_check, _fence_run))

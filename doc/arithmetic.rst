@@ -93,7 +93,7 @@ shift right (floor division by a power of two, also for negative numbers) and
 no other rounding happens.
 
 Operand normalization
-~~~~~~~~~~~~~~~~~~~~~
+---------------------
 
 A finite nonzero FP32 operand with biased exponent B and fraction F is written
 as m × 2\ :sup:`e` with a 24-bit integer m, 2\ :sup:`23` <= m < 2\ :sup:`24`:
@@ -109,8 +109,8 @@ Reciprocal
 ----------
 
 The reciprocal starts from a 256-entry table and refines it with a
-second-order series in the table error, 1/m = y0 (1 + ε + ε² + ...), where
-ε = 1 - m·y0.
+second-order series in the table error. With x = m / 2\ :sup:`23`, the series
+is 1/x = y0 (1 + ε + ε² + ...), where ε = 1 - x·y0.
 
 .. list-table::
    :header-rows: 1
@@ -141,10 +141,10 @@ half an integer, so the rounding has no ties. T ranges from 32,800 to 65,408.
 Reciprocal square root
 ----------------------
 
-The operand is first made an even power of two: with o = e mod 2 (0 or 1),
-x = m × 2\ :sup:`o` and the exponent e - o is even. Then x / 2\ :sup:`23` lies
-in [1, 4). The table holds y0 and its exact square, and the refinement is the
-series 1/sqrt(x) = y0 (1 + ε/2 + 3ε²/8 + ...), where ε = 1 - x·y0².
+The exponent is first made even: with o = e mod 2 (0 or 1), x = m × 2\ :sup:`o`
+and the exponent e - o is even. Then v = x / 2\ :sup:`23` lies in [1, 4). The
+table holds y0 and its exact square, and the refinement is the series
+1/sqrt(v) = y0 (1 + ε/2 + 3ε²/8 + ...), where ε = 1 - v·y0².
 
 .. list-table::
    :header-rows: 1
@@ -301,9 +301,9 @@ about -52.1 and NaN for x = -inf, because the composition multiplies -inf by
 Accuracy
 --------
 
-These bounds hold for every finite operand whose exact result is finite and
-representable, and the unit tests check them against float64 on random and
-directed operands:
+The bounds below hold for every finite operand whose exact result is finite,
+except where the special cases above give zero. The unit tests check them
+against float64 on random and directed operands:
 
 .. list-table::
    :header-rows: 1
@@ -318,9 +318,9 @@ directed operands:
      - (6 + 2\|1.702x\|) ulp, because the rounding of 1.702x is amplified by
        the exponential
 
-For subnormal results the ulp is 2\ :sup:`-149`. Over 200,000 random operands
-per function, the largest errors seen were 0.62 ulp (recip), 0.78 ulp (rsqrt)
-and 0.56 ulp (exp).
+For subnormal results the ulp is 2\ :sup:`-149`. The largest errors found are
+0.64 ulp for recip and 0.82 ulp for rsqrt, both over every significand, and
+0.58 ulp for exp over 16 million random operands.
 
 Hardware notes
 --------------
@@ -333,12 +333,12 @@ same six-stage shape:
    m × L);
 #. the first product (exp: the shift to fixed point and the sign);
 #. the error term E and its reduction (exp: table reads and G);
-#. the square Q, in parallel with nothing else on the critical path (exp: A
-   and H in parallel);
+#. the square Q (exp: A and H side by side);
 #. the refinement multiply, with the additions folded into its adder tree;
 #. normalization, the subnormal shift and the rounding increment.
 
 The adder aligns and adds in its first stage and normalizes and rounds in its
 second. The multiplier forms the 48-bit product in its first stage and
 normalizes and rounds in its second. ``bw_fp16_mac`` forms the exact product
-in its first stage and feeds the two adder stages.
+in its first stage and feeds the two adder stages. Each operator alone meets
+the 2,604 ps clock in synthesis at the slow corner with the RVT cells.

@@ -72,7 +72,9 @@ Lanes
 
 A request is accepted in the cycle where ``req_valid`` and ``req_ready`` are
 both high. The requester must hold ``req_valid`` and every request field
-stable until then. A read returns its word with ``rsp_valid`` exactly four
+stable until then. The arbiter decides in the same cycle, so ``req_ready``
+depends combinationally on the valid and address of every lane, and no lane
+may derive ``req_valid`` or its address from ``req_ready``. A read returns its word with ``rsp_valid`` exactly four
 cycles after acceptance (``BW_SPM_RD_LAT``), and the requester cannot refuse
 it, so it must have room before it requests. A write returns nothing. Each
 lane is served in order, so its responses come back in request order.
@@ -109,7 +111,9 @@ a request arrives, at most nine requests can be older (one per other lane),
 each of them holds the bank for at most two cycles, and the bank can be busy
 for one more cycle with a partial write accepted just before. The bound is
 reached when all ten lanes issue partial writes to one bank, and the unit test
-and the bound checker both measure it.
+and the bound checker both measure it. With L lanes the bound is 1 + 2(L - 1)
+cycles, and a proof of the arbiter at four lanes and two banks shows that 7
+cycles holds in every reachable state and that 6 does not.
 
 Reset
 ^^^^^

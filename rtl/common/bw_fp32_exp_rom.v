@@ -8,16 +8,16 @@ module bw_fp32_exp_rom (
 
   always @(*) begin
     case (coarse_index)
-      6'd0: coarse = 31'h40000000;
-      6'd1: coarse = 31'h40B268FA;
-      6'd2: coarse = 31'h4166C34C;
-      6'd3: coarse = 31'h421D1462;
-      6'd4: coarse = 31'h42D561B4;
-      6'd5: coarse = 31'h438FB0CB;
-      6'd6: coarse = 31'h444C0740;
-      6'd7: coarse = 31'h450A6ABB;
-      6'd8: coarse = 31'h45CAE0F2;
-      6'd9: coarse = 31'h468D6FAE;
+      6'd0:  coarse = 31'h40000000;
+      6'd1:  coarse = 31'h40B268FA;
+      6'd2:  coarse = 31'h4166C34C;
+      6'd3:  coarse = 31'h421D1462;
+      6'd4:  coarse = 31'h42D561B4;
+      6'd5:  coarse = 31'h438FB0CB;
+      6'd6:  coarse = 31'h444C0740;
+      6'd7:  coarse = 31'h450A6ABB;
+      6'd8:  coarse = 31'h45CAE0F2;
+      6'd9:  coarse = 31'h468D6FAE;
       6'd10: coarse = 31'h47521CC6;
       6'd11: coarse = 31'h4818EE22;
       6'd12: coarse = 31'h48E1E9BA;
@@ -72,19 +72,18 @@ module bw_fp32_exp_rom (
       6'd61: coarse = 31'h7BE86FBA;
       6'd62: coarse = 31'h7D41D96E;
       6'd63: coarse = 31'h7E9F0606;
-      default: coarse = 31'h0;
     endcase
     case (fine_index)
-      6'd0: fine = 24'h000000;
-      6'd1: fine = 24'h02C5D8;
-      6'd2: fine = 24'h058BCE;
-      6'd3: fine = 24'h0851E4;
-      6'd4: fine = 24'h0B1818;
-      6'd5: fine = 24'h0DDE6A;
-      6'd6: fine = 24'h10A4DC;
-      6'd7: fine = 24'h136B6C;
-      6'd8: fine = 24'h16321B;
-      6'd9: fine = 24'h18F8E9;
+      6'd0:  fine = 24'h000000;
+      6'd1:  fine = 24'h02C5D8;
+      6'd2:  fine = 24'h058BCE;
+      6'd3:  fine = 24'h0851E4;
+      6'd4:  fine = 24'h0B1818;
+      6'd5:  fine = 24'h0DDE6A;
+      6'd6:  fine = 24'h10A4DC;
+      6'd7:  fine = 24'h136B6C;
+      6'd8:  fine = 24'h16321B;
+      6'd9:  fine = 24'h18F8E9;
       6'd10: fine = 24'h1BBFD6;
       6'd11: fine = 24'h1E86E2;
       6'd12: fine = 24'h214E0C;
@@ -139,7 +138,6 @@ module bw_fp32_exp_rom (
       6'd61: fine = 24'hAA00FD;
       6'd62: fine = 24'hACCE32;
       6'd63: fine = 24'hAF9B86;
-      default: fine = 24'h0;
     endcase
   end
 

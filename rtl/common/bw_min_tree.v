@@ -5,9 +5,12 @@ module bw_min_tree #(
     parameter STAGES = 2,
     parameter IW     = (N > 1) ? $clog2(N) : 1
 ) (
+    // The clock and enable are unused when STAGES is zero.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire            clk,
     input  wire            rst_n,
     input  wire            en,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire            in_valid,
     input  wire [N*DW-1:0] in_vals,
     output wire            out_valid,

@@ -86,17 +86,17 @@ module bw_spm (
   genvar bank, source;
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
-      wire [LANES-1:0] select;
-      reg              cmd_valid;
-      reg              cmd_write;
-      reg  [   RW-1:0] cmd_row;
-      reg  [   DW-1:0] cmd_wdata;
-      reg  [   SW-1:0] cmd_wstrb;
-      reg              next_write;
-      reg  [   RW-1:0] next_row;
-      reg  [   DW-1:0] next_wdata;
-      reg  [   SW-1:0] next_wstrb;
-      integer          l;
+      wire    [LANES-1:0] select;
+      reg                 cmd_valid;
+      reg                 cmd_write;
+      reg     [   RW-1:0] cmd_row;
+      reg     [   DW-1:0] cmd_wdata;
+      reg     [   SW-1:0] cmd_wstrb;
+      reg                 next_write;
+      reg     [   RW-1:0] next_row;
+      reg     [   DW-1:0] next_wdata;
+      reg     [   SW-1:0] next_wstrb;
+      integer             l;
 
       for (source = 0; source < LANES; source = source + 1) begin : g_select
         assign select[source] = accept[source] && (lane_bank[source*BW+:BW] == bank);
@@ -152,7 +152,7 @@ module bw_spm (
   // the bank output register, so the response is four cycles after acceptance.
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_response
-      reg [   2:0] read_pipe;
+      reg [2:0] read_pipe;
       reg [BW-1:0] bank_pipe[0:2];
       wire [BW-1:0] source_bank = bank_pipe[2];
       wire [DW-1:0] data = (source_bank == NO_BANK) ? {DW{1'b0}} : bank_rdata[source_bank*DW+:DW];

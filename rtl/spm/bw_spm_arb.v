@@ -4,12 +4,12 @@ module bw_spm_arb #(
     parameter BANKS = 28,
     parameter BW    = 5    // bank index bits, index BANKS means no bank
 ) (
-    input  wire               clk,
-    input  wire               rst_n,
-    input  wire [  LANES-1:0] req_valid,
+    input  wire                clk,
+    input  wire                rst_n,
+    input  wire [   LANES-1:0] req_valid,
     input  wire [LANES*BW-1:0] req_bank,
-    input  wire [  BANKS-1:0] bank_busy,
-    output wire [  LANES-1:0] grant
+    input  wire [   BANKS-1:0] bank_busy,
+    output wire [   LANES-1:0] grant
 );
 
   localparam [BW-1:0] NO_BANK = BANKS;
@@ -57,13 +57,13 @@ module bw_spm_arb #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      alive <= 1'b0;
+      alive   <= 1'b0;
       pending <= {LANES{1'b0}};
-      older <= {(LANES * LANES) {1'b0}};
+      older   <= {(LANES * LANES) {1'b0}};
     end else begin
-      alive <= 1'b1;
+      alive   <= 1'b1;
       pending <= req_valid & ~grant;
-      older <= beats;
+      older   <= beats;
     end
   end
 

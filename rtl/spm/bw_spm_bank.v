@@ -21,27 +21,16 @@ module bw_spm_bank #(
   wire full_write = &cmd_wstrb;
   wire merge = cmd_valid && cmd_write && !full_write;
 
-  reg            merge_valid;
-  reg            read_valid;
-  reg [  RW-1:0] merge_row;
-  reg [WIDTH-1:0] merge_wdata;
-  reg [   SW-1:0] merge_wstrb;
+  reg  merge_valid;
+  reg  read_valid;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       merge_valid <= 1'b0;
-      read_valid <= 1'b0;
+      read_valid  <= 1'b0;
     end else begin
       merge_valid <= merge;
-      read_valid <= cmd_valid && !cmd_write;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (merge) begin
-      merge_row <= cmd_row;
-      merge_wdata <= cmd_wdata;
-      merge_wstrb <= cmd_wstrb;
+      read_valid  <= cmd_valid && !cmd_write;
     end
   end
 
@@ -54,17 +43,17 @@ module bw_spm_bank #(
   genvar byte_index;
   generate
     for (byte_index = 0; byte_index < SW; byte_index = byte_index + 1) begin : g_byte
-      assign merged[byte_index*8+:8] = merge_wstrb[byte_index] ? merge_wdata[byte_index*8+:8]
-                                                                : ram_rdata[byte_index*8+:8];
+      assign merged[byte_index*8+:8] = cmd_wstrb[byte_index] ? cmd_wdata[byte_index*8+:8]
+                                                              : ram_rdata[byte_index*8+:8];
     end
   endgenerate
 
   // MACRO PORT
   // A merge write owns the port in its second cycle. The arbiter keeps the
-  // bank idle then, so cmd_valid is low whenever merge_valid is high.
+  // bank idle then, so cmd_valid is low and the command registers still hold
+  // the row, data and strobes of the partial write.
   wire             ram_ce = cmd_valid || merge_valid;
   wire             ram_we = merge_valid || (cmd_write && full_write);
-  wire [   RW-1:0] ram_addr = merge_valid ? merge_row : cmd_row;
   wire [WIDTH-1:0] ram_wdata = merge_valid ? merged : cmd_wdata;
 
   bw_ram_sp #(
@@ -74,7 +63,7 @@ module bw_spm_bank #(
       .clk  (clk),
       .ce   (ram_ce),
       .we   (ram_we),
-      .addr (ram_addr),
+      .addr (cmd_row),
       .wdata(ram_wdata),
       .rdata(ram_rdata)
   );

@@ -16,7 +16,6 @@ def case_lines(select, target, width, table, hex_digits):
     lines = [f"    case ({select})"]
     for index, value in enumerate(table):
         lines.append(f"      {len(bin(len(table) - 1)) - 2}'d{index}: {target} = {width}'h{value:0{hex_digits}X};")
-    lines.append(f"      default: {target} = {width}'h0;")
     lines.append("    endcase")
     return lines
 

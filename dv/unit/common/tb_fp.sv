@@ -221,14 +221,15 @@ module tb_fp;
     $fclose(fd);
   endtask
 
-  task automatic run_pipelined(op_t op);
-    int index = 0;
+  task automatic run_pipelined(op_t op, int first = 0, int last = -1);
+    int index = first;
     int timeout = 0;
-    while (index < vec_count || expected_queue.size() != 0) begin
+    int stop = (last < 0) ? vec_count : last;
+    while (index < stop || (last < 0 && expected_queue.size() != 0)) begin
       @(negedge clk);
       en = ($urandom_range(0, 99) < 80);
       in_valid = '0;
-      if (index < vec_count && $urandom_range(0, 99) < 85) begin
+      if (index < stop && $urandom_range(0, 99) < 85) begin
         a = vec_a[index];
         b = vec_b[index];
         c = vec_c[index];
@@ -254,6 +255,25 @@ module tb_fp;
     end
     @(negedge clk);
     in_valid = '0;
+  endtask
+
+  // Reset in mid traffic drops the work in flight, and the first cycle after
+  // reset already takes new operands.
+  task automatic run_reset(op_t op);
+    current = op;
+    op_failed = 0;
+    checked = 0;
+    load(op);
+    run_pipelined(op, 0, 100);
+    rst_n = 1'b0;
+    @(negedge clk);
+    expected_queue.delete();
+    input_queue.delete();
+    gelu_x_queue.delete();
+    @(posedge clk);
+    #1 rst_n = 1'b1;
+    run_pipelined(op, 100, -1);
+    $display("%s after reset: %0d vectors, %0d mismatches", op_names[op], checked, op_failed);
   endtask
 
   task automatic run_comb(op_t op);
@@ -283,6 +303,9 @@ module tb_fp;
       end
       $display("%s: %0d vectors, %0d mismatches", op_names[op], checked, op_failed);
     end
+    run_reset(OP_ADD);
+    run_reset(OP_EXP);
+    run_reset(OP_GELU);
     $display("test-common fp: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "FP operator mismatches");
     $finish;

@@ -20,6 +20,7 @@ test-common: $(PY)
 	  then pass=$$((pass+1)); else fail=$$((fail+1)); echo "$$name failed, see $(COMMON_BUILD)/$$name.log"; \
 	  grep -m8 -E "MISMATCH|FAIL|Error" $(COMMON_BUILD)/$$name.log; fi; }; \
 	run vectors $(PY) dv/unit/common/gen_vectors.py $(COMMON_BUILD)/vec $(COMMON_VECTORS); \
+	run sweep $(PY) dv/unit/common/fp_sweep.py; \
 	for s in $(COMMON_SEEDS); do \
 	  run fp_seed$$s $(COMMON_BUILD)/obj_fp/tb_fp $(VL_RUN_FLAGS) +verilator+seed+$$s +vecdir=$(COMMON_BUILD)/vec; \
 	  run lib_seed$$s $(COMMON_BUILD)/obj_lib/tb_lib $(VL_RUN_FLAGS) +verilator+seed+$$s; \

@@ -13,8 +13,7 @@ module tb_spm;
     MODE_INIT,
     MODE_HAMMER,
     MODE_GROUPS,
-    MODE_RANDOM,
-    MODE_RESET
+    MODE_RANDOM
   } mode_t;
 
   logic clk = 1'b0;
@@ -239,7 +238,9 @@ module tb_spm;
     active = '1;
     for (int l = 0; l < LANES; l++) wait (init_next[l] >= WORDS);
     drain();
-    if (known != '1) fail($sformatf("initial fill incomplete, %0d words, accepted %0d", $countones(known), accepted_count));
+    if (known != '1)
+      fail($sformatf("initial fill incomplete, %0d words after %0d requests", $countones(known),
+                     accepted_count));
 
     // every lane on one bank, half of them read-modify-writes
     phase(MODE_HAMMER, '1, 100, 4000);

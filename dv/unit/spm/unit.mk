@@ -17,3 +17,12 @@ test-spm:
 	for s in $(SPM_SEEDS); do run seed$$s $(SPM_BUILD)/obj/tb_spm $(VL_RUN_FLAGS) +verilator+seed+$$s; done; \
 	run sim $(call sim_run_rand,-Irtl/include $(SPM_SOURCES),tb_spm,5,bw_spm); \
 	echo "spm: $$pass passed, $$fail failed"; test $$fail -eq 0
+
+# Unbounded proof of the arbiter's grant bound at four lanes and two banks
+.PHONY: formal-spm
+formal-spm:
+	@mkdir -p $(SPM_BUILD)
+	cd dv/unit/spm/formal && sby -f -d $(abspath $(SPM_BUILD))/formal spm_arb_bound.sby prove \
+	  > $(abspath $(SPM_BUILD))/formal.log 2>&1; \
+	  rc=$$?; tail -3 $(abspath $(SPM_BUILD))/formal.log; \
+	  if [ $$rc -eq 0 ]; then echo "formal-spm: 1 passed, 0 failed"; else echo "formal-spm: 0 passed, 1 failed"; exit 1; fi

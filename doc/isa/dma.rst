@@ -54,7 +54,8 @@ Fields
      - rows minus one
    * - ext 105:94
      - ``DY``
-     - system-memory row stride, 64-byte units
+     - system-memory row stride, 64-byte units (with ``BLOCK`` the length
+       and stride of a row pair)
    * - ext 117:106
      - ``DZ``
      - system-memory plane stride, 512-byte units
@@ -133,6 +134,30 @@ covers an aligned 512-byte block moves it in one 16-beat burst, and only the
 first and last burst of a run can be shorter. A store sends whole beats with
 ``wstrb`` cleared on the bytes that are not written.
 
+AXI identifiers
+^^^^^^^^^^^^^^^
+
+The unit is the only AXI master of the block, and it shares the port between
+instruction fetch, tap-cache fills, DMA operations, record writes and table
+loads.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ID
+     - Use
+   * - 0 to 31
+     - read bursts, one ID per burst in flight (fetch, fill and DMA load
+       alike), so read data may return in any order
+   * - 32
+     - DMA store bursts, responses in order
+   * - 33
+     - record-write bursts from the writer, responses in order
+
+Up to 32 read bursts and 8 write bursts are outstanding. Every read burst has
+its 16 beats of buffer reserved when its address is sent, so ``rready`` stays
+high outside reset and a slow client never stalls another one.
+
 Range violations and errors
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -147,10 +172,10 @@ Such an access is suppressed and the operation reports a range violation. A
 load writes zero for a system-memory byte outside the range, and writes no
 scratchpad word outside its range. A store writes zero bytes to memory for a
 scratchpad word outside its range and clears the strobe of a memory byte
-outside its range. Padding words of a ``BLOCK`` store are checked like any
-other memory byte. The beats that hold suppressed bytes may still be read or
-sent (a sent beat has the bytes' strobes clear), and an AXI error on them is
-reported with the range violation.
+outside its range. Padding words of a ``BLOCK`` transfer are checked like any
+other memory byte, for a load as well as a store. The beats that hold
+suppressed bytes may still be read or sent (a sent beat has the bytes' strobes
+clear), and an AXI error on them is reported with the range violation.
 
 An AXI SLVERR or DECERR on any beat or response of the operation sets the
 matching fault bit. The operation still runs to its end. The data of a read

@@ -1,10 +1,13 @@
-// Handshake and invariant assertions for bw_dma.
 module bw_dma_chk (
     input clk,
     input rst_n,
     input abort,
     input idle,
     input ret_valid,
+    input op_valid,
+    input op_ready,
+    input fetch_req_valid,
+    input fetch_req_ready,
     input axi_awvalid,
     input axi_awready,
     input [5:0] axi_awid,
@@ -47,13 +50,19 @@ module bw_dma_chk (
   // AXI ADDRESS AND DATA HELD UNTIL ACCEPTED
   aw_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    axi_awvalid && !axi_awready |=> axi_awvalid && $stable({axi_awid, axi_awaddr, axi_awlen}));
+    axi_awvalid && !axi_awready |=> axi_awvalid && $stable(
+      {axi_awid, axi_awaddr, axi_awlen}
+  ));
   w_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    axi_wvalid && !axi_wready |=> axi_wvalid && $stable({axi_wdata, axi_wstrb, axi_wlast}));
+    axi_wvalid && !axi_wready |=> axi_wvalid && $stable(
+      {axi_wdata, axi_wstrb, axi_wlast}
+  ));
   ar_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    axi_arvalid && !axi_arready |=> axi_arvalid && $stable({axi_arid, axi_araddr, axi_arlen}));
+    axi_arvalid && !axi_arready |=> axi_arvalid && $stable(
+      {axi_arid, axi_araddr, axi_arlen}
+  ));
 
   // BURST SHAPE
   aw_no_4k_cross :
@@ -71,11 +80,15 @@ module bw_dma_chk (
   // CLIENT STREAMS
   fetch_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    fetch_rsp_valid && !fetch_rsp_ready |=> fetch_rsp_valid && $stable({fetch_rsp_data, fetch_rsp_last}));
+    fetch_rsp_valid && !fetch_rsp_ready |=> fetch_rsp_valid && $stable(
+      {fetch_rsp_data, fetch_rsp_last}
+  ));
   spm_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
     spm_req_valid && !spm_req_ready |=>
-      spm_req_valid && $stable({spm_req_write, spm_req_addr, spm_req_wdata, spm_req_wstrb}));
+      spm_req_valid && $stable(
+      {spm_req_write, spm_req_addr, spm_req_wdata, spm_req_wstrb}
+  ));
   spm_range :
   assert property (@(posedge clk) disable iff (!rst_n) spm_req_valid |-> spm_req_addr < 13'd7168);
 
@@ -91,6 +104,7 @@ module bw_dma_chk (
   // RESET
   // The flops settle at the first edge of reset, so the checks start one edge later.
   logic in_reset;
+  initial in_reset = 1'b0;
   always @(posedge clk) in_reset <= !rst_n;
 
   always @(posedge clk) begin
@@ -100,7 +114,8 @@ module bw_dma_chk (
               !fetch_rsp_valid && !spm_req_valid && !hyp_wr_valid && !fill_done_valid && !ret_valid);
       reset_no_accept :
       assert (!(fill_req_valid && fill_req_ready) && !(wr_aw_valid && wr_aw_ready) &&
-              !(wr_w_valid && wr_w_ready));
+              !(wr_w_valid && wr_w_ready) && !(op_valid && op_ready) &&
+              !(fetch_req_valid && fetch_req_ready));
     end
   end
 
@@ -112,6 +127,10 @@ bind bw_dma bw_dma_chk u_chk (
     .abort(abort),
     .idle(idle),
     .ret_valid(ret_valid),
+    .op_valid(op_valid),
+    .op_ready(op_ready),
+    .fetch_req_valid(fetch_req_valid),
+    .fetch_req_ready(fetch_req_ready),
     .axi_awvalid(axi_awvalid),
     .axi_awready(axi_awready),
     .axi_awid(axi_awid),

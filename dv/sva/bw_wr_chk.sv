@@ -1,4 +1,3 @@
-// Handshake and invariant assertions for bw_wr.
 module bw_wr_chk (
     input clk,
     input rst_n,
@@ -22,10 +21,14 @@ module bw_wr_chk (
   // BURSTS HELD UNTIL ACCEPTED
   aw_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    wr_aw_valid && !wr_aw_ready |=> wr_aw_valid && $stable({wr_aw_addr, wr_aw_len}));
+    wr_aw_valid && !wr_aw_ready |=> wr_aw_valid && $stable(
+      {wr_aw_addr, wr_aw_len}
+  ));
   w_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    wr_w_valid && !wr_w_ready |=> wr_w_valid && $stable({wr_w_data, wr_w_strb, wr_w_last}));
+    wr_w_valid && !wr_w_ready |=> wr_w_valid && $stable(
+      {wr_w_data, wr_w_strb, wr_w_last}
+  ));
 
   // BURST SHAPE
   aw_inside_line :
@@ -50,6 +53,7 @@ module bw_wr_chk (
 
   // RESET
   logic in_reset;
+  initial in_reset = 1'b0;
   always @(posedge clk) in_reset <= !rst_n;
   always @(posedge clk) begin
     if (!rst_n && in_reset) begin

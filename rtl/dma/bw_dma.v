@@ -1,8 +1,10 @@
 // DMA engine and the block's only AXI master.
 module bw_dma (
-    input clk,
-    input rst_n,
-    input abort,
+    input  clk,
+    input  rst_n,
+    /* verilator lint_off SYMRSVDWORD */
+    input  abort,  // name fixed by the unit port list
+    /* verilator lint_on SYMRSVDWORD */
     output idle,
 
     input op_valid,
@@ -95,8 +97,11 @@ module bw_dma (
     output perf_wr_beat
 );
 
+  // The shared include files define more names than this unit uses.
+  /* verilator lint_off UNUSEDPARAM */
   `include "bw_defs.vh"
   `include "bw_dma.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam OPS = 8;
   localparam STREAMS = 4;
@@ -108,6 +113,7 @@ module bw_dma (
   integer k;
   integer m;
   integer n;
+  integer lane_index;
 
   // ISSUE
   wire is_store = (op_desc[BW_I_OPC+:BW_OPC_W] == BW_OPC_DMA_STORE);
@@ -118,7 +124,13 @@ module bw_dma (
   wire stream_room = (stream_count[op_stream] < OPS);
   wire queue_room = op_skip || (is_store ? st_queue_ready : ld_queue_ready);
 
-  assign op_ready = !abort && stream_room && queue_room;
+  reg alive;  // low in reset so no operation is taken
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) alive <= 1'b0;
+    else alive <= 1'b1;
+  end
+
+  assign op_ready = alive && !abort && stream_room && queue_room;
   wire issue = op_valid && op_ready;
 
   wire ld_op_valid;
@@ -420,8 +432,8 @@ module bw_dma (
   end
 
   assign hyp_wr_valid = table_hyp_valid;
-  assign hyp_wr_addr = table_hyp_addr;
-  assign hyp_wr_data = table_hyp_data;
+  assign hyp_wr_addr  = table_hyp_addr;
+  assign hyp_wr_data  = table_hyp_data;
 
   // SCRATCHPAD LANE
   reg lane_valid;
@@ -440,8 +452,10 @@ module bw_dma (
   reg [1:0] lane_pick;
   always @(*) begin
     lane_pick = lane_turn;
-    for (m = 5; m >= 0; m = m - 1) begin
-      if (m >= lane_turn && m < lane_turn + 3 && lane_req[m%3]) lane_pick = m % 3;
+    for (m = 2; m >= 0; m = m - 1) begin
+      lane_index = {30'd0, lane_turn} + m;
+      if (lane_index >= 3) lane_index = lane_index - 3;
+      if (lane_req[lane_index]) lane_pick = lane_index[1:0];
     end
   end
 
@@ -457,11 +471,11 @@ module bw_dma (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lane_valid <= 1'b0;
-      lane_turn <= 2'd0;
+      lane_turn  <= 2'd0;
     end else begin
       if (lane_load) begin
         lane_valid <= 1'b1;
-        lane_turn <= (lane_pick == 2'd2) ? 2'd0 : lane_pick + 1'b1;
+        lane_turn  <= (lane_pick == 2'd2) ? 2'd0 : lane_pick + 1'b1;
       end else if (spm_req_ready) begin
         lane_valid <= 1'b0;
       end
@@ -474,27 +488,27 @@ module bw_dma (
       case (lane_pick)
         LANE_LOAD: begin
           lane_write <= 1'b1;
-          lane_addr <= ld_word_addr;
+          lane_addr  <= ld_word_addr;
           lane_wdata <= ld_word_data;
           lane_wstrb <= ld_word_strb;
-          lane_tag <= ld_word_tag;
-          lane_last <= ld_word_last;
+          lane_tag   <= ld_word_tag;
+          lane_last  <= ld_word_last;
         end
         LANE_FILL: begin
           lane_write <= 1'b1;
-          lane_addr <= fill_info_spm + {10'd0, fill_word_index};
+          lane_addr  <= fill_info_spm + {10'd0, fill_word_index};
           lane_wdata <= fill_word;
           lane_wstrb <= {64{1'b1}};
-          lane_tag <= {1'b0, fill_word_resp};
-          lane_last <= (fill_word_index == 3'd7);
+          lane_tag   <= {1'b0, fill_word_resp};
+          lane_last  <= (fill_word_index == 3'd7);
         end
         default: begin
           lane_write <= 1'b0;
-          lane_addr <= st_rd_addr;
+          lane_addr  <= st_rd_addr;
           lane_wdata <= 512'd0;
           lane_wstrb <= 64'd0;
-          lane_tag <= 3'd0;
-          lane_last <= 1'b0;
+          lane_tag   <= 3'd0;
+          lane_last  <= 1'b0;
         end
       endcase
     end
@@ -502,7 +516,7 @@ module bw_dma (
 
   assign spm_req_valid = lane_valid;
   assign spm_req_write = lane_write;
-  assign spm_req_addr = lane_addr;
+  assign spm_req_addr  = lane_addr;
   assign spm_req_wdata = lane_wdata;
   assign spm_req_wstrb = lane_wstrb;
 
@@ -519,7 +533,7 @@ module bw_dma (
   end
 
   assign fill_done_valid = fill_done_q;
-  assign fill_done_resp = fill_done_resp_q;
+  assign fill_done_resp  = fill_done_resp_q;
 
   // AW ARBITRATION
   reg aw_valid_q;
@@ -553,16 +567,16 @@ module bw_dma (
       end else if (axi_awready) begin
         aw_valid_q <= 1'b0;
       end
-      writes_out <= writes_out + aw_load - b_take;
+      writes_out <= writes_out + {3'd0, aw_load} - {3'd0, b_take};
     end
   end
 
   always @(posedge clk) begin
     if (aw_load) begin
-      aw_rec_q <= pick_rec;
-      aw_id_q <= pick_rec ? BW_DMA_ID_REC : BW_DMA_ID_STORE;
+      aw_rec_q  <= pick_rec;
+      aw_id_q   <= pick_rec ? BW_DMA_ID_REC : BW_DMA_ID_STORE;
       aw_addr_q <= pick_rec ? wr_aw_addr : st_aw_addr;
-      aw_len_q <= pick_rec ? {4'd0, wr_aw_len} : {3'd0, st_aw_beats - 1'b1};
+      aw_len_q  <= pick_rec ? {4'd0, wr_aw_len} : {3'd0, st_aw_beats - 1'b1};
     end
   end
 
@@ -597,9 +611,9 @@ module bw_dma (
   );
 
   assign axi_wvalid = order_valid && (order_rec ? wr_w_valid : st_w_valid);
-  assign axi_wdata = order_rec ? wr_w_data : st_w_data;
-  assign axi_wstrb = order_rec ? wr_w_strb : st_w_strb;
-  assign axi_wlast = order_rec ? wr_w_last : st_w_last;
+  assign axi_wdata  = order_rec ? wr_w_data : st_w_data;
+  assign axi_wstrb  = order_rec ? wr_w_strb : st_w_strb;
+  assign axi_wlast  = order_rec ? wr_w_last : st_w_last;
   assign wr_w_ready = order_valid && order_rec && axi_wready;
   assign st_w_ready = order_valid && !order_rec && axi_wready;
 
@@ -631,7 +645,7 @@ module bw_dma (
   );
 
   assign wr_b_valid = b_take && (axi_bid == BW_DMA_ID_REC);
-  assign wr_b_resp = axi_bresp;
+  assign wr_b_resp  = axi_bresp;
 
   // OPERATION STATE
   reg [OPS-1:0] done;
@@ -647,19 +661,19 @@ module bw_dma (
       for (t = 0; t < OPS; t = t + 1) fault[t] <= {BW_FAULT_W{1'b0}};
     end else begin
       for (t = 0; t < OPS; t = t + 1) begin
-        if (issue && op_tag == t) begin
-          done[t] <= op_skip;
+        if (issue && op_tag == t[2:0]) begin
+          done[t]  <= op_skip;
           fault[t] <= {BW_FAULT_W{1'b0}};
         end else begin
-          if ((ld_done && ld_word_tag == t) || (lane_done && lane_tag == t) ||
-              (table_done && table_done_tag == t) ||
-              (b_store && bq_valid && bq_head[3] && bq_head[2:0] == t))
+          if ((ld_done && ld_word_tag == t[2:0]) || (lane_done && lane_tag == t[2:0]) ||
+              (table_done && table_done_tag == t[2:0]) ||
+              (b_store && bq_valid && bq_head[3] && bq_head[2:0] == t[2:0]))
             done[t] <= 1'b1;
           fault[t] <= fault[t] |
-              ((ld_fault_valid && ld_fault_tag == t) ? ld_fault_bits : 5'd0) |
-              (((st_fault_valid[0] && st_fault_tag[2:0] == t) ||
-                (st_fault_valid[1] && st_fault_tag[5:3] == t)) ? 5'b00010 : 5'd0) |
-              ((b_bad && bq_head[2:0] == t) ? {!axi_bresp[0], axi_bresp[0], 3'd0} : 5'd0);
+              ((ld_fault_valid && ld_fault_tag == t[2:0]) ? ld_fault_bits : 5'd0) |
+              (((st_fault_valid[0] && st_fault_tag[2:0] == t[2:0]) ||
+                (st_fault_valid[1] && st_fault_tag[5:3] == t[2:0])) ? 5'b00010 : 5'd0) |
+              ((b_bad && bq_head[2:0] == t[2:0]) ? {!axi_bresp[0], axi_bresp[0], 3'd0} : 5'd0);
         end
       end
     end
@@ -673,7 +687,7 @@ module bw_dma (
   reg [2:0] head_tag[0:STREAMS-1];
   always @(*) begin
     for (k = 0; k < STREAMS; k = k + 1) begin
-      head_tag[k] = stream_tags[k*OPS+stream_rd[k]];
+      head_tag[k]  = stream_tags[k*OPS+{29'd0, stream_rd[k]}];
       head_done[k] = (stream_count[k] != 4'd0) && done[head_tag[k]];
     end
   end
@@ -682,11 +696,11 @@ module bw_dma (
   reg ret_any;
   always @(*) begin
     ret_pick = 2'd0;
-    ret_any = 1'b0;
+    ret_any  = 1'b0;
     for (n = STREAMS - 1; n >= 0; n = n - 1) begin
       if (head_done[n]) begin
         ret_pick = n[1:0];
-        ret_any = 1'b1;
+        ret_any  = 1'b1;
       end
     end
   end
@@ -712,19 +726,19 @@ module bw_dma (
           stream_rd[k] <= 3'd0;
           stream_count[k] <= 4'd0;
         end else begin
-          if (issue && op_stream == k) stream_wr[k] <= stream_wr[k] + 1'b1;
-          if (retire && ret_pick == k) stream_rd[k] <= stream_rd[k] + 1'b1;
-          stream_count[k] <= stream_count[k] + (issue && op_stream == k) -
-              (retire && ret_pick == k);
+          if (issue && op_stream == k[1:0]) stream_wr[k] <= stream_wr[k] + 1'b1;
+          if (retire && ret_pick == k[1:0]) stream_rd[k] <= stream_rd[k] + 1'b1;
+          stream_count[k] <= stream_count[k] + {3'd0, issue && op_stream == k[1:0]} -
+              {3'd0, retire && ret_pick == k[1:0]};
         end
       end
     end
   end
 
   always @(posedge clk) begin
-    if (issue) stream_tags[op_stream*OPS+stream_wr[op_stream]] <= op_tag;
+    if (issue) stream_tags[{27'd0, op_stream, stream_wr[op_stream]}] <= op_tag;
     if (retire) begin
-      ret_tag_q <= head_tag[ret_pick];
+      ret_tag_q   <= head_tag[ret_pick];
       ret_fault_q <= fault[head_tag[ret_pick]];
     end
   end
@@ -741,6 +755,6 @@ module bw_dma (
   assign perf_rd_beat = axi_rvalid && axi_rready;
   assign perf_wr_beat = w_take;
 
-  wire unused = axi_rlast;
+  wire unused = axi_rlast | (|rob_out_last[2:1]);
 
 endmodule

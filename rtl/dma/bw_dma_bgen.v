@@ -34,6 +34,8 @@ module bw_dma_bgen (
   wire [4:0] beats = ({9'd0, to_boundary} < left) ? to_boundary : left[4:0];
   wire final_burst = ({9'd0, beats} == left);
 
+  wire unused = |run_end[4:0];
+
   assign run_ready = !active;
   assign burst_valid = active;
   assign burst_tag = tag;

@@ -36,8 +36,11 @@ module bw_dma_ld (
     output idle
 );
 
+  // The shared include files define more names than this unit uses.
+  /* verilator lint_off UNUSEDPARAM */
   `include "bw_defs.vh"
   `include "bw_dma.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   // ROW WALKER
   wire walk_valid;
@@ -181,7 +184,7 @@ module bw_dma_ld (
   // STEP CONTROL
   wire need_beat = (beats_left != 14'd0);
   wire emit = (step >= {13'd0, offset_nz} + 14'd1) && (step[0] != offset_nz);
-  reg out_valid;
+  reg  out_valid;
   wire out_free = !out_valid || word_ready;
   wire can_step = active && (!need_beat || beat_valid) && (!emit || out_free);
   wire run_done = can_step && emit && gen_last;
@@ -195,7 +198,7 @@ module bw_dma_ld (
   reg [31:0] byte_ok;
   integer i;
   always @(*) begin
-    for (i = 0; i < 32; i = i + 1) byte_ok[i] = ($signed(valid_left) > i);
+    for (i = 0; i < 32; i = i + 1) byte_ok[i] = !valid_left[19] && (valid_left[18:0] > i[18:0]);
   end
   reg [255:0] beat_masked;
   always @(*) begin
@@ -204,11 +207,11 @@ module bw_dma_ld (
 
   // REALIGN
   wire [767:0] window = {beat_masked, prev1, prev2};
-  wire [5:0] shift = offset_nz ? {1'b0, offset} : 6'd32;
+  wire [  5:0] shift = offset_nz ? {1'b0, offset} : 6'd32;
   wire [767:0] shifted = window >> {shift, 3'b000};
   wire [511:0] aligned = shifted[511:0];
 
-  reg [63:0] strb_mask;
+  reg  [ 63:0] strb_mask;
   always @(*) begin
     for (i = 0; i < 64; i = i + 1) strb_mask[i] = (i < gen_bytes);
   end
@@ -263,24 +266,24 @@ module bw_dma_ld (
 
   always @(posedge clk) begin
     if (gen_step) begin
-      out_addr <= table_op ? {3'd0, gen_index[8:0], 1'b0} : gen_addr[12:0];
-      out_data <= aligned;
-      out_strb <= table_op ? {{32{gen_bytes > 7'd32}}, 32'hffff_ffff} : strb_mask;
+      out_addr  <= table_op ? {3'd0, gen_index[8:0], 1'b0} : gen_addr[12:0];
+      out_data  <= aligned;
+      out_strb  <= table_op ? {{32{gen_bytes > 7'd32}}, 32'hffff_ffff} : strb_mask;
       out_table <= table_op;
-      out_drop <= !table_op && (gen_pad || gen_outside);
-      out_tag <= tag;
-      out_last <= op_last && gen_last;
+      out_drop  <= !table_op && (gen_pad || gen_outside);
+      out_tag   <= tag;
+      out_last  <= op_last && gen_last;
     end
   end
 
   assign word_valid = out_valid;
-  assign word_addr = out_addr;
-  assign word_data = out_data;
-  assign word_strb = out_strb;
+  assign word_addr  = out_addr;
+  assign word_data  = out_data;
+  assign word_strb  = out_strb;
   assign word_table = out_table;
-  assign word_drop = out_drop;
-  assign word_tag = out_tag;
-  assign word_last = out_last;
+  assign word_drop  = out_drop;
+  assign word_tag   = out_tag;
+  assign word_last  = out_last;
 
   // FAULTS
   wire range_run = run_load && (run_room != run_len);
@@ -290,12 +293,10 @@ module bw_dma_ld (
   assign fault_valid = range_run || range_word || resp_bad;
   assign fault_tag = run_load ? data_run[BW_RUN_TAG+:3] : tag;
   assign fault_bits = {
-    resp_bad && !beat_resp[0],
-    resp_bad && beat_resp[0],
-    1'b0,
-    range_run || range_word,
-    1'b0
+    resp_bad && !beat_resp[0], resp_bad && beat_resp[0], 1'b0, range_run || range_word, 1'b0
   };
+
+  wire unused = (|run_end[4:0]) | (|gen_addr[23:13]) | (|gen_index[13:9]) | (|shifted[767:512]);
 
   assign idle = !walk_busy && !burst_run_valid && !data_run_valid && !bgen_busy && !active &&
       !out_valid;

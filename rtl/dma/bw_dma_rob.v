@@ -37,6 +37,8 @@ module bw_dma_rob #(
 
   integer c;
   integer s;
+  integer ar_index;
+  integer rd_index;
 
   // SLOT STATE
   reg [SLOTS-1:0] slot_busy;
@@ -45,11 +47,11 @@ module bw_dma_rob #(
   reg any_free;
   always @(*) begin
     free_slot = 5'd0;
-    any_free = 1'b0;
+    any_free  = 1'b0;
     for (s = SLOTS - 1; s >= 0; s = s - 1) begin
       if (!slot_busy[s]) begin
         free_slot = s[4:0];
-        any_free = 1'b1;
+        any_free  = 1'b1;
       end
     end
   end
@@ -64,28 +66,33 @@ module bw_dma_rob #(
   reg ar_any;
   always @(*) begin
     ar_pick = ar_turn;
-    ar_any = 1'b0;
-    for (c = 2 * CLIENTS - 1; c >= 0; c = c - 1) begin
-      if (c >= ar_turn && c < ar_turn + CLIENTS && req_valid[c%CLIENTS]) begin
-        ar_pick = c % CLIENTS;
-        ar_any = 1'b1;
+    ar_any  = 1'b0;
+    for (c = CLIENTS - 1; c >= 0; c = c - 1) begin
+      ar_index = {{(32 - CW) {1'b0}}, ar_turn} + c;
+      if (ar_index >= CLIENTS) ar_index = ar_index - CLIENTS;
+      if (req_valid[ar_index]) begin
+        ar_pick = ar_index[CW-1:0];
+        ar_any  = 1'b1;
       end
     end
   end
-  wire ar_load = (!ar_v || ar_ready) && any_free && ar_any;
+  reg  alive;  // low in reset so no request is taken
+  wire ar_load = alive && (!ar_v || ar_ready) && any_free && ar_any;
 
   genvar g;
   generate
     for (g = 0; g < CLIENTS; g = g + 1) begin : g_req_ready
-      assign req_ready[g] = ar_load && (ar_pick == g);
+      assign req_ready[g] = ar_load && (ar_pick == g[CW-1:0]);
     end
   endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      alive <= 1'b0;
       ar_v <= 1'b0;
       ar_turn <= {CW{1'b0}};
     end else begin
+      alive <= 1'b1;
       if (ar_load) begin
         ar_v <= 1'b1;
         ar_turn <= (ar_pick == CLIENTS - 1) ? {CW{1'b0}} : ar_pick + 1'b1;
@@ -97,9 +104,9 @@ module bw_dma_rob #(
 
   always @(posedge clk) begin
     if (ar_load) begin
-      ar_id_q <= {1'b0, free_slot};
+      ar_id_q   <= {1'b0, free_slot};
       ar_addr_q <= req_addr[40*ar_pick+:40];
-      ar_len_q <= {3'd0, req_beats[5*ar_pick+:5] - 1'b1};
+      ar_len_q  <= {3'd0, req_beats[5*ar_pick+:5] - 1'b1};
     end
   end
 
@@ -133,8 +140,8 @@ module bw_dma_rob #(
   reg [4:0] head_beats[0:CLIENTS-1];
   always @(*) begin
     for (c = 0; c < CLIENTS; c = c + 1) begin
-      head_slot[c] = order_slot[c*SLOTS+order_rd[c][4:0]];
-      head_beats[c] = order_beats[c*SLOTS+order_rd[c][4:0]];
+      head_slot[c] = order_slot[c*SLOTS+{27'd0, order_rd[c][4:0]}];
+      head_beats[c] = order_beats[c*SLOTS+{27'd0, order_rd[c][4:0]}];
       can_read[c] = (order_wr[c] != order_rd[c]) &&
           (slot_count[head_slot[c]] > {1'b0, beat_index[c]}) && (out_count[c] < OUT_DEPTH);
     end
@@ -145,19 +152,27 @@ module bw_dma_rob #(
   reg rd_any;
   always @(*) begin
     rd_pick = rd_turn;
-    rd_any = 1'b0;
-    for (c = 2 * CLIENTS - 1; c >= 0; c = c - 1) begin
-      if (c >= rd_turn && c < rd_turn + CLIENTS && can_read[c%CLIENTS]) begin
-        rd_pick = c % CLIENTS;
-        rd_any = 1'b1;
+    rd_any  = 1'b0;
+    for (c = CLIENTS - 1; c >= 0; c = c - 1) begin
+      rd_index = {{(32 - CW) {1'b0}}, rd_turn} + c;
+      if (rd_index >= CLIENTS) rd_index = rd_index - CLIENTS;
+      if (can_read[rd_index]) begin
+        rd_pick = rd_index[CW-1:0];
+        rd_any  = 1'b1;
       end
     end
   end
 
   wire [4:0] rd_slot = head_slot[rd_pick];
   wire rd_last = ({1'b0, beat_index[rd_pick]} == head_beats[rd_pick] - 1'b1);
-  wire [8:0] ram_rd_addr = {rd_slot, beat_index[rd_pick]};
+  wire [8:0] pick_addr = {rd_slot, beat_index[rd_pick]};
 
+  // The picked read is registered before it reaches the array, because the pick
+  // and the array's own address decode do not fit one cycle together.
+  reg read_v;
+  reg [8:0] ram_rd_addr;
+  reg [CW-1:0] read_client;
+  reg read_last;
   reg rd_v;
   reg [CW-1:0] rd_client;
   reg rd_last_q;
@@ -173,60 +188,81 @@ module bw_dma_rob #(
       slot_busy <= {SLOTS{1'b0}};
       for (s = 0; s < SLOTS; s = s + 1) slot_count[s] <= 5'd0;
       for (c = 0; c < CLIENTS; c = c + 1) begin
-        order_wr[c] <= 6'd0;
-        order_rd[c] <= 6'd0;
+        order_wr[c]   <= 6'd0;
+        order_rd[c]   <= 6'd0;
         beat_index[c] <= 4'd0;
-        out_count[c] <= 3'd0;
+        out_count[c]  <= 3'd0;
       end
       rd_turn <= {CW{1'b0}};
+      read_v <= 1'b0;
       rd_v <= 1'b0;
     end else begin
       for (s = 0; s < SLOTS; s = s + 1) begin
-        if (ar_load && free_slot == s) slot_busy[s] <= 1'b1;
-        else if (rd_any && rd_last && rd_slot == s) slot_busy[s] <= 1'b0;
-        if (rd_any && rd_last && rd_slot == s) slot_count[s] <= 5'd0;
-        else if (r_take && r_id[4:0] == s) slot_count[s] <= slot_count[s] + 1'b1;
+        if (ar_load && free_slot == s[4:0]) slot_busy[s] <= 1'b1;
+        else if (rd_any && rd_last && rd_slot == s[4:0]) slot_busy[s] <= 1'b0;
+        if (rd_any && rd_last && rd_slot == s[4:0]) slot_count[s] <= 5'd0;
+        else if (r_take && r_id[4:0] == s[4:0]) slot_count[s] <= slot_count[s] + 1'b1;
       end
       for (c = 0; c < CLIENTS; c = c + 1) begin
-        if (ar_load && ar_pick == c) order_wr[c] <= order_wr[c] + 1'b1;
-        if (rd_any && rd_pick == c) begin
+        if (ar_load && ar_pick == c[CW-1:0]) order_wr[c] <= order_wr[c] + 1'b1;
+        if (rd_any && rd_pick == c[CW-1:0]) begin
           beat_index[c] <= rd_last ? 4'd0 : beat_index[c] + 1'b1;
           if (rd_last) order_rd[c] <= order_rd[c] + 1'b1;
         end
-        out_count[c] <= out_count[c] + (rd_any && rd_pick == c) - pop[c];
+        out_count[c] <= out_count[c] + {2'd0, rd_any && rd_pick == c[CW-1:0]} - {2'd0, pop[c]};
       end
       if (rd_any) rd_turn <= (rd_pick == CLIENTS - 1) ? {CW{1'b0}} : rd_pick + 1'b1;
-      rd_v <= rd_any;
+      read_v <= rd_any;
+      rd_v   <= read_v;
     end
   end
 
   always @(posedge clk) begin
     if (ar_load) begin
-      order_slot[ar_pick*SLOTS+order_wr[ar_pick][4:0]] <= free_slot;
-      order_beats[ar_pick*SLOTS+order_wr[ar_pick][4:0]] <= req_beats[5*ar_pick+:5];
+      order_slot[ar_pick*SLOTS+{27'd0, order_wr[ar_pick][4:0]}]  <= free_slot;
+      order_beats[ar_pick*SLOTS+{27'd0, order_wr[ar_pick][4:0]}] <= req_beats[5*ar_pick+:5];
     end
-    rd_client <= rd_pick;
-    rd_last_q <= rd_last;
+    ram_rd_addr <= pick_addr;
+    read_client <= rd_pick;
+    read_last   <= rd_last;
+    rd_client   <= read_client;
+    rd_last_q   <= read_last;
   end
 
   // BEAT STORE
-  wire [257:0] ram_rd_data;
+  // Responses sit in their own small array so that the data array stays
+  // exactly one macro wide.
+  wire [255:0] ram_rd_data;
+  wire [  1:0] ram_rd_resp;
 
   bw_ram_1r1w #(
       .DEPTH(512),
-      .WIDTH(258)
+      .WIDTH(256)
   ) u_beats (
       .clk(clk),
       .wr_en(r_take),
       .wr_addr(ram_wr_addr),
-      .wr_data({r_resp, r_data}),
-      .rd_en(rd_any),
+      .wr_data(r_data),
+      .rd_en(read_v),
       .rd_addr(ram_rd_addr),
       .rd_data(ram_rd_data)
   );
 
+  bw_ram_1r1w #(
+      .DEPTH(512),
+      .WIDTH(2)
+  ) u_resps (
+      .clk(clk),
+      .wr_en(r_take),
+      .wr_addr(ram_wr_addr),
+      .wr_data(r_resp),
+      .rd_en(read_v),
+      .rd_addr(ram_rd_addr),
+      .rd_data(ram_rd_resp)
+  );
+
   // CLIENT OUTPUT QUEUES
-  wire [CLIENTS-1:0] queue_ready;
+  wire [CLIENTS-1:0] queue_ready;  // always set, room is reserved before each read
   generate
     for (g = 0; g < CLIENTS; g = g + 1) begin : g_out
       bw_fifo #(
@@ -237,7 +273,7 @@ module bw_dma_rob #(
           .rst_n(rst_n),
           .in_valid(rd_v && rd_client == g),
           .in_ready(queue_ready[g]),
-          .in_data({rd_last_q, ram_rd_data}),
+          .in_data({rd_last_q, ram_rd_resp, ram_rd_data}),
           .out_valid(out_valid[g]),
           .out_ready(out_ready[g]),
           .out_data({out_last[g], out_resp[2*g+:2], out_data[256*g+:256]}),
@@ -246,6 +282,9 @@ module bw_dma_rob #(
     end
   endgenerate
 
-  assign idle = (slot_busy == {SLOTS{1'b0}}) && !ar_v && !rd_v && (out_valid == {CLIENTS{1'b0}});
+  wire unused = r_id[5] | (|queue_ready);
+
+  assign idle = (slot_busy == {SLOTS{1'b0}}) && !ar_v && !read_v && !rd_v &&
+      (out_valid == {CLIENTS{1'b0}});
 
 endmodule

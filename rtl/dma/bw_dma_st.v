@@ -34,8 +34,11 @@ module bw_dma_st (
     output idle
 );
 
+  // The shared include files define more names than this unit uses.
+  /* verilator lint_off UNUSEDPARAM */
   `include "bw_defs.vh"
   `include "bw_dma.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam WORDS = 8;
 
@@ -214,7 +217,7 @@ module bw_dma_st (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_active <= 1'b0;
-      words_held <= 4'd0;
+      words_held  <= 4'd0;
     end else begin
       if (read_load) read_active <= 1'b1;
       else if (gen_step && gen_last) read_active <= 1'b0;
@@ -288,13 +291,13 @@ module bw_dma_st (
   assign beat_run_ready = !beat_active;
 
   wire need_word = !beat_odd && (words_left != 13'd0);
-  reg out_valid;
+  reg  out_valid;
   wire out_free = !out_valid || w_ready;
   wire beat_step = beat_active && out_free && len_valid && (!need_word || word_valid);
   wire last_beat = (beats_left == 14'd1);
   wire burst_end = (burst_pos == len_beats - 1'b1);
 
-  assign word_pop = beat_step && need_word;
+  assign word_pop  = beat_step && need_word;
   assign len_ready = beat_step && burst_end;
 
   wire [511:0] next_lo = beat_odd ? prev_word : cur_word;
@@ -307,13 +310,13 @@ module bw_dma_st (
   integer i;
   always @(*) begin
     for (i = 0; i < 32; i = i + 1)
-      strb[i] = ($signed(valid_left) > i) && (!first_beat || i >= offset);
+    strb[i] = !valid_left[19] && (valid_left[18:0] > i[18:0]) && (!first_beat || i[4:0] >= offset);
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beat_active <= 1'b0;
-      burst_pos <= 5'd0;
+      burst_pos   <= 5'd0;
     end else begin
       if (beat_load) beat_active <= 1'b1;
       else if (beat_step && last_beat) beat_active <= 1'b0;
@@ -333,13 +336,13 @@ module bw_dma_st (
       cur_word <= 512'd0;
       prev_word <= 512'd0;
     end else if (beat_step) begin
-      beat_odd <= !beat_odd;
+      beat_odd   <= !beat_odd;
       first_beat <= 1'b0;
       beats_left <= beats_left - 1'b1;
       valid_left <= valid_left - 20'd32;
       if (!beat_odd) begin
         prev_word <= cur_word;
-        cur_word <= next_hi;
+        cur_word  <= next_hi;
         if (need_word) words_left <= words_left - 1'b1;
       end
     end
@@ -365,9 +368,9 @@ module bw_dma_st (
   end
 
   assign w_valid = out_valid;
-  assign w_data = out_data;
-  assign w_strb = out_strb;
-  assign w_last = out_last;
+  assign w_data  = out_data;
+  assign w_strb  = out_strb;
+  assign w_last  = out_last;
 
   // FAULTS
   wire range_run = beat_load && (run_room != run_len);
@@ -379,7 +382,8 @@ module bw_dma_st (
   assign idle = !walk_busy && !burst_run_valid && !read_run_valid && !beat_run_valid && !bgen_busy &&
       !read_active && !beat_active && !out_valid && (words_held == 4'd0) && !len_valid;
 
-  wire unused_fifo = burst_fifo_ready | unused_data_ready | unused_order_in_ready | (|gen_index) |
-      (|gen_bytes) | (|beat_tag);
+  wire unused = burst_fifo_ready | unused_data_ready | unused_order_in_ready | (|gen_index) |
+      (|gen_bytes) | (|beat_tag) | (|beat_run[178:141]) | (|beat_run[99:0]) | (|gen_addr[23:13]) |
+      (|run_end[4:0]) | (|shifted[1023:256]);
 
 endmodule

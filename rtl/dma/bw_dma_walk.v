@@ -28,12 +28,16 @@ module bw_dma_walk (
     output busy
 );
 
+  // The shared include files define more names than this unit uses.
+  /* verilator lint_off UNUSEDPARAM */
   `include "bw_dma.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam ROOM_W = 36;  // signed, the range length is 32 bits
 
   // OPERATION STATE
   reg active;
   reg [2:0] tag;
-  reg [BW_DMA_XAW-1:0] limit;
   reg block;
   reg table_op;
   reg [4:0] sx;
@@ -55,6 +59,8 @@ module bw_dma_walk (
   reg [BW_DMA_XAW-1:0] plane_addr;
   reg [BW_DMA_WA_W-1:0] row_spm;
   reg [BW_DMA_WA_W-1:0] plane_spm;
+  reg [ROOM_W-1:0] room_row;
+  reg [ROOM_W-1:0] room_plane;
 
   wire row_wrap = (row == row_last);
   wire op_last_run = row_wrap && (plane == plane_last);
@@ -68,11 +74,13 @@ module bw_dma_walk (
 
   // RUN LENGTH AND IN-RANGE BYTES
   wire [BW_DMA_LEN_W-1:0] run_len = block ? {dy, 6'd0} : {4'd0, xcnt} + 1'b1;
-  wire [BW_DMA_XAW:0] room = {1'b0, limit} - {1'b0, row_addr};
-  wire room_neg = room[BW_DMA_XAW];
-  wire room_big = (room[BW_DMA_XAW-1:BW_DMA_LEN_W] != 0);
+  // Bytes left in the declared range from the row start, kept by subtracting
+  // the same steps as the address to avoid a wide subtract on the run path.
+  wire room_neg = room_row[ROOM_W-1];
+  wire room_big = (room_row[ROOM_W-2:BW_DMA_LEN_W] != 0);
   wire [BW_DMA_LEN_W-1:0] room_len = room_neg ? {BW_DMA_LEN_W{1'b0}} :
-      (room_big || room[BW_DMA_LEN_W-1:0] > run_len) ? run_len : room[BW_DMA_LEN_W-1:0];
+      (room_big || room_row[BW_DMA_LEN_W-1:0] > run_len) ? run_len : room_row[BW_DMA_LEN_W-1:0];
+  wire [ROOM_W-1:0] room_next_plane = room_plane - plane_step[ROOM_W-1:0];
   wire [8:0] first_row = block ? {row, 1'b0} : {1'b0, row};
 
   assign op_ready = !active && !stop;
@@ -112,7 +120,8 @@ module bw_dma_walk (
   always @(posedge clk) begin
     if (!active && op_valid) begin
       tag <= op_tag;
-      limit <= {2'd0, op_base} + {{(BW_DMA_XAW - 33) {1'b0}}, op_limit_len};
+      room_row <= {{(ROOM_W - 33) {1'b0}}, op_limit_len};
+      room_plane <= {{(ROOM_W - 33) {1'b0}}, op_limit_len};
       block <= op_block;
       table_op <= op_table;
       sx <= op_sx;
@@ -140,10 +149,13 @@ module bw_dma_walk (
         plane_addr <= plane_next_addr;
         row_spm <= plane_next_spm;
         plane_spm <= plane_next_spm;
+        room_row <= room_next_plane;
+        room_plane <= room_next_plane;
       end else begin
         row <= row + 1'b1;
         row_addr <= row_addr + row_step;
         row_spm <= row_spm + spm_row_step;
+        room_row <= room_row - row_step[ROOM_W-1:0];
       end
     end
   end

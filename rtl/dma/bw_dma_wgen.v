@@ -15,7 +15,10 @@ module bw_dma_wgen (
     output word_last
 );
 
+  // The shared include files define more names than this unit uses.
+  /* verilator lint_off UNUSEDPARAM */
   `include "bw_dma.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   wire [23:0] load_spm = run_desc[BW_RUN_SPM+:24];
   wire [17:0] load_len = run_desc[BW_RUN_LEN+:18];
@@ -87,11 +90,11 @@ module bw_dma_wgen (
         addr <= addr + sx_ext;
       end else if (!lane_wrap) begin
         addr <= addr + sx_ext;
-        col <= col + 1'b1;
+        col  <= col + 1'b1;
       end else if (!half) begin
         addr <= group_addr + sy_ext;
-        col <= col - 14'd3;
-        row <= row + 1'b1;
+        col  <= col - 14'd3;
+        row  <= row + 1'b1;
       end else begin
         addr <= group_addr + {sx_ext[21:0], 2'b00};
         group_addr <= group_addr + {sx_ext[21:0], 2'b00};

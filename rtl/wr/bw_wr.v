@@ -36,9 +36,13 @@ module bw_wr (
 
   input clk;
   input rst_n;
-  input [BW_JOB_W-1:0] job_cfg;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input [BW_JOB_W-1:0] job_cfg;  // the writer reads its bases and the SH degree only
+  /* verilator lint_on UNUSEDSIGNAL */
   input job_start;
-  input abort;
+  /* verilator lint_off SYMRSVDWORD */
+  input abort;  // name fixed by the unit port list
+  /* verilator lint_on SYMRSVDWORD */
   output idle;
   input wr_in_valid;
   output wr_in_ready;
@@ -67,16 +71,23 @@ module bw_wr (
   wire [34:0] rec_base_beat = job_cfg[BW_JOB_REC_BASE+5+:35];
   wire [34:0] tile_base_beat = job_cfg[BW_JOB_TILE_TAB_BASE+5+:35];
   wire [34:0] pix_base_beat = job_cfg[BW_JOB_PIX_TAB_BASE+5+:35];
-  wire [1:0] sh_degree = job_cfg[BW_JOB_SH_DEG+:BW_JOB_SH_DEG_W];
-  wire [2:0] record_beats = (sh_degree == 2'd3) ? 3'd6 : (sh_degree == 2'd2) ? 3'd4 : 3'd2;
-  wire [5:0] sh_keep = (sh_degree == 2'd3) ? 6'd48 : (sh_degree == 2'd2) ? 6'd27 :
-      (sh_degree == 2'd1) ? 6'd12 : 6'd3;
+  wire [ 1:0] sh_degree = job_cfg[BW_JOB_SH_DEG+:BW_JOB_SH_DEG_W];
+
+  // The degree is static for a job and the first item comes long after the
+  // start, so its decode is registered off the job bus.
+  reg  [ 2:0] record_beats;
+  reg  [ 5:0] sh_keep;
+  always @(posedge clk) begin
+    record_beats <= (sh_degree == 2'd3) ? 3'd6 : (sh_degree == 2'd2) ? 3'd4 : 3'd2;
+    sh_keep <= (sh_degree == 2'd3) ? 6'd48 : (sh_degree == 2'd2) ? 6'd27 :
+        (sh_degree == 2'd1) ? 6'd12 : 6'd3;
+  end
 
   // RECORD IMAGE
-  reg [1535:0] record_image;
+  reg [2047:0] record_image;  // padded so every step index is in range
   integer j;
   always @(*) begin
-    record_image = {{(1536 - BW_GREC_W) {1'b0}}, wr_in_rec};
+    record_image = {{(2048 - BW_GREC_W) {1'b0}}, wr_in_rec};
     for (j = 0; j < SH_COEFS; j = j + 1) begin
       if (j >= sh_keep) record_image[BW_GREC_SH+16*j+:16] = 16'd0;
     end
@@ -93,7 +104,6 @@ module bw_wr (
 
   // CHUNK FOR THIS STEP
   wire is_record = (wr_in_kind == BW_WR_RECORD);
-  wire is_alias = (wr_in_kind == BW_WR_ALIAS);
   wire is_tile = (wr_in_kind == BW_WR_TILE_END);
   wire is_flush = (wr_in_kind == BW_WR_FLUSH);
   wire record_data_step = is_record && (step < record_beats);
@@ -109,17 +119,17 @@ module bw_wr (
   reg [255:0] next_data;
   always @(*) begin
     if (record_data_step) begin
-      next_beat = record_beat + {32'd0, step};
+      next_beat  = record_beat + {32'd0, step};
       next_lanes = 8'hff;
-      next_data = record_image[256*step+:256];
+      next_data  = record_image[256*step+:256];
     end else if (is_tile) begin
-      next_beat = tile_beat;
+      next_beat  = tile_beat;
       next_lanes = 8'b0000_0011 << {wr_in_aux[1:0], 1'b0};
-      next_data = {4{tile_count, tile_first}};
+      next_data  = {4{tile_count, tile_first}};
     end else begin
-      next_beat = pix_beat;
+      next_beat  = pix_beat;
       next_lanes = 8'b0000_0001 << wr_in_pix[2:0];
-      next_data = {8{pix_value}};
+      next_data  = {8{pix_value}};
     end
   end
 
@@ -132,12 +142,18 @@ module bw_wr (
   wire chunk_free = !chunk_valid || chunk_ready;
   wire comb_empty;
 
-  wire send = wr_in_valid && !is_flush && chunk_free && !abort;
+  reg alive;  // low in reset so no item is taken
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) alive <= 1'b0;
+    else alive <= 1'b1;
+  end
+
+  wire send = alive && wr_in_valid && !is_flush && chunk_free && !abort;
   wire flush_done = wr_in_valid && is_flush && flushing && !chunk_valid && comb_empty &&
       (writes_out == 8'd0) && !abort;
   wire item_done = send && last_step;
 
-  assign wr_in_ready = abort || item_done || flush_done;
+  assign wr_in_ready = alive && (abort || item_done || flush_done);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -153,9 +169,9 @@ module bw_wr (
 
   always @(posedge clk) begin
     if (send) begin
-      chunk_beat <= next_beat;
+      chunk_beat  <= next_beat;
       chunk_lanes <= next_lanes;
-      chunk_data <= next_data;
+      chunk_data  <= next_data;
     end
   end
 
@@ -180,7 +196,7 @@ module bw_wr (
       if (send) step <= last_step ? 3'd0 : step + 1'b1;
       if (item_done && is_record) begin
         record_count <= record_count + 1'b1;
-        record_beat <= record_beat + {32'd0, record_beats};
+        record_beat  <= record_beat + {32'd0, record_beats};
       end
       if (item_done && is_tile) tile_first <= record_count;
       if (flush_done) flushing <= 1'b0;
@@ -227,7 +243,7 @@ module bw_wr (
       flush_done_q <= 1'b0;
       flush_resp_q <= 2'b00;
     end else begin
-      writes_out <= writes_out + (aw_valid && wr_aw_ready) - wr_b_valid;
+      writes_out   <= writes_out + (aw_valid && wr_aw_ready) - wr_b_valid;
       flush_done_q <= flush_done;
       if (flush_done) begin
         flush_resp_q <= resp_acc;

@@ -10,7 +10,7 @@ module bw_wr_comb (
     input [7:0] chunk_lanes,  // 32-bit lanes written
     input [255:0] chunk_data,
 
-    input flush,  // queue every open line
+    input  flush,  // queue every open line
     output empty,  // no line held or being sent
 
     output aw_valid,
@@ -61,7 +61,7 @@ module bw_wr_comb (
         hit_line = l[2:0];
       end
       if (state[l] == FREE) begin
-        any_free = 1'b1;
+        any_free  = 1'b1;
         free_line = l[2:0];
       end
     end
@@ -97,24 +97,26 @@ module bw_wr_comb (
   reg [2:0] send_turn;
   reg queued_any;
   reg [2:0] queued_line;
+  reg [2:0] send_index;
   always @(*) begin
-    queued_any = 1'b0;
+    queued_any  = 1'b0;
     queued_line = 3'd0;
-    for (l = 2 * LINES - 1; l >= 0; l = l - 1) begin
-      if (l >= send_turn && l < send_turn + LINES && state[l%LINES] == QUEUED) begin
-        queued_any = 1'b1;
-        queued_line = l[2:0];
+    for (l = LINES - 1; l >= 0; l = l - 1) begin
+      send_index = send_turn + l[2:0];
+      if (state[send_index] == QUEUED) begin
+        queued_any  = 1'b1;
+        queued_line = send_index;
       end
     end
   end
 
   reg [15:0] beat_used;
-  reg [3:0] first_beat;
-  reg [3:0] last_beat;
+  reg [ 3:0] first_beat;
+  reg [ 3:0] last_beat;
   always @(*) begin
     for (b = 0; b < 16; b = b + 1) beat_used[b] = (mask[queued_line][8*b+:8] != 8'd0);
     first_beat = 4'd0;
-    last_beat = 4'd0;
+    last_beat  = 4'd0;
     for (b = 15; b >= 0; b = b - 1) if (beat_used[b]) first_beat = b[3:0];
     for (b = 0; b < 16; b = b + 1) if (beat_used[b]) last_beat = b[3:0];
   end
@@ -128,11 +130,11 @@ module bw_wr_comb (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       aw_valid_q <= 1'b0;
-      send_turn <= 3'd0;
+      send_turn  <= 3'd0;
     end else begin
       if (aw_load) begin
         aw_valid_q <= 1'b1;
-        send_turn <= queued_line + 1'b1;
+        send_turn  <= queued_line + 1'b1;
       end else if (aw_ready) begin
         aw_valid_q <= 1'b0;
       end
@@ -142,13 +144,13 @@ module bw_wr_comb (
   always @(posedge clk) begin
     if (aw_load) begin
       aw_addr_q <= {tag[queued_line], first_beat, 5'd0};
-      aw_len_q <= last_beat - first_beat;
+      aw_len_q  <= last_beat - first_beat;
     end
   end
 
   assign aw_valid = aw_valid_q;
-  assign aw_addr = aw_addr_q;
-  assign aw_len = aw_len_q;
+  assign aw_addr  = aw_addr_q;
+  assign aw_len   = aw_len_q;
 
   // W JOBS
   wire job_valid;
@@ -257,28 +259,28 @@ module bw_wr_comb (
     if (!rst_n) begin
       for (l = 0; l < LINES; l = l + 1) begin
         state[l] <= FREE;
-        mask[l] <= 128'd0;
+        mask[l]  <= 128'd0;
       end
       for (l = 0; l < LINES; l = l + 1) rank[l] <= l[2:0];
     end else begin
       for (l = 0; l < LINES; l = l + 1) begin
-        if (write && write_line == l) rank[l] <= 3'd0;
+        if (write && write_line == l[2:0]) rank[l] <= 3'd0;
         else if (write && rank[l] < rank[write_line]) rank[l] <= rank[l] + 1'b1;
       end
       for (l = 0; l < LINES; l = l + 1) begin
         if (abort && state[l] != SENDING) begin
           state[l] <= FREE;
-          mask[l] <= 128'd0;
-        end else if (job_take && job_line == l) begin
+          mask[l]  <= 128'd0;
+        end else if (job_take && job_line == l[2:0]) begin
           state[l] <= FREE;
-          mask[l] <= 128'd0;
-        end else if (aw_load && queued_line == l) begin
+          mask[l]  <= 128'd0;
+        end else if (aw_load && queued_line == l[2:0]) begin
           state[l] <= SENDING;
-        end else if (write && write_line == l) begin
+        end else if (write && write_line == l[2:0]) begin
           mask[l] <= mask_next;
           if (line_full || flush) state[l] <= QUEUED;
           else state[l] <= OPEN;
-        end else if ((flush || (need_victim && victim_any && victim == l)) && state[l] == OPEN) begin
+        end else if ((flush || (need_victim && victim_any && victim == l[2:0])) && state[l] == OPEN) begin
           state[l] <= QUEUED;
         end
       end

@@ -1,4 +1,3 @@
-// AXI4 slave memory for the DMA unit test: random latency, backpressure and reordering.
 module dma_axi_mem #(
     parameter logic [39:0] WIN_BASE = 40'h12_3450_0000,
     parameter int WIN_BEATS = 8192,

@@ -1,11 +1,4 @@
 #!/usr/bin/env python3
-"""Case generator and reference model for the DMA unit test.
-
-The model follows the DMA load and store section of the interface
-specification: byte mapping, BLOCK padding, table loads, range checks and
-AXI error reporting. It writes hex files that the testbench loads.
-"""
-
 import argparse
 import os
 
@@ -180,17 +173,18 @@ def make_ops(rng, n, mem, dram_alloc, load_spm, store_spm_hi):
         return base
 
     kinds = ["load1", "load2", "load3", "loadblk", "table", "store1", "store2", "store3",
-             "storeblk", "parity", "skip", "range_dram", "range_spm", "slverr", "decerr"]
+             "storeblk", "parity", "skip", "range_dram", "range_spm", "slverr", "decerr",
+             "load_4k", "store_4k"]
     for i in range(n):
         kind = kinds[i % len(kinds)] if i < len(kinds) else kinds[int(rng.integers(len(kinds)))]
         stream = int(rng.integers(4))
         op = None
         if kind in ("load1", "load2", "load3", "store1", "store2", "store3", "range_dram",
-                    "range_spm", "slverr", "skip"):
+                    "range_spm", "slverr", "skip", "load_4k", "store_4k"):
             store = kind.startswith("store") or (kind in ("range_spm", "slverr") and
                                                  bool(rng.integers(2)))
             nx = int(rng.integers(1, 700))
-            ny = 1 if kind.endswith("1") else int(rng.integers(1, 5))
+            ny = 1 if kind.endswith("1") or kind.endswith("4k") else int(rng.integers(1, 5))
             nz = int(rng.integers(2, 4)) if kind.endswith("3") else 1
             sx = int(rng.integers(1, 3))
             nw = (nx + 63) // 64
@@ -200,9 +194,18 @@ def make_ops(rng, n, mem, dram_alloc, load_spm, store_spm_hi):
             dz = (ny * dy * 64 + 511) // 512 + int(rng.integers(0, 2))
             extent_dram = 512 * dz * (nz - 1) + 64 * dy * (ny - 1) + nx + 64
             extent_spm = sz * (nz - 1) + sy * (ny - 1) + sx * (nw - 1) + 1
-            if kind == "slverr":
-                base = WIN_BASE + SLV_LO - int(rng.integers(32, 300)) - (nx // 2)
-                base = max(base, WIN_BASE + SLV_LO - 1500)
+            if kind == "slverr" and store:
+                # writes inside the error region change nothing, so these may overlap
+                base = WIN_BASE + SLV_LO + int(rng.integers(0, 1000))
+            elif kind == "slverr":
+                # reads start just below the error region and run into it
+                base = WIN_BASE + SLV_LO - int(rng.integers(1, min(nx, 300) + 1))
+            elif kind.endswith("4k"):
+                # a run that starts just below a 4 KB boundary and crosses it
+                start = dram_alloc.take(extent_dram + 4096, 4096)
+                if start is None:
+                    break
+                base = WIN_BASE + start + 4096 - int(rng.integers(1, 200))
             else:
                 start = dram_alloc.take(extent_dram + 64, 1)
                 if start is None:
@@ -294,8 +297,6 @@ def hexline(value, digits):
 def perf_ops():
     """One 64 KB load and one 64 KB store on different streams, aligned."""
     load = Op(False, 0, WIN_BASE + 0x1000, 0x10000, 0, 1024, 16384, ny=4, dy=256, sx=1, sy=256)
-    if os.environ.get("PERF_LOAD_ONLY"):
-        return [load]
     store = Op(True, 1, WIN_BASE + 0x20000, 0x10000, 4096, 1024, 16384, ny=4, dy=256, sx=1,
                sy=256)
     return [load, store]
@@ -415,6 +416,16 @@ def write_case(out, seed, nops, perf=False):
     with open(os.path.join(out, "ops.hex"), "w") as f:
         for op, fault in zip(ops, faults):
             f.write(hexline((fault << 260) | (int(op.skip) << 256) | op.desc(), 67) + "\n")
+    with open(os.path.join(out, "regions.hex"), "w") as f:
+        for op in ops:
+            # destination of each operation, dropped from the comparison if it is aborted
+            if op.store:
+                lo = max(0, op.dram_base - WIN_BASE)
+                hi = min(WIN_SIZE, op.dram_base + op.dram_len - WIN_BASE)
+                f.write("{:08x}{:08x}{:04x}{:04x}0\n".format(lo, max(lo, hi), 0, 0))
+            else:
+                f.write("{:08x}{:08x}{:04x}{:04x}{:x}\n".format(
+                    0, 0, op.spm_base, op.spm_base + op.spm_len, int(op.table)))
     with open(os.path.join(out, "fetch_req.hex"), "w") as f:
         for addr, beats in fetches:
             f.write(hexline((addr << 8) | beats, 12) + "\n")

@@ -1,4 +1,3 @@
-// Unit testbench of bw_dma against cases from the reference model.
 `timescale 1ns / 1ps
 module tb_dma;
 
@@ -286,7 +285,6 @@ module tb_dma;
   logic [255:0] table_words[512];
   always @(posedge clk) begin
     if (rst_n && hyp_wr_valid) table_words[hyp_wr_addr] <= hyp_wr_data;
-    if (hyp_wr_valid && $test$plusargs("trace")) $display("%0d table %0d tag %0d op %0d", cycle, hyp_wr_addr, dut.table_done_tag, tag_op[dut.table_done_tag]);
   end
 
   // CASE DATA
@@ -303,6 +301,9 @@ module tb_dma;
   logic [511:0] spm_exp[SPM_WORDS];
   logic [63:0] spm_care[SPM_WORDS];
   logic [255:0] table_exp[512];
+  logic [99:0] regions[256];
+  logic [255:0] op_aborted = '0;
+  int aborted = 0;
 
   task automatic fail(input string msg);
     $display("ERROR: ", "%s", msg);
@@ -483,12 +484,6 @@ module tb_dma;
     end
   end
 
-  always @(posedge clk) begin
-    if ($test$plusargs("trace") && axi_wvalid && axi_wready)
-      $display("%0d DMA W rec %b last %b strb %h st_w_valid %b wr_w_valid %b", cycle, dut.order_rec,
-               axi_wlast, axi_wstrb, dut.st_w_valid, wr_w_valid);
-  end
-
   // STREAMING RATE
   longint first_r = -1;
   longint last_r = 0;
@@ -549,11 +544,25 @@ module tb_dma;
       if (!idle) fail("no idle within 20000 cycles of abort");
       checks++;
       if (!mem.quiet()) fail("bursts still open at idle after abort");
-      $display("abort at cycle %0d: idle after %0d cycles, %0d of %0d operations retired",
-               abort_at, waited, retired, counts[0]);
+
+      // Operations issued and not retired are dropped, and their destinations
+      // leave the comparison. The one being presented has not been issued.
+      for (int t = 0; t < 8; t++) begin
+        if (tag_busy[t] && !(op_valid && op_tag == 3'(t))) begin
+          op_aborted[tag_op[t]] = 1'b1;
+          tag_busy[t] = 1'b0;
+          aborted++;
+        end
+      end
+      for (int q = 0; q < 4; q++) begin
+        int keep[$];
+        keep.delete();
+        foreach (stream_q[q][k]) if (!op_aborted[stream_q[q][k]]) keep.push_back(stream_q[q][k]);
+        stream_q[q] = keep;
+      end
+      $display("abort at cycle %0d: idle after %0d cycles, %0d operations dropped, %0d retired",
+               abort_at, waited, aborted, retired);
       abort = 1'b0;
-      $display("dma: %0d passed, %0d failed", checks - failures, failures);
-      $finish;
     end
     if (reset_at > 0) begin
       wait (cycle == reset_at);
@@ -576,6 +585,15 @@ module tb_dma;
   // FINAL COMPARISON
   task automatic compare();
     int bad;
+    logic skip_table;
+    skip_table = 1'b0;
+    for (int i = 0; i < counts[0]; i++) begin
+      if (op_aborted[i]) begin
+        for (int a = regions[i][99:68]; a < regions[i][67:36]; a++) dram_care[a>>5][a&31] = 1'b0;
+        for (int w = regions[i][35:20]; w < regions[i][19:4]; w++) spm_care[w] = '0;
+        if (regions[i][3:0] != 0) skip_table = 1'b1;
+      end
+    end
     bad = 0;
     for (int w = 0; w < WIN_BEATS; w++) begin
       for (int b = 0; b < 32; b++) begin
@@ -604,7 +622,7 @@ module tb_dma;
     if (bad != 0) fail($sformatf("%0d scratchpad bytes differ", bad));
     bad = 0;
     for (int w = 0; w < 512; w++) begin
-      if (table_words[w] !== table_exp[w]) begin
+      if (!skip_table && table_words[w] !== table_exp[w]) begin
         if (bad < 4) $display("table word %0d: %h expected %h", w, table_words[w], table_exp[w]);
         bad++;
       end
@@ -644,6 +662,7 @@ module tb_dma;
     $readmemh({dir, "/spm_exp.hex"}, spm_exp);
     $readmemh({dir, "/spm_care.hex"}, spm_care);
     $readmemh({dir, "/table_exp.hex"}, table_exp);
+    $readmemh({dir, "/regions.hex"}, regions);
     for (int w = 0; w < 512; w++) table_words[w] = '0;
 
     wait_cycles(5);
@@ -660,7 +679,7 @@ module tb_dma;
 
     fork
       begin
-        while (retired < counts[0] || fetch_beats_seen < counts[2] || fills_done < counts[3] ||
+        while (retired + aborted < counts[0] || fetch_beats_seen < counts[2] || fills_done < counts[3] ||
                wr_done < counts[4] || !idle)
           @(posedge clk);
       end

@@ -3,8 +3,17 @@ UNIT_TESTS += test-dma
 DMA_SOURCES := rtl/common/bw_fifo.v rtl/common/bw_ram_1r1w.v $(shell cat rtl/dma/dma.f) \
 	$(wildcard dv/sva/bw_dma_chk.sv) dv/unit/dma/dma_axi_mem.sv dv/unit/dma/tb_dma.sv
 DMA_BUILD := $(BUILD)/dma
-# case seed : latency min : latency max : AXI stall percent : scratchpad stall percent
-DMA_RUNS := 1:60:400:20:20 2:60:60:0:0 3:400:400:40:10 4:60:400:30:50 5:100:300:10:30 6:60:400:60:60
+# seed : latency min : latency max : AXI stall % : scratchpad stall % : options
+# Options: perf (one long load and store), min_rd_rate and min_wr_rate in hundredths
+# of a beat per cycle, reorder (% of read responses picked out of order, default 100),
+# abort_at and reset_at (cycle of an abort or reset in mid-traffic). After an abort the run
+# goes on with the remaining operations and drops only the aborted ones from the comparison. Each run goes through
+# Verilator and through the team simulator from a random start state.
+DMA_RUNS := 1:60:400:20:20:- 2:60:60:0:0:- 3:400:400:40:10:- 4:60:400:30:50:- \
+	5:100:300:10:30:- 6:60:400:60:60:- 11:60:400:20:20:reorder=0 \
+	7:400:400:0:0:perf,reorder=10,min_rd_rate=95 8:60:60:0:0:perf,min_rd_rate=95,min_wr_rate=95 \
+	9:60:400:20:20:abort_at=3000 12:60:400:50:50:abort_at=900 14:60:400:20:20:abort_at=1500 \
+	10:60:400:20:20:reset_at=2500 13:60:400:20:20:reset_at=700
 
 .PHONY: test-dma
 test-dma: $(PY)
@@ -12,8 +21,16 @@ test-dma: $(PY)
 	verilator $(VL_FLAGS) -j 8 -Wno-lint -Wno-style --top-module tb_dma -Mdir $(DMA_BUILD)/obj $(DMA_SOURCES) -o tb_dma > $(DMA_BUILD)/build.log 2>&1 || (cat $(DMA_BUILD)/build.log; exit 1)
 	@pass=0; fail=0; for r in $(DMA_RUNS); do \
 	  set -- $$(echo $$r | tr ':' ' '); \
-	  $(PY) dv/unit/dma/dma_ref.py --out $(DMA_BUILD)/case$$1 --seed $$1 --ops 60 > /dev/null || { fail=$$((fail+1)); continue; }; \
-	  if $(DMA_BUILD)/obj/tb_dma $(VL_RUN_FLAGS) +case=$(DMA_BUILD)/case$$1 +seed=$$1 +lat_min=$$2 +lat_max=$$3 +stall=$$4 +spm_stall=$$5 > $(DMA_BUILD)/run$$1.log 2>&1 \
+	  gen=""; case "$$6" in *perf*) gen="--perf";; esac; \
+	  extra=$$(echo "$$6" | tr ',' '\n' | grep -v -e '^perf$$' -e '^-$$' | sed 's/^/+/' | tr '\n' ' '); \
+	  $(PY) dv/unit/dma/dma_ref.py --out $(DMA_BUILD)/case$$1 --seed $$1 --ops 60 $$gen > /dev/null || { fail=$$((fail+1)); continue; }; \
+	  args="+case=$(DMA_BUILD)/case$$1 +seed=$$1 +lat_min=$$2 +lat_max=$$3 +stall=$$4 +spm_stall=$$5 $$extra"; \
+	  if $(DMA_BUILD)/obj/tb_dma $(VL_RUN_FLAGS) $$args > $(DMA_BUILD)/run$$1.log 2>&1 \
 	     && grep -q "dma: [0-9]* passed, 0 failed" $(DMA_BUILD)/run$$1.log; then pass=$$((pass+1)); \
-	  else fail=$$((fail+1)); echo "run $$r failed, see $(DMA_BUILD)/run$$1.log"; grep -m8 -E "Error|error|differ|expected" $(DMA_BUILD)/run$$1.log; fi; \
+	  else fail=$$((fail+1)); echo "run $$r failed, see $(DMA_BUILD)/run$$1.log"; grep -m8 -E "ERROR|Error|differ|expected" $(DMA_BUILD)/run$$1.log; fi; \
+	  if $(call sim_run_rand,-Irtl/include $(DMA_SOURCES) $$args,tb_dma,$$1,bw_dma) > $(DMA_BUILD)/sim$$1.log 2>&1 \
+	     && grep -q "dma: [0-9]* passed, 0 failed" $(DMA_BUILD)/sim$$1.log; then pass=$$((pass+1)); \
+	  else fail=$$((fail+1)); echo "run $$r failed in the simulator, see $(DMA_BUILD)/sim$$1.log"; grep -m8 -E "ERROR|Error|differ|expected" $(DMA_BUILD)/sim$$1.log; fi; \
+	  case "$$6" in *perf*) grep -h "beats per cycle" $(DMA_BUILD)/run$$1.log | sed "s/^/  run $$1: /";; esac; \
+	  grep -h -E "abort at|reset at" $(DMA_BUILD)/run$$1.log | sed "s/^/  run $$1: /"; \
 	done; echo "dma: $$pass passed, $$fail failed"; test $$fail -eq 0

@@ -1,4 +1,3 @@
-// Unit testbench of bw_wr against cases from the reference model.
 `timescale 1ns / 1ps
 module tb_wr;
 
@@ -164,7 +163,8 @@ module tb_wr;
         outstanding--;
       end
       wr_aw_ready <= ($urandom_range(99) >= stall_pct);
-      wr_w_ready <= ($urandom_range(99) >= stall_pct);
+      // The DMA passes data only for a burst whose address it has sent.
+      wr_w_ready <= ($urandom_range(99) >= stall_pct) && (aws.size() != 0);
     end
   end
 
@@ -211,6 +211,37 @@ module tb_wr;
       wr_in_valid = 1'b0;
     end
   endtask
+
+  // ABORT IN MID-TRAFFIC
+  int abort_at = 0;
+  initial begin
+    int waited;
+    if ($value$plusargs("abort_at=%d", abort_at)) begin
+      wait (cycle == abort_at);
+      @(negedge clk);
+      abort = 1'b1;
+      waited = 0;
+      @(negedge clk);
+      while (!idle && waited < 20000) begin
+        @(negedge clk);
+        waited++;
+      end
+      checks++;
+      if (!idle) begin
+        $display("ERROR: no idle within 20000 cycles of abort");
+        failures++;
+      end
+      checks++;
+      if (aws.size() != 0 || beat != 0 || outstanding != 0) begin
+        $display("ERROR: idle with %0d bursts open and %0d responses due", aws.size(), outstanding);
+        failures++;
+      end
+      $display("abort at cycle %0d: idle after %0d cycles, %0d bursts sent", abort_at, waited,
+               bursts);
+      $display("wr: %0d passed, %0d failed", checks - failures, failures);
+      $finish;
+    end
+  end
 
   initial begin
     repeat (2000000) @(posedge clk);

@@ -1,10 +1,4 @@
 #!/usr/bin/env python3
-"""Case generator and reference model for the record writer unit test.
-
-Items follow the writer input section of the layouts specification, and the
-expected memory image follows its record, tile table and pixel table layouts.
-"""
-
 import argparse
 import os
 
@@ -30,7 +24,6 @@ def tiles(width, height, side):
 def make_case(seed):
     rng = np.random.default_rng(seed)
     degree = seed % 4
-    lines = {0: 1, 1: 1, 2: 2, 3: 3}[degree]
     width = int(rng.integers(5, 41))
     height = int(rng.integers(5, 33))
     side = int(rng.choice([4, 8, 16, 32]))
@@ -40,11 +33,9 @@ def make_case(seed):
     if seed % 5 == 4:
         pix_base = SLV_LO - 0x400
     items = []
-    flush_windows = []
     record = 0
     slot = 0
-    for t, (x0, y0, w, h) in enumerate(tiles(width, height, side)):
-        first = record
+    for t, (_, _, w, h) in enumerate(tiles(width, height, side)):
         slots = list(range(slot, slot + w * h))
         slot += w * h
         full = rng.integers(3) == 0 or len(slots) <= 4

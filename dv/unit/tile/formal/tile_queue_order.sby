@@ -1,0 +1,20 @@
+[tasks]
+t4
+t8
+
+[options]
+mode bmc
+t4: depth 48
+t8: depth 112
+
+[engines]
+abc bmc3
+
+[script]
+t4: read_slang -D FORMAL -G LOG2T=2 tile_queue_order.sv bw_tile_queue.v --top tile_queue_order
+t8: read_slang -D FORMAL -G LOG2T=3 tile_queue_order.sv bw_tile_queue.v --top tile_queue_order
+prep -flatten -top tile_queue_order
+
+[files]
+tile_queue_order.sv
+../../../../rtl/tile/bw_tile_queue.v

@@ -1,0 +1,40 @@
+UNIT_TESTS += test-tile
+
+TILE_DIR := $(BUILD)/tile
+TILE_RTL := $(wildcard rtl/common/*.v rtl/tile/*.v)
+
+.PHONY: test-tile
+
+$(TILE_DIR)/tb: $(TILE_RTL) dv/unit/tile/tb_tile.sv dv/sva/bw_tile_chk.sv
+	mkdir -p $(TILE_DIR)
+	verilator $(VL_FLAGS) -Mdir $(TILE_DIR)/obj -f rtl/common/common.f -f rtl/tile/tile.f \
+	  dv/unit/tile/tb_tile.sv dv/sva/bw_tile_chk.sv --top-module tb_tile -o ../tb > $(TILE_DIR)/build.log 2>&1
+
+$(TILE_DIR)/minimal: $(TILE_RTL) dv/unit/tile/tb_tile.sv dv/sva/bw_tile_chk.sv
+	mkdir -p $(TILE_DIR)
+	verilator $(VL_FLAGS) -DBW_NO_SAES -Mdir $(TILE_DIR)/obj_minimal -f rtl/common/common.f -f rtl/tile/tile.f \
+	  dv/unit/tile/tb_tile.sv dv/sva/bw_tile_chk.sv --top-module tb_tile -o ../minimal > $(TILE_DIR)/minimal.log 2>&1
+
+$(TILE_DIR)/vectors.txt: dv/unit/tile/tile_ref.py dv/unit/tile/gen_tile_vectors.py | venv
+	mkdir -p $(TILE_DIR)
+	$(PY) dv/unit/tile/gen_tile_vectors.py --seed 1 --out $@
+
+$(TILE_DIR)/minimal.txt: dv/unit/tile/tile_ref.py dv/unit/tile/gen_tile_vectors.py | venv
+	mkdir -p $(TILE_DIR)
+	$(PY) dv/unit/tile/gen_tile_vectors.py --seed 2 --no-saes --out $@
+
+test-tile: $(TILE_DIR)/tb $(TILE_DIR)/minimal $(TILE_DIR)/vectors.txt $(TILE_DIR)/minimal.txt
+	@set -o pipefail; status=0; rm -f $(TILE_DIR)/results.txt; \
+	for run in "tb +vectors=$(TILE_DIR)/vectors.txt +seed=1 +ready=100" \
+	           "tb +vectors=$(TILE_DIR)/vectors.txt +seed=2 +ready=50" \
+	           "tb +vectors=$(TILE_DIR)/vectors.txt +seed=3 +ready=15" \
+	           "minimal +vectors=$(TILE_DIR)/minimal.txt +seed=4 +ready=60"; do \
+	  $(TILE_DIR)/$$run $(VL_RUN_FLAGS) | tee -a $(TILE_DIR)/results.txt | grep -E "FAIL|passed|Assert|rror" || status=1; \
+	done; \
+	$(call sim_run,-Irtl/include -f rtl/common/common.f -f rtl/tile/tile.f dv/unit/tile/tb_tile.sv \
+	  dv/sva/bw_tile_chk.sv +vectors=$(TILE_DIR)/vectors.txt +ready=40,tb_tile,5) 2>&1 \
+	  | tee -a $(TILE_DIR)/results.txt | grep -E "FAIL|passed|rror" || status=1; \
+	awk -v status=$$status '/: [0-9]+ passed, [0-9]+ failed/ {p += $$(NF-3); f += $$(NF-1); n++} \
+	  /Assertion failed|%Error/ {f++} \
+	  END {if (n != 5) f++; printf "test-tile: %d passed, %d failed\n", p, f; exit (f > 0 || status != 0)}' \
+	  $(TILE_DIR)/results.txt

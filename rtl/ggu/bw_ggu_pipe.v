@@ -1,0 +1,382 @@
+// One Gaussian conversion pipeline: six stages of sixteen cycles each.
+module bw_ggu_pipe #(
+    parameter HAS_SH23 = 1
+) (
+    input  wire          clk,
+    input  wire          rst_n,
+    input  wire          en,
+    input  wire          flush,
+    input  wire [   3:0] phase,      // local phase, stages shift after 15
+    input  wire          in_valid,
+    input  wire [1090:0] in_item,    // {row, pix, depth, y, x}
+    input  wire [  31:0] inv_fx,
+    input  wire [  31:0] inv_fy,
+    input  wire [  64:0] neg_cx,
+    input  wire [  64:0] neg_cy,
+    input  wire [ 287:0] rot,
+    input  wire [ 194:0] trans,
+    input  wire          cam_nan,
+    input  wire [ 431:0] view,
+    input  wire [  31:0] thresh,
+    input  wire [   1:0] degree,
+    output reg           out_valid,
+    output reg  [1087:0] out_rec,
+    output reg  [  16:0] out_pix,
+    output reg           out_fault,
+    output wire          busy
+);
+
+  wire          shift = en && (phase == 4'd15);
+
+  // STAGE 1: BACK-PROJECTION, QUATERNION, OPACITY
+  reg           s1_valid;
+  reg  [   8:0] s1_x;
+  reg  [   8:0] s1_y;
+  reg  [  31:0] s1_depth;
+  reg  [  16:0] s1_pix;
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg  [1023:0] s1_row;  // values 24 to 31 of word 1 are not part of the row
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [  64:0] s1_p_x;
+  wire [  64:0] s1_p_y;
+  wire [ 194:0] s1_partial;
+  wire [ 773:0] s1_forms;
+  wire [  83:0] s1_norm;
+  wire          s1_degenerate;
+  wire          s1_depth_nan = (s1_depth[30:23] == 8'hFF);
+
+  bw_ggu_backproj u_backproj (
+      .clk    (clk),
+      .en     (en),
+      .phase  (phase),
+      .x      (s1_x),
+      .y      (s1_y),
+      .depth  (s1_depth),
+      .inv_fx (inv_fx),
+      .inv_fy (inv_fy),
+      .neg_cx (neg_cx),
+      .neg_cy (neg_cy),
+      .rot    (rot),
+      .trans  (trans),
+      .p_x    (s1_p_x),
+      .p_y    (s1_p_y),
+      .partial(s1_partial)
+  );
+
+  bw_ggu_quat u_quat (
+      .quat      (s1_row[63:0]),
+      .thresh    (thresh),
+      .forms     (s1_forms),
+      .norm      (s1_norm),
+      .degenerate(s1_degenerate)
+  );
+
+  wire [31:0] logit;
+  wire [31:0] exp_y;
+  wire [31:0] sum_y;
+  wire [31:0] sig_y;
+  wire        exp_valid;
+  wire        sum_valid;
+  wire        sig_valid;
+  reg  [31:0] s1_opacity;
+
+  bw_fp16_to_fp32 u_widen (
+      .a(s1_row[127:112]),
+      .y(logit)
+  );
+
+  bw_fp32_exp u_exp (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .en       (en),
+      .in_valid (phase == 4'd0),
+      .a        ({~logit[31], logit[30:0]}),
+      .out_valid(exp_valid),
+      .y        (exp_y)
+  );
+
+  bw_fp32_add u_add (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .en       (en),
+      .in_valid (exp_valid),
+      .a        (32'h3F80_0000),
+      .b        (exp_y),
+      .out_valid(sum_valid),
+      .y        (sum_y)
+  );
+
+  bw_fp32_recip u_recip (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .en       (en),
+      .in_valid (sum_valid),
+      .a        (sum_y),
+      .out_valid(sig_valid),
+      .y        (sig_y)
+  );
+
+  always @(posedge clk) begin
+    if (en && sig_valid) s1_opacity <= sig_y;
+  end
+
+  // STAGE 2: EXTRINSICS, DIVISION
+  reg          s2_valid;
+  reg  [ 64:0] s2_p_x;
+  reg  [ 64:0] s2_p_y;
+  reg  [194:0] s2_partial;
+  reg          s2_nan;
+  reg  [773:0] s2_forms;
+  reg  [ 83:0] s2_norm;
+  reg          s2_degenerate;
+  reg  [ 31:0] s2_opacity;
+  reg  [ 47:0] s2_scale;
+  reg  [767:0] s2_sh;
+  reg  [ 16:0] s2_pix;
+  wire [ 95:0] s2_position;
+  wire [431:0] s2_quotient;
+
+  bw_ggu_extrinsic u_extrinsic (
+      .clk     (clk),
+      .en      (en),
+      .phase   (phase),
+      .p_x     (s2_p_x),
+      .p_y     (s2_p_y),
+      .partial (s2_partial),
+      .rot     (rot),
+      .nan_out (s2_nan),
+      .position(s2_position)
+  );
+
+  bw_ggu_div u_div (
+      .clk     (clk),
+      .en      (en),
+      .phase   (phase),
+      .forms   (s2_forms),
+      .norm    (s2_norm),
+      .quotient(s2_quotient)
+  );
+
+  localparam [431:0] IDENTITY = {
+    48'h1000_0000_0000, 144'd0, 48'h1000_0000_0000, 144'd0, 48'h1000_0000_0000
+  };
+
+  // STAGE 3: WORLD ROTATION
+  reg          s3_valid;
+  reg  [ 95:0] s3_position;
+  reg  [431:0] s3_local;
+  reg          s3_degenerate;
+  reg  [ 31:0] s3_opacity;
+  reg  [ 47:0] s3_scale;
+  reg  [767:0] s3_sh;
+  reg  [ 16:0] s3_pix;
+  wire [431:0] s3_world;
+
+  bw_ggu_rot u_rot (
+      .clk      (clk),
+      .en       (en),
+      .phase    (phase),
+      .view     (view),
+      .local_rot(s3_local),
+      .world    (s3_world)
+  );
+
+  // STAGE 4: COVARIANCE, BAND 2
+  reg           s4_valid;
+  reg  [  95:0] s4_position;
+  reg  [ 431:0] s4_world;
+  reg           s4_degenerate;
+  reg  [  31:0] s4_opacity;
+  reg  [  47:0] s4_scale;
+  reg  [ 767:0] s4_sh;
+  reg  [  16:0] s4_pix;
+  wire [ 191:0] s4_cov;
+  wire [ 431:0] s4_d1;
+  wire [1199:0] s4_d2;
+
+  // band 1 is R in the order (y, z, x)
+  localparam [11:0] PERM = {4'd0, 4'd2, 4'd1};
+  genvar i;
+  genvar j;
+  generate
+    for (i = 0; i < 3; i = i + 1) begin : g_d1_row
+      for (j = 0; j < 3; j = j + 1) begin : g_d1_col
+        localparam integer SOURCE = 3 * {28'd0, PERM[4*i+:4]} + {28'd0, PERM[4*j+:4]};
+        assign s4_d1[48*(3*i+j)+:48] = s4_world[48*SOURCE+:48];
+      end
+    end
+  endgenerate
+
+  bw_ggu_cov u_cov (
+      .clk  (clk),
+      .en   (en),
+      .phase(phase),
+      .world(s4_world),
+      .scale(s4_scale),
+      .cov  (s4_cov)
+  );
+
+  // STAGE 5: BAND 3
+  reg           s5_valid;
+  reg  [  95:0] s5_position;
+  reg  [ 191:0] s5_cov;
+  reg  [ 431:0] s5_d1;
+  reg  [1199:0] s5_d2;
+  reg           s5_degenerate;
+  reg  [  31:0] s5_opacity;
+  reg  [ 767:0] s5_sh;
+  reg  [  16:0] s5_pix;
+  wire [2351:0] s5_d3;
+
+  generate
+    if (HAS_SH23 != 0) begin : g_sh23
+      bw_ggu_wigner #(
+          .BAND (2),
+          .LANES(2)
+      ) u_band2 (
+          .clk   (clk),
+          .en    (en),
+          .phase (phase),
+          .r1    (s4_d1),
+          .prev  ({768'd0, s4_d1}),
+          .matrix(s4_d2)
+      );
+
+      bw_ggu_wigner #(
+          .BAND (3),
+          .LANES(4)
+      ) u_band3 (
+          .clk   (clk),
+          .en    (en),
+          .phase (phase),
+          .r1    (s5_d1),
+          .prev  (s5_d2),
+          .matrix(s5_d3)
+      );
+    end else begin : g_no_sh23
+      assign s4_d2 = 1200'd0;
+      assign s5_d3 = 2352'd0;
+    end
+  endgenerate
+
+  // STAGE 6: SH ROTATION
+  reg           s6_valid;
+  reg  [  95:0] s6_position;
+  reg  [ 191:0] s6_cov;
+  reg  [ 431:0] s6_d1;
+  reg  [1199:0] s6_d2;
+  reg  [2351:0] s6_d3;
+  reg           s6_degenerate;
+  reg  [  31:0] s6_opacity;
+  reg  [ 767:0] s6_sh;
+  reg  [  16:0] s6_pix;
+  wire [ 767:0] s6_rotated;
+
+  bw_ggu_shrot #(
+      .HAS_SH23(HAS_SH23)
+  ) u_shrot (
+      .clk   (clk),
+      .en    (en),
+      .phase (phase),
+      .degree(degree),
+      .sh_in (s6_sh),
+      .d1    (s6_d1),
+      .d2    (s6_d2),
+      .d3    (s6_d3),
+      .sh_out(s6_rotated)
+  );
+
+  // STAGE VALIDS
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid  <= 1'b0;
+      s2_valid  <= 1'b0;
+      s3_valid  <= 1'b0;
+      s4_valid  <= 1'b0;
+      s5_valid  <= 1'b0;
+      s6_valid  <= 1'b0;
+      out_valid <= 1'b0;
+    end else if (flush) begin
+      s1_valid  <= 1'b0;
+      s2_valid  <= 1'b0;
+      s3_valid  <= 1'b0;
+      s4_valid  <= 1'b0;
+      s5_valid  <= 1'b0;
+      s6_valid  <= 1'b0;
+      out_valid <= 1'b0;
+    end else if (shift) begin
+      s1_valid  <= in_valid;
+      s2_valid  <= s1_valid;
+      s3_valid  <= s2_valid;
+      s4_valid  <= s3_valid;
+      s5_valid  <= s4_valid;
+      s6_valid  <= s5_valid;
+      out_valid <= s6_valid;
+    end
+  end
+
+  assign busy = s1_valid | s2_valid | s3_valid | s4_valid | s5_valid | s6_valid | out_valid;
+
+  // STAGE DATA
+  always @(posedge clk) begin
+    if (shift) begin
+      s1_x          <= in_item[8:0];
+      s1_y          <= in_item[17:9];
+      s1_depth      <= in_item[49:18];
+      s1_pix        <= in_item[66:50];
+      s1_row        <= in_item[1090:67];
+
+      s2_p_x        <= s1_p_x;
+      s2_p_y        <= s1_p_y;
+      s2_partial    <= s1_partial;
+      s2_nan        <= cam_nan | s1_depth_nan;
+      s2_forms      <= s1_forms;
+      s2_norm       <= s1_norm;
+      s2_degenerate <= s1_degenerate;
+      s2_opacity    <= s1_opacity;
+      s2_scale      <= s1_row[111:64];
+      s2_sh         <= s1_row[895:128];
+      s2_pix        <= s1_pix;
+
+      s3_position   <= s2_position;
+      s3_local      <= s2_degenerate ? IDENTITY : s2_quotient;
+      s3_degenerate <= s2_degenerate;
+      s3_opacity    <= s2_opacity;
+      s3_scale      <= s2_scale;
+      s3_sh         <= s2_sh;
+      s3_pix        <= s2_pix;
+
+      s4_position   <= s3_position;
+      s4_world      <= s3_world;
+      s4_degenerate <= s3_degenerate;
+      s4_opacity    <= s3_opacity;
+      s4_scale      <= s3_scale;
+      s4_sh         <= s3_sh;
+      s4_pix        <= s3_pix;
+
+      s5_position   <= s4_position;
+      s5_cov        <= s4_cov;
+      s5_d1         <= s4_d1;
+      s5_d2         <= s4_d2;
+      s5_degenerate <= s4_degenerate;
+      s5_opacity    <= s4_opacity;
+      s5_sh         <= s4_sh;
+      s5_pix        <= s4_pix;
+
+      s6_position   <= s5_position;
+      s6_cov        <= s5_cov;
+      s6_d1         <= s5_d1;
+      s6_d2         <= s5_d2;
+      s6_d3         <= s5_d3;
+      s6_degenerate <= s5_degenerate;
+      s6_opacity    <= s5_opacity;
+      s6_sh         <= s5_sh;
+      s6_pix        <= s5_pix;
+
+      out_rec       <= {s6_rotated, s6_opacity, s6_cov, s6_position};
+      out_pix       <= s6_pix;
+      out_fault     <= s6_degenerate;
+    end
+  end
+
+endmodule

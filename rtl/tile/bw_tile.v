@@ -1,0 +1,643 @@
+// Tile scheduler: tile geometry, probe queue, gather, path decision and emission.
+module bw_tile (
+    input  wire          clk,
+    input  wire          rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [2585:0] job_cfg,        // map, channel, tile and threshold fields only
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire          job_start,
+    /* verilator lint_off SYMRSVDWORD */
+    input  wire          abort,          // name fixed by the top level
+    /* verilator lint_on SYMRSVDWORD */
+    output wire          idle,
+    input  wire          op_valid,
+    output wire          op_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [ 255:0] op_desc,        // the parameter slot is for the scoreboard only
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [   2:0] op_tag,
+    input  wire          op_skip,
+    output reg           ret_valid,
+    output reg  [   2:0] ret_tag,
+    output reg  [   4:0] ret_fault,
+    output reg           spm_req_valid,
+    input  wire          spm_req_ready,
+    output reg           spm_req_write,
+    output reg  [  12:0] spm_req_addr,
+    output reg  [ 511:0] spm_req_wdata,
+    output wire [  63:0] spm_req_wstrb,
+    input  wire          spm_rsp_valid,
+    input  wire [ 511:0] spm_rsp_data,
+    output reg  [   1:0] path,
+    output reg           gin_valid,
+    input  wire          gin_ready,
+    output reg  [  79:0] gin_item,
+    input  wire          gout_valid,
+    output wire          gout_ready,
+    input  wire [1087:0] gout_rec,
+    input  wire [  16:0] gout_pix,
+    input  wire          gout_fault,
+    output reg           wr_in_valid,
+    input  wire          wr_in_ready,
+    output reg  [   1:0] wr_in_kind,
+    output reg  [1087:0] wr_in_rec,
+    output reg  [  16:0] wr_in_pix,
+    output reg  [  31:0] wr_in_aux,
+    input  wire          wr_flush_done,
+    input  wire [   1:0] wr_flush_resp,
+    output reg           perf_l0,
+    output reg           perf_l1,
+    output reg           perf_full
+);
+
+  // Only some of the shared definitions are used here.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bw_defs.vh"
+  `include "bw_job.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam [3:0] ST_IDLE = 4'd0;
+  localparam [3:0] ST_BEGIN = 4'd1;
+  localparam [3:0] ST_GATHER = 4'd2;
+  localparam [3:0] ST_COORD = 4'd3;
+  localparam [3:0] ST_DRAIN = 4'd4;
+  localparam [3:0] ST_DECIDE = 4'd5;
+  localparam [3:0] ST_DECIDE_WAIT = 4'd6;
+  localparam [3:0] ST_EMIT = 4'd7;
+  localparam [3:0] ST_RESULTS = 4'd8;
+  localparam [3:0] ST_TILE_END = 4'd9;
+  localparam [3:0] ST_FLUSH = 4'd10;
+  localparam [3:0] ST_FLUSH_WAIT = 4'd11;
+  localparam [3:0] ST_RETIRE = 4'd12;
+
+  localparam [1:0] READ_GATHER = 2'd0;
+  localparam [1:0] READ_STATS = 2'd1;
+  localparam [1:0] READ_DEPTH = 2'd2;
+
+  localparam WRITE_W = 13 + 512;
+  localparam WRITE_DEPTH = 4;
+
+  // JOB PARAMETERS
+  wire [  8:0] map_width = job_cfg[BW_JOB_MAP_W+:9];
+  wire [  8:0] map_height = job_cfg[BW_JOB_MAP_H+:9];
+  wire [  3:0] slices = job_cfg[BW_JOB_CHANNELS+5+:4];
+  wire [  2:0] log2t = job_cfg[BW_JOB_LOG2T+:3];
+  wire [ 31:0] tau_f = job_cfg[BW_JOB_TAU_F+:32];
+  wire [ 31:0] tau_d = job_cfg[BW_JOB_TAU_D+:32];
+  wire [  5:0] side = 6'd1 << log2t;
+
+  // OPERATION FIELDS
+  reg  [127:0] instr;
+  reg  [  2:0] tag;
+  wire [ 12:0] ra_base = instr[BW_I_RA_BASE+:13];
+  wire [ 12:0] ra_len = instr[BW_I_RA_LEN+:13];
+  wire [ 12:0] rb_base = instr[BW_I_RB_BASE+:13];
+  wire [ 12:0] rb_len = instr[BW_I_RB_LEN+:13];
+  wire [ 12:0] w_base = instr[BW_I_W_BASE+:13];
+  wire [ 12:0] w_len = instr[BW_I_W_LEN+:13];
+  wire [  6:0] npix = instr[BW_I_NPIX+:7];
+  wire [  5:0] op_tx = instr[BW_I_OPS+:6];
+  wire [  5:0] op_ty = instr[BW_I_OPS+6+:6];
+  wire [  3:0] op_batch = instr[BW_I_OPS+:4];
+  wire         op_batch_high = instr[BW_I_OPS+4];
+  wire [  4:0] op_row0 = instr[BW_I_OPS+5+:5];
+  wire         op_last = instr[BW_I_OPS+5];
+
+  // TILE STATE
+  reg  [  3:0] state;
+  reg  [  8:0] tile_x0;
+  reg  [  8:0] tile_y0;
+  reg  [  5:0] tile_w;
+  reg  [  5:0] tile_h;
+  reg  [ 15:0] tile_index;
+  reg  [ 16:0] slot_base;
+  wire [ 10:0] tile_area = tile_w * tile_h;
+  reg  [  4:0] fault;
+
+  wire [ 14:0] begin_x0 = {9'd0, op_tx} << log2t;
+  wire [ 14:0] begin_y0 = {9'd0, op_ty} << log2t;
+  wire         begin_legal = (begin_x0 < {6'd0, map_width}) && (begin_y0 < {6'd0, map_height});
+  wire [  9:0] begin_rest_w = {1'b0, map_width} - begin_x0[9:0];
+  wire [  9:0] begin_rest_h = {1'b0, map_height} - begin_y0[9:0];
+  wire [  5:0] begin_w = (begin_rest_w >= {4'd0, side}) ? side : begin_rest_w[5:0];
+  wire [  5:0] begin_h = (begin_rest_h >= {4'd0, side}) ? side : begin_rest_h[5:0];
+  wire [  9:0] tiles_across = ({1'b0, map_width} + {4'd0, side} - 10'd1) >> log2t;
+  wire [ 15:0] begin_index = {10'd0, op_ty} * tiles_across + {10'd0, op_tx};
+  wire [ 16:0] begin_slot = begin_y0[8:0] * map_width + begin_x0[8:0] * begin_h;
+
+  // QUEUE GENERATOR
+  wire         build_done;
+  reg          queue_build;
+  reg          queue_start;
+  wire         queue_next;
+  wire         pixel_valid;
+  wire [  4:0] pixel_x;
+  wire [  4:0] pixel_y;
+  wire         pixel_beyond;
+  wire         queue_running;
+
+  bw_tile_queue u_queue (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .log2t       (log2t),
+      .width       (tile_w),
+      .height      (tile_h),
+      .build       (queue_build),
+      .build_done  (build_done),
+      .start       (queue_start),
+      .batch       (op_batch),
+      .next        (queue_next),
+      .pixel_valid (pixel_valid),
+      .pixel_x     (pixel_x),
+      .pixel_y     (pixel_y),
+      .pixel_beyond(pixel_beyond),
+      .running     (queue_running)
+  );
+
+  wire starting = queue_start || !queue_running;
+
+  // PIXEL LOOP
+  reg [6:0] pixel;  // index within the batch
+  reg [3:0] slice;
+  reg begin_armed;
+  reg [1023:0] coords;
+  wire pixels_left = (pixel < npix);
+  wire [5:0] band_row = {1'b0, pixel_y} - {1'b0, op_row0};
+  wire band_upper = (pixel_y >= op_row0);
+  wire [15:0] band_need = ({10'd0, band_row} + 16'd1) * tile_w * slices;
+  wire in_band = band_upper && (band_need <= {3'd0, ra_len});
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [15:0] band_word =  // below RA_LEN whenever the pixel is in the band
+  ({10'd0, band_row} * tile_w + {11'd0, pixel_x}) * slices + {12'd0, slice};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [15:0] gather_dest = 16'd2 + {9'd0, pixel} * slices + {12'd0, slice};
+  wire gather_dest_ok = (gather_dest < {3'd0, w_len});
+  wire [8:0] global_x = tile_x0 + {4'd0, pixel_x};
+  wire [8:0] global_y = tile_y0 + {4'd0, pixel_y};
+
+  // READ TAGS
+  // Read data returns exactly BW_SPM_RD_LAT cycles after the request, so the
+  // tag of each read travels in a shift register of that length.
+  reg [BW_SPM_RD_LAT-1:0] tag_valid;
+  reg [1:0] tag_kind[0:BW_SPM_RD_LAT-1];
+  reg [12:0] tag_dest[0:BW_SPM_RD_LAT-1];
+  reg [2:0] inflight;
+  wire read_fire;
+  wire write_fire;
+  reg [1:0] read_kind;
+  reg wq_out_ready;
+  reg [12:0] read_addr;
+  reg [12:0] read_dest;
+  reg read_want;
+  integer t;
+
+  // WRITE QUEUE
+  wire              wq_in_valid = spm_rsp_valid && tag_valid[BW_SPM_RD_LAT-1] &&
+      (tag_kind[BW_SPM_RD_LAT-1] == READ_GATHER);
+  // The read reservation keeps room for every response, so the queue is never full.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire wq_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire wq_out_valid;
+  wire [WRITE_W-1:0] wq_out_data;
+  wire [2:0] wq_count;
+  wire room = ({1'b0, wq_count} + {1'b0, inflight}) < WRITE_DEPTH;
+
+  bw_fifo #(
+      .W    (WRITE_W),
+      .DEPTH(WRITE_DEPTH)
+  ) u_writes (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (wq_in_valid),
+      .in_ready (wq_in_ready),
+      .in_data  ({tag_dest[BW_SPM_RD_LAT-1], spm_rsp_data}),
+      .out_valid(wq_out_valid),
+      .out_ready(wq_out_ready),
+      .out_data (wq_out_data),
+      .count    (wq_count)
+  );
+
+  // LANE ARBITER
+  // A request that is not taken is held unchanged until it is, so the lane
+  // never withdraws or changes a pending beat.
+  reg  [  1:0] coord_word;
+  wire         coord_write = (state == ST_COORD);
+  reg          fresh_valid;
+  reg          fresh_write;
+  reg          fresh_pop;
+  reg  [ 12:0] fresh_addr;
+  reg  [511:0] fresh_wdata;
+  reg          hold;
+  reg          hold_write;
+  reg          hold_pop;
+  reg  [ 12:0] hold_addr;
+  reg  [511:0] hold_wdata;
+  reg  [  1:0] hold_kind;
+  reg  [ 12:0] hold_dest;
+
+  assign spm_req_wstrb = {64{1'b1}};
+
+  always @(*) begin
+    fresh_valid = 1'b0;
+    fresh_write = 1'b0;
+    fresh_pop   = 1'b0;
+    fresh_addr  = read_addr;
+    fresh_wdata = wq_out_data[511:0];
+    if (wq_out_valid) begin
+      fresh_valid = 1'b1;
+      fresh_write = 1'b1;
+      fresh_pop   = 1'b1;
+      fresh_addr  = wq_out_data[524:512];
+    end else if (coord_write && w_len > {11'd0, coord_word}) begin
+      fresh_valid = 1'b1;
+      fresh_write = 1'b1;
+      fresh_addr  = w_base + {11'd0, coord_word};
+      fresh_wdata = coord_word[0] ? coords[1023:512] : coords[511:0];
+    end else if (read_want && room && !abort) begin
+      fresh_valid = 1'b1;
+    end
+  end
+
+  always @(*) begin
+    spm_req_valid = hold | fresh_valid;
+    spm_req_write = hold ? hold_write : fresh_write;
+    spm_req_addr  = hold ? hold_addr : fresh_addr;
+    spm_req_wdata = hold ? hold_wdata : fresh_wdata;
+    wq_out_ready  = spm_req_ready && (hold ? hold_pop : fresh_pop);
+  end
+
+  wire [ 1:0] issue_kind = hold ? hold_kind : read_kind;
+  wire [12:0] issue_dest = hold ? hold_dest : read_dest;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) hold <= 1'b0;
+    else if (spm_req_ready) hold <= 1'b0;
+    else if (fresh_valid) hold <= 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (!hold && fresh_valid) begin
+      hold_write <= fresh_write;
+      hold_pop   <= fresh_pop;
+      hold_addr  <= fresh_addr;
+      hold_wdata <= fresh_wdata;
+      hold_kind  <= read_kind;
+      hold_dest  <= read_dest;
+    end
+  end
+
+  assign read_fire  = spm_req_valid && !spm_req_write && spm_req_ready;
+  assign write_fire = spm_req_valid && spm_req_write && spm_req_ready;
+
+  // READ REQUESTS
+  reg          depth_loaded;
+  reg          depth_pending;
+  reg  [  2:0] depth_word;
+  reg  [511:0] depths;
+  reg          stats_loaded;
+  reg  [ 31:0] stats_var;
+  reg  [ 31:0] stats_std;
+  wire [  2:0] want_word = pixel[6:4];
+  wire         depth_ok = ({10'd0, want_word} < ra_len);
+  wire         depth_ready = depth_loaded && (depth_word == want_word);
+
+  always @(*) begin
+    read_want = 1'b0;
+    read_kind = READ_GATHER;
+    read_addr = ra_base + band_word[12:0];
+    read_dest = w_base + gather_dest[12:0];
+    case (state)
+      ST_GATHER:
+      read_want = !starting && pixels_left && pixel_valid && !pixel_beyond && in_band && gather_dest_ok;
+      ST_DECIDE: begin
+        read_want = (ra_len != 13'd0);
+        read_kind = READ_STATS;
+        read_addr = ra_base;
+      end
+      ST_EMIT: begin
+        read_want = !starting && pixels_left && !depth_pending && !depth_ready && depth_ok;
+        read_kind = READ_DEPTH;
+        read_addr = ra_base + {10'd0, want_word};
+      end
+      default: ;
+    endcase
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_valid <= {BW_SPM_RD_LAT{1'b0}};
+      inflight  <= 3'd0;
+    end else begin
+      tag_valid <= {tag_valid[BW_SPM_RD_LAT-2:0], read_fire};
+      inflight  <= inflight + {2'd0, read_fire} - {2'd0, spm_rsp_valid && tag_valid[BW_SPM_RD_LAT-1]};
+    end
+  end
+
+  always @(posedge clk) begin
+    tag_kind[0] <= issue_kind;
+    tag_dest[0] <= issue_dest;
+    for (t = 1; t < BW_SPM_RD_LAT; t = t + 1) begin
+      tag_kind[t] <= tag_kind[t-1];
+      tag_dest[t] <= tag_dest[t-1];
+    end
+  end
+
+  wire depth_return = spm_rsp_valid && tag_valid[BW_SPM_RD_LAT-1] && (tag_kind[BW_SPM_RD_LAT-1] == READ_DEPTH);
+  wire stats_return = spm_rsp_valid && tag_valid[BW_SPM_RD_LAT-1] && (tag_kind[BW_SPM_RD_LAT-1] == READ_STATS);
+
+  always @(posedge clk) begin
+    if (depth_return) depths <= spm_rsp_data;
+    if (stats_return) begin
+      stats_var <= spm_rsp_data[31:0];
+      stats_std <= spm_rsp_data[95:64];
+    end
+  end
+
+  // PATH DECISION
+  wire var_lt;
+  wire std_lt;
+  wire [31:0] stat_var = stats_loaded ? stats_var : 32'd0;
+  wire [31:0] stat_std = stats_loaded ? stats_std : 32'd0;
+
+  bw_fp32_cmp u_var_cmp (
+      .a    (stat_var),
+      .b    (tau_f),
+      .lt   (var_lt),
+      .eq   (),
+      .unord()
+  );
+
+  bw_fp32_cmp u_std_cmp (
+      .a    (stat_std),
+      .b    (tau_d),
+      .lt   (std_lt),
+      .eq   (),
+      .unord()
+  );
+
+  wire [1:0] decided = (BW_HAS_SAES == 0) ? BW_PATH_FULL : var_lt ? BW_PATH_L0 : std_lt ? BW_PATH_L1 : BW_PATH_FULL;
+
+  // EMISSION
+  wire [12:0] row_addr = rb_base + {5'd0, pixel, 1'b0};
+  wire row_ok = ({5'd0, pixel, 1'b0} + 13'd1) < rb_len;
+  wire [31:0] pixel_depth = depths[32*pixel[3:0]+:32];
+  wire [16:0] pixel_slot = slot_base + {11'd0, pixel_y} * {11'd0, tile_w} + {12'd0, pixel_x};
+  reg [6:0] issued;
+  reg [6:0] returned;
+  wire        emit_item = (state == ST_EMIT) && !starting && pixels_left && pixel_valid && !pixel_beyond &&
+      row_ok && depth_ok && depth_ready;
+  wire        emit_drop = (state == ST_EMIT) && !starting && pixels_left && pixel_valid &&
+      (pixel_beyond || !row_ok || !depth_ok);
+  wire gin_take = !gin_valid || gin_ready;
+  wire record_phase = (state == ST_EMIT) || (state == ST_RESULTS);
+
+  assign gout_ready = record_phase && wr_in_ready;
+
+  always @(*) begin
+    wr_in_valid = 1'b0;
+    wr_in_kind  = BW_WR_RECORD;
+    wr_in_rec   = gout_rec;
+    wr_in_pix   = gout_pix;
+    wr_in_aux   = 32'd0;
+    case (state)
+      ST_EMIT, ST_RESULTS: wr_in_valid = gout_valid;
+      ST_TILE_END: begin
+        wr_in_valid = 1'b1;
+        wr_in_kind  = BW_WR_TILE_END;
+        wr_in_aux   = {5'd0, tile_area, tile_index};
+      end
+      ST_FLUSH: begin
+        wr_in_valid = 1'b1;
+        wr_in_kind  = BW_WR_FLUSH;
+      end
+      default: ;
+    endcase
+  end
+
+  // PIXEL ADVANCE
+  wire gather_step = (state == ST_GATHER) && !starting && pixels_left && pixel_valid;
+  wire gather_last_slice = (slice == slices - 4'd1);
+  wire gather_slice_done = read_fire || !gather_dest_ok;
+  wire gather_advance = gather_step && (pixel_beyond || !in_band || (gather_slice_done && gather_last_slice));
+  wire emit_advance = (emit_item && gin_take) || emit_drop;
+
+  assign queue_next = gather_advance || emit_advance;
+
+  // SEQUENCER
+  assign op_ready   = (state == ST_IDLE) && !abort;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state         <= ST_IDLE;
+      path          <= BW_PATH_FULL;
+      ret_valid     <= 1'b0;
+      ret_tag       <= 3'd0;
+      ret_fault     <= 5'd0;
+      fault         <= 5'd0;
+      queue_build   <= 1'b0;
+      queue_start   <= 1'b0;
+      begin_armed   <= 1'b0;
+      depth_pending <= 1'b0;
+      pixel         <= 7'd0;
+      slice         <= 4'd0;
+      coord_word    <= 2'd0;
+      depth_loaded  <= 1'b0;
+      depth_word    <= 3'd0;
+      stats_loaded  <= 1'b0;
+      issued        <= 7'd0;
+      returned      <= 7'd0;
+      gin_valid     <= 1'b0;
+      perf_l0       <= 1'b0;
+      perf_l1       <= 1'b0;
+      perf_full     <= 1'b0;
+      tile_x0       <= 9'd0;
+      tile_y0       <= 9'd0;
+      tile_w        <= 6'd4;
+      tile_h        <= 6'd4;
+      tile_index    <= 16'd0;
+      slot_base     <= 17'd0;
+    end else begin
+      ret_valid   <= 1'b0;
+      queue_build <= 1'b0;
+      queue_start <= 1'b0;
+      perf_l0     <= 1'b0;
+      perf_l1     <= 1'b0;
+      perf_full   <= 1'b0;
+      if (gin_valid && gin_ready) gin_valid <= 1'b0;
+      if (depth_return) begin
+        depth_loaded  <= 1'b1;
+        depth_pending <= 1'b0;
+      end
+      if (stats_return) stats_loaded <= 1'b1;
+      if (gout_valid && gout_ready) begin
+        returned <= returned + 7'd1;
+        if (gout_fault) fault[BW_FAULT_QUAT] <= 1'b1;
+      end
+      if (job_start) path <= BW_PATH_FULL;
+
+      if (abort) begin
+        state         <= ST_IDLE;
+        gin_valid     <= 1'b0;
+        begin_armed   <= 1'b0;
+        depth_pending <= 1'b0;
+      end else begin
+        case (state)
+          ST_IDLE: begin
+            if (op_valid) begin
+              instr        <= op_desc[127:0];
+              tag          <= op_tag;
+              fault        <= 5'd0;
+              pixel        <= 7'd0;
+              slice        <= 4'd0;
+              issued       <= 7'd0;
+              returned     <= 7'd0;
+              coord_word   <= 2'd0;
+              coords       <= 1024'd0;
+              depth_loaded <= 1'b0;
+              stats_loaded <= 1'b0;
+              if (op_skip) begin
+                state <= ST_RETIRE;
+              end else begin
+                case (op_desc[5:0])
+                  BW_OPC_PATH_BEGIN:  state <= ST_BEGIN;
+                  BW_OPC_PATH_GATHER: begin
+                    state <= ST_GATHER;
+                    queue_start <= 1'b1;
+                  end
+                  BW_OPC_PATH_DECIDE: state <= ST_DECIDE;
+                  BW_OPC_PATH_EMIT: begin
+                    state <= ST_EMIT;
+                    queue_start <= 1'b1;
+                  end
+                  default: begin
+                    fault[BW_FAULT_ILLEGAL] <= 1'b1;
+                    state <= ST_RETIRE;
+                  end
+                endcase
+              end
+            end
+          end
+
+          ST_BEGIN: begin
+            if (!begin_armed) begin
+              if (!begin_legal) begin
+                fault[BW_FAULT_ILLEGAL] <= 1'b1;
+                state <= ST_RETIRE;
+              end else begin
+                tile_x0     <= begin_x0[8:0];
+                tile_y0     <= begin_y0[8:0];
+                tile_w      <= begin_w;
+                tile_h      <= begin_h;
+                tile_index  <= begin_index;
+                slot_base   <= begin_slot;
+                queue_build <= 1'b1;
+                begin_armed <= 1'b1;
+                path        <= BW_PATH_FULL;
+              end
+            end else if (build_done && !queue_build) begin
+              begin_armed <= 1'b0;
+              state       <= ST_RETIRE;
+            end
+          end
+
+          ST_GATHER: begin
+            if (op_batch_high) fault[BW_FAULT_ILLEGAL] <= 1'b1;
+            if (gather_step) begin
+              if (pixel_beyond) fault[BW_FAULT_RANGE] <= 1'b1;
+              else coords[16*pixel[5:0]+:16] <= {global_y[7:0], global_x[7:0]};
+              if (!pixel_beyond && in_band && !gather_dest_ok) fault[BW_FAULT_RANGE] <= 1'b1;
+              if (!pixel_beyond && in_band && gather_slice_done)
+                slice <= gather_last_slice ? 4'd0 : slice + 4'd1;
+              if (gather_advance) pixel <= pixel + 7'd1;
+            end
+            if (!starting && !pixels_left) state <= ST_DRAIN;
+          end
+
+          ST_DRAIN: begin
+            if (inflight == 3'd0 && !wq_out_valid && !wq_in_valid) state <= ST_COORD;
+          end
+
+          ST_COORD: begin
+            if (w_len <= {11'd0, coord_word}) fault[BW_FAULT_RANGE] <= 1'b1;
+            if (write_fire || w_len <= {11'd0, coord_word}) begin
+              coord_word <= coord_word + 2'd1;
+              if (coord_word == 2'd1) state <= ST_RETIRE;
+            end
+          end
+
+          ST_DECIDE: begin
+            if (ra_len == 13'd0) begin
+              fault[BW_FAULT_RANGE] <= 1'b1;
+              state <= ST_DECIDE_WAIT;
+            end else if (read_fire) begin
+              state <= ST_DECIDE_WAIT;
+            end
+          end
+
+          ST_DECIDE_WAIT: begin
+            if (inflight == 3'd0 && !stats_return) begin
+              path      <= decided;
+              perf_l0   <= (decided == BW_PATH_L0);
+              perf_l1   <= (decided == BW_PATH_L1);
+              perf_full <= (decided == BW_PATH_FULL);
+              state     <= ST_RETIRE;
+            end
+          end
+
+          ST_EMIT: begin
+            if (op_batch_high) fault[BW_FAULT_ILLEGAL] <= 1'b1;
+            if (read_fire) begin
+              depth_loaded  <= 1'b0;
+              depth_pending <= 1'b1;
+              depth_word    <= want_word;
+            end
+            if (emit_drop) begin
+              fault[BW_FAULT_RANGE] <= 1'b1;
+              pixel <= pixel + 7'd1;
+            end
+            if (emit_item && gin_take) begin
+              gin_valid <= 1'b1;
+              gin_item  <= {pixel_slot, row_addr, pixel_depth, global_y, global_x};
+              issued    <= issued + 7'd1;
+              pixel     <= pixel + 7'd1;
+            end
+            if (!starting && !pixels_left) state <= ST_RESULTS;
+          end
+
+          ST_RESULTS: begin
+            if (!gin_valid && returned == issued) state <= op_last ? ST_TILE_END : ST_FLUSH;
+          end
+
+          ST_TILE_END: begin
+            if (wr_in_ready) state <= ST_FLUSH;
+          end
+
+          ST_FLUSH: begin
+            if (wr_in_ready) state <= ST_FLUSH_WAIT;
+          end
+
+          ST_FLUSH_WAIT: begin
+            if (wr_flush_done) begin
+              if (wr_flush_resp == BW_RESP_SLVERR) fault[BW_FAULT_SLVERR] <= 1'b1;
+              if (wr_flush_resp == BW_RESP_DECERR) fault[BW_FAULT_DECERR] <= 1'b1;
+              state <= ST_RETIRE;
+            end
+          end
+
+          ST_RETIRE: begin
+            ret_valid <= 1'b1;
+            ret_tag   <= tag;
+            ret_fault <= fault;
+            state     <= ST_IDLE;
+          end
+
+          default: state <= ST_IDLE;
+        endcase
+      end
+    end
+  end
+
+  assign idle = (state == ST_IDLE) && (inflight == 3'd0) && !wq_out_valid && !gin_valid && !queue_build && !hold;
+
+endmodule

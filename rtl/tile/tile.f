@@ -1,0 +1,2 @@
+rtl/tile/bw_tile_queue.v
+rtl/tile/bw_tile.v

@@ -1,0 +1,91 @@
+#!/usr/bin/env python3
+"""Apply each mutant to a copy of the tree and run the test that should catch it."""
+import argparse
+import concurrent.futures
+import os
+import pathlib
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+
+
+def load(table):
+    lines = pathlib.Path(table).read_text().splitlines()
+    keys = lines[0].split("\t")
+    return [dict(zip(keys, line.split("\t"))) for line in lines[1:] if line.strip()]
+
+
+def copy_tree(dest):
+    if dest.exists():
+        shutil.rmtree(dest)
+    files = subprocess.run(
+        ["git", "ls-files", "-co", "--exclude-standard"], cwd=ROOT, capture_output=True, text=True, check=True
+    ).stdout.split()
+    for name in files:
+        source = ROOT / name
+        if source.is_file():
+            target = dest / name
+            target.parent.mkdir(parents=True, exist_ok=True)
+            shutil.copy2(source, target)
+    venv = ROOT / "build" / "venv"
+    if venv.exists():
+        (dest / "build").mkdir(exist_ok=True)
+        os.symlink(venv, dest / "build" / "venv")
+
+
+def run_one(row, work, timeout):
+    dest = work / row["id"]
+    copy_tree(dest)
+    path = dest / row["file"]
+    lines = path.read_text().splitlines()
+    number = int(row["line"])
+    if number > len(lines) or row["old"] not in lines[number - 1]:
+        return row, "line-gone", ""
+    lines[number - 1] = lines[number - 1].replace(row["old"], row["new"], 1)
+    path.write_text("\n".join(lines) + "\n")
+    unit_list = dest / "rtl" / row["unit"] / f"{row['unit']}.f"
+    lint = subprocess.run(
+        ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Irtl/include", "-f", str(unit_list)],
+        cwd=dest, capture_output=True, text=True,
+    )
+    if lint.returncode != 0 and "%Error" in lint.stdout + lint.stderr and "Cannot find" not in lint.stderr:
+        return row, "no-build", lint.stderr[-400:]
+    try:
+        test = subprocess.run(["make", row["test"]], cwd=dest, capture_output=True, text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return row, "timeout", ""
+    status = "killed" if test.returncode != 0 else "survived"
+    return row, status, (test.stdout + test.stderr)[-300:]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", default=str(ROOT / "dv/mutants/mutants.tsv"))
+    parser.add_argument("--units", default=str(ROOT / "dv/mutants/ci_units.txt"))
+    parser.add_argument("--work", default=str(ROOT / "build/mutants"))
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--all", action="store_true")
+    args = parser.parse_args()
+
+    units = set(pathlib.Path(args.units).read_text().split())
+    rows = [r for r in load(args.table) if args.all or r["unit"] in units]
+    work = pathlib.Path(args.work)
+    work.mkdir(parents=True, exist_ok=True)
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, status, tail in pool.map(lambda r: run_one(r, work, args.timeout), rows):
+            results.append((row, status))
+            print(f"{row['id']}\t{row['unit']}\t{row['test']}\t{status}")
+            if status in ("survived", "no-build", "line-gone", "timeout") and tail:
+                print("    " + tail.replace("\n", "\n    "))
+    killed = sum(1 for _, s in results if s == "killed")
+    failed = len(results) - killed
+    print(f"mutants: {killed} passed, {failed} failed")
+    sys.exit(1 if failed else 0)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,279 @@
+CONV and GEMM
+~~~~~~~~~~~~~
+
+CONV (``OPC`` 0x01) and GEMM (``OPC`` 0x02) run on the MAC array. Both read
+activations from ``RA``, weights from ``RB`` and write FP16 outputs to ``W``.
+A convolution is a GEMM whose activation rows are gathered from an input map
+(implicit im2col), so the two classes share the accumulation rules and the
+drain.
+
+Tensor layouts
+^^^^^^^^^^^^^^
+
+We keep every tensor as 64-byte scratchpad words. A word holds either 32 FP16
+values (value ``i`` at bytes ``2i`` and ``2i+1``), 64 INT8 values (value
+``i`` at byte ``i``) or 16 FP32 values (value ``i`` at bytes ``4i`` to
+``4i+3``), always little endian.
+
+* A feature map pixel is ``CW`` consecutive words, word ``s`` holding channels
+  ``32s`` to ``32s+31`` (FP16) or ``64s`` to ``64s+63`` (INT8). This is the
+  slice word of the layouts section.
+* A weight word holds 32 output channels. In FP16 mode, lane ``j`` is the
+  weight of output channel ``32g+j`` for one input channel. In INT8 mode,
+  lane ``j`` (16 bits) holds two weights of output channel ``32g+j``: the
+  even input channel in the low byte and the odd one in the high byte. We
+  call the unit that a weight word covers on the input side a *pair index*
+  ``c``: one input channel in FP16 mode, two in INT8 mode. A word of
+  activations covers 32 pair indices in both modes.
+* Scale and bias, when ``SB`` is set, are FP32 and sit in the last ``4 OW``
+  words of the ``RB`` range, where ``OW`` is the number of output words per
+  pixel. The scale of output channel ``n`` is lane ``n mod 16`` of word
+  ``RB_BASE + RB_LEN - 4 OW + floor(n / 16)``, and its bias is the same lane
+  of word ``RB_BASE + RB_LEN - 2 OW + floor(n / 16)``.
+* Outputs are FP16 slice words, ``OW`` words per output pixel.
+
+CONV fields
+^^^^^^^^^^^
+
+CONV always uses its parameter slot (``XUSE`` must be 1). The slot's
+system-memory fields are ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - instr 103:102
+     - ``MODE``
+     - 0 FP16, 1 INT8, 2 deconvolution (reserved), 3 reserved
+   * - instr 106:104
+     - ``KSIZE``
+     - kernel side, 1 to 7
+   * - instr 107
+     - ``STRIDE2``
+     - stride 2 when set, else stride 1
+   * - instr 109:108
+     - ``PAD``
+     - zero padding on every side, 0 to 3 pixels
+   * - instr 112:110
+     - ``CINW``
+     - input words per pixel minus one
+   * - instr 115:113
+     - ``COUTW``
+     - output words per pixel minus one
+   * - instr 116
+     - ``SB``
+     - apply per-channel scale and bias at drain
+   * - instr 117
+     - ``RELU``
+     - apply ReLU at drain
+   * - instr 121:118
+     - ``RING``
+     - input row ring: 0 none, ``n`` from 1 to 9 gives ``2^(n-1)`` rows
+   * - instr 127:122
+     - reserved
+     - must be zero
+   * - ext 79:72
+     - ``INW``
+     - input map width minus one
+   * - ext 87:80
+     - ``INH``
+     - input map height minus one
+   * - ext 95:88
+     - ``OX0``
+     - output tile origin, x
+   * - ext 103:96
+     - ``OY0``
+     - output tile origin, y
+   * - ext 111:104
+     - ``OTW``
+     - output tile width minus one
+   * - ext 119:112
+     - ``OTH``
+     - output tile height minus one
+   * - ext 127:120
+     - reserved
+     - must be zero
+
+We write ``K = KSIZE``, ``S`` for the stride, ``P = PAD``, ``IW = INW + 1``,
+``IH = INH + 1``, ``CW = CINW + 1``, ``OW = COUTW + 1``, ``TW = OTW + 1`` and
+``TH = OTH + 1``. The input has ``32 CW`` channels in FP16 mode and ``64 CW``
+in INT8 mode, and the output has ``32 OW`` channels.
+
+Input row ``y`` of the map (``0 <= y < IH``) is held in ring slot
+``y mod 2^(RING-1)``, or in slot ``y`` when ``RING`` is 0. Word ``s`` of
+input pixel ``(x, y)`` is at
+
+  ``RA_BASE + (slot(y) IW + x) CW + s``
+
+so the program can stream rows through a ring of ``2^(RING-1)`` rows while
+earlier output rows are computed. The ``RA`` range must hold the whole ring.
+
+Output pixel ``(u, v)`` of the tile (``0 <= u < TW``, ``0 <= v < TH``) is map
+pixel ``(OX0 + u, OY0 + v)``. Tap ``(ky, kx)`` reads input pixel
+
+  ``x = S (OX0 + u) + kx - P``, ``y = S (OY0 + v) + ky - P``
+
+and a tap with ``x`` or ``y`` outside the map is padding. Padding is not read
+and takes part in the accumulation with activations equal to +0. Output word
+``g`` of the pixel goes to ``W_BASE + (v TW + u) OW + g``.
+
+The weight word for tap ``t = ky K + kx``, input word ``s``, pair index ``c``
+(0 to 31) and output word ``g`` is at
+
+  ``RB_BASE + ((t CW + s) 32 + c) OW + g``
+
+GEMM fields
+^^^^^^^^^^^
+
+GEMM computes ``C = A B`` with ``A`` of ``M x K``, ``B`` of ``K x N`` and
+``C`` of ``M x N``. It uses no parameter slot.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - instr 103:102
+     - ``MODE``
+     - 0 plain, 1 A transposed, 2 B transposed, 3 attention (reserved)
+   * - instr 104
+     - ``INT8``
+     - INT8 operands (plain mode only)
+   * - instr 105
+     - ``SB``
+     - apply per-channel scale and bias at drain
+   * - instr 106
+     - ``RELU``
+     - apply ReLU at drain
+   * - instr 110:107
+     - ``KW``
+     - K in words minus one: ``K = 32 (KW + 1)``, or ``64 (KW + 1)`` in INT8
+   * - instr 114:111
+     - ``NW``
+     - N in words minus one: ``N = 32 (NW + 1)``
+   * - instr 126:115
+     - ``MM``
+     - M minus one, 1 to 4,096 rows
+   * - instr 127
+     - reserved
+     - must be zero
+
+With ``KWD = KW + 1``, ``NWD = NW + 1`` and ``MWD = ceil(M / 32)`` the
+elements are found as follows. Lane numbers are in 16-bit lanes, and in INT8
+mode the pair index of ``k`` is ``floor(k / 2)``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operand
+     - Mode
+     - Element
+     - Word
+     - Lane
+   * - ``A`` (``RA``)
+     - plain
+     - ``(m, k)``
+     - ``RA_BASE + m KWD + floor(k / 32)`` (INT8 ``k / 64``)
+     - ``k mod 32`` (INT8 byte ``k mod 64``)
+   * - ``A`` (``RA``)
+     - A transposed
+     - ``(m, k)``
+     - ``RA_BASE + k MWD + floor(m / 32)``
+     - ``m mod 32``
+   * - ``B`` (``RB``)
+     - plain, A transposed
+     - ``(k, n)``
+     - ``RB_BASE + pair(k) NWD + floor(n / 32)``
+     - ``n mod 32``
+   * - ``B`` (``RB``)
+     - B transposed
+     - ``(k, n)``
+     - ``RB_BASE + n KWD + floor(k / 32)``
+     - ``k mod 32``
+   * - ``C`` (``W``)
+     - all
+     - ``(m, n)``
+     - ``W_BASE + m NWD + floor(n / 32)``
+     - ``n mod 32``
+
+In plain FP16 mode ``pair(k) = k``. Scale and bias follow the rule of the
+layouts above with ``OW = NWD``. A plain GEMM is exactly a CONV with
+``K = 1``, stride 1, no padding, no ring and a one-row map of ``M`` pixels.
+
+Arithmetic
+^^^^^^^^^^
+
+In FP16 mode every output ``(p, n)`` is accumulated in FP32 from +0, one
+product at a time in a fixed order:
+
+  ``acc = +0``, then ``acc = round32(acc + a b)`` for each term
+
+where ``a b`` is the exact product of two FP16 values (it always fits FP32)
+and ``round32`` is one IEEE round to nearest even. The terms come in this
+order:
+
+* CONV: taps ``t = ky K + kx`` in increasing order (``ky`` outer), and within
+  a tap input channels in increasing order. Padding taps are included with
+  ``a = +0``.
+* GEMM: ``k`` in increasing order.
+
+A NumPy float32 model reproduces this with one ``float32`` add per term over
+whole arrays of outputs. In INT8 mode the products are summed in a 32-bit
+two's complement accumulator that wraps, so the order does not matter, and
+the result is converted to FP32 with round to nearest even.
+
+The drain turns the accumulator ``v`` of output channel ``n`` into the FP16
+output:
+
+#. When ``SB`` is set, ``v = round32(round32(v scale_n) + bias_n)``, two
+   roundings.
+#. When ``RELU`` is set, a negative ``v`` or -0 becomes +0. A NaN stays NaN.
+#. ``v`` is rounded to FP16 with round to nearest even (overflow gives
+   infinity), and every NaN is written as 0x7E00.
+
+Range checks
+^^^^^^^^^^^^
+
+Every activation, weight and scale or bias read is checked against its range
+and the scratchpad size, and every output write against ``W``. A read outside
+its range is not made and returns a zero word, and a write outside ``W`` is
+dropped. Either sets the range-violation fault of the operation, which still
+runs to its end. A skipped operation makes no access and retires clean.
+
+Illegal encodings
+^^^^^^^^^^^^^^^^^
+
+The MAC array checks these fields and retires the operation with the
+illegal-instruction fault and no access:
+
+* CONV: ``MODE`` 2 or 3, ``KSIZE`` 0, ``RING`` above 9, ``XUSE`` clear, or a
+  nonzero reserved field (instr 127:122, ext 127:120);
+* GEMM: ``MODE`` 3, ``INT8`` with a transposed mode, or bit 127 set.
+
+Deconvolution and the attention modes of GEMM are reserved in this version.
+An attention layer is programmed as GEMM with B transposed for the scores,
+ACTIVATION softmax, and a plain GEMM for the weighted sum.
+
+Array and timing
+^^^^^^^^^^^^^^^^
+
+The array has ``DIM x DIM`` processing elements (32 in the shipped build, 8
+in the layout build). Row ``i`` of the array holds output pixels and column
+``j`` holds an output channel. Because the FP32 add takes more than one cycle,
+every element interleaves four accumulations, so one pass of the array covers
+``4 DIM`` consecutive output pixels (in tile raster order for CONV, in row
+order for GEMM) and ``DIM`` output channels of one output word. A pass takes
+``128 K^2 CW`` array cycles for a CONV and ``128 KWD`` for a GEMM. Passes
+loop over output channel groups outermost, then over pixel blocks. When
+``DIM`` is less than 32, an output word is written in ``32 / DIM`` parts with
+byte strobes.
+
+* Activations are read on the ``spma`` lane, one word per array cycle at most.
+* Weights, scale and bias are read, and outputs written, on the ``spmb`` lane.
+* Weights are double buffered per input word, and each finished pass drains
+  while the next one runs.
+
+Timing does not change any result. The order of the writes to ``W`` is free.

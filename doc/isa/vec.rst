@@ -1,0 +1,261 @@
+NORM, ACTIVATION and REDUCE
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+NORM (``OPC`` 0x03), ACTIVATION (``OPC`` 0x04) and REDUCE (``OPC`` 0x05) run
+on the vector unit, which has 32 FP32 lanes and a fixed-order reduction tree.
+Every class reads ``RA`` (and ``RB`` where a table below says so) and writes
+``W``. None of them uses a parameter slot. Words hold 32 FP16 values, or 16
+FP32 values, as in the layouts of the CONV and GEMM section. FP16 inputs are
+widened to FP32 exactly, all arithmetic is FP32, and FP16 outputs are rounded
+to nearest even.
+
+We write ``r32(e)`` for one IEEE round to nearest even of ``e`` to FP32, so
+every FP32 product, sum and difference below is rounded once. ``exp``,
+``recip`` and ``rsqrt`` are the FP32 functions of the arithmetic
+specification, bit for bit. Every NaN result is the canonical quiet NaN
+(0x7FC00000 in FP32, 0x7E00 in FP16).
+
+Reduction order
+^^^^^^^^^^^^^^^
+
+Sums over a run of values use one order, ``R_L``, where ``L`` is the number
+of values per word (32 for FP16 data, 16 for FP32 data). Entry ``e`` of the
+run is lane ``e mod L`` of word ``floor(e / L)``.
+
+#. Lane accumulation. Lane ``l`` starts with its first entry and adds its
+   later entries one at a time in increasing ``e``: ``a_l = r32(a_l + v_e)``.
+   A lane with no entry is empty.
+#. Tree. ``log2 L`` levels, each of which halves the lanes with
+   ``b_i = r32(a_2i + a_2i+1)``. An empty lane acts as the identity, so
+   empty plus ``x`` is ``x``. An empty result is +0.
+
+In NumPy this is a strided ``float32`` accumulation over words followed by
+``a = a[0::2] + a[1::2]`` repeated, as long as the run fills whole words.
+
+``inv(n)`` is the FP32 value nearest to ``1 / n`` (ties to even), taken from
+a table for ``n`` from 1 to 256. A mean is ``r32(sum inv(n))``, a product and
+not a division.
+
+``max`` orders -0 below +0 and gives NaN if either input is NaN.
+
+NORM
+^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 102
+     - ``MODE``
+     - 0 LayerNorm, 1 folded BatchNorm
+   * - 105:103
+     - ``CW``
+     - channel words per pixel minus one (``C = 32 (CW + 1)``)
+   * - 117:106
+     - ``PIX``
+     - pixels minus one, 1 to 4,096
+   * - 127:118
+     - reserved
+     - must be zero
+
+``RA`` holds the input and ``W`` the output, both FP16 pixels of ``CW + 1``
+slice words each. ``RB`` holds the FP32 parameters: ``gamma`` (or the folded
+scale) of channel ``c`` in lane ``c mod 16`` of word ``RB_BASE + floor(c /
+16)``, and ``beta`` (or the bias) in the same lane of word ``RB_BASE +
+2 (CW + 1) + floor(c / 16)``.
+
+LayerNorm, for each pixel with channels ``x_c``:
+
+#. ``mu = r32(R_32(x) inv(C))``
+#. ``d_c = r32(x_c - mu)`` and ``q_c = r32(d_c d_c)``
+#. ``var = r32(R_32(q) inv(C))``
+#. ``r = rsqrt(r32(var + EPSILON))``, with ``EPSILON`` from the job
+   registers
+#. ``y_c = r32(r32(r32(d_c r) gamma_c) + beta_c)``
+
+Folded BatchNorm: ``y_c = r32(r32(x_c scale_c) + bias_c)``.
+
+ACTIVATION
+^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 104:102
+     - ``FUNC``
+     - 0 ReLU, 1 GELU, 2 sigmoid, 3 softmax, 4 to 7 reserved
+   * - 105
+     - ``F32``
+     - ReLU, GELU and sigmoid data are FP32 instead of FP16
+   * - 106
+     - ``NEG``
+     - softmax of ``-s`` instead of ``s``
+   * - 110:107
+     - ``CW``
+     - words per pixel minus one, 1 to 16 words
+   * - 122:111
+     - ``PIX``
+     - pixels minus one, 1 to 4,096
+   * - 127:123
+     - reserved
+     - must be zero
+
+``RA`` holds the input and ``W`` the output, in the same layout. ReLU, GELU
+and sigmoid work on every value of the ``PIX (CW + 1)`` words independently:
+
+* ReLU: a negative value or -0 becomes +0, a NaN becomes the canonical NaN,
+  and anything else passes unchanged.
+* GELU, in the sigmoid form of the arithmetic specification:
+  ``y = r32(x sigmoid(r32(G x)))`` with ``G`` = 0x3FD9DB23 (1.702).
+* Sigmoid: ``sigmoid(x) = recip(r32(1 + exp(-x)))``.
+
+Negation is exact. Softmax data are always FP32, and ``F32`` is ignored.
+
+Softmax works on each pixel's ``D = 16 (CW + 1)`` scores ``s_k``, with score
+``k`` in lane ``k mod 16`` of the pixel's word ``floor(k / 16)``. This is the
+cost volume layout written by the sampler. A score of -inf (after the
+negation when ``NEG`` is set) is an out-of-window entry. Its ``e_k`` is +0,
+so its probability is exactly +0 whenever ``S`` is finite.
+
+#. ``m`` is the ``max`` over the in-window scores.
+#. ``e_k = exp(r32(s_k - m))`` in window, +0 out of window.
+#. ``S = R_16(e)`` over all ``D`` entries.
+#. ``p_k = r32(e_k recip(S))``.
+
+When no score is in window, every ``p_k`` is +0. Any other case, NaN and
+infinite scores included, follows the steps as written.
+
+REDUCE
+^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 104:102
+     - ``FUNC``
+     - 0 sum, 1 max, 2 mean, 3 depth expectation, 4 tile statistics, 5 to
+       7 reserved
+   * - 105
+     - ``AXIS``
+     - functions 0 to 2: 0 over the channels of each pixel, 1 over the
+       pixels for each channel
+   * - 109:106
+     - ``CW``
+     - words per pixel minus one: FP16 channel words (1 to 8) for functions
+       0 to 2 and 4, FP32 probability words (1 to 16) for function 3
+   * - 121:110
+     - ``PIX``
+     - functions 0 to 2: pixels minus one (at most 256 for a mean over
+       pixels)
+   * - 127:122
+     - reserved
+     - must be zero
+
+Functions 3 and 4 take ``NPIX`` (1 to 64) as their pixel count. Only function
+3 may set ``SEQF``.
+
+Sum, max and mean read FP16 pixels of ``CW + 1`` words from ``RA`` and write
+FP32 results, 16 per word, from ``W_BASE`` on:
+
+* Over channels, result ``i`` belongs to pixel ``i``: ``R_32`` of the pixel's
+  ``C`` values, their ``max``, or the mean ``r32(R_32(x) inv(C))``.
+* Over pixels, result ``c`` belongs to channel ``c``: the pixels are added in
+  increasing order, starting from pixel 0 (``a = r32(a + x_pc)``), and the
+  mean is ``r32(a inv(PIX + 1))``.
+
+A word that is only partly filled with results is written with byte strobes,
+so its other lanes keep their contents.
+
+Depth expectation
+^^^^^^^^^^^^^^^^^
+
+Function 3 reads, for each pixel ``i`` of the batch, the ``D = 16 (CW + 1)``
+probabilities written by softmax at ``RA_BASE + i (CW + 1)`` and computes
+
+* ``d_k = recip(r32(INVD_BASE + r32(k INVD_STEP)))``, with ``k`` converted
+  exactly to FP32 and both constants from the job registers;
+* ``depth_i = R_16(q)`` over ``q_k = r32(p_k d_k)``, ``k`` from 0 to
+  ``D - 1``.
+
+``depth_i`` (FP32) goes to lane ``i mod 16`` of word ``W_BASE + floor(i /
+16)``. With ``SEQF`` set, the unit also sends ``(op_seq + i, depth_i)`` to
+the depth cache for ``i`` from 0 to ``NPIX - 1`` in that order. A skipped
+REDUCE with ``SEQF`` writes nothing and sends ``NPIX`` null commits with the
+same sequence numbers. The operation retires after its last commit has been
+accepted.
+
+Tile statistics
+^^^^^^^^^^^^^^^
+
+Function 4 reads the ``NP = NPIX`` probe feature pixels (FP16, ``CW + 1``
+words each) from ``RA`` and the ``NP`` probe depths (FP32, depth ``p`` in
+lane ``p mod 16`` of word ``RB_BASE + floor(p / 16)``) from ``RB``. It writes
+one word to ``W_BASE``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lane
+     - Value
+   * - 0
+     - feature variance
+   * - 1
+     - depth mean
+   * - 2
+     - depth standard deviation
+   * - 3 to 15
+     - +0
+
+Feature variance is the mean over probes and channels of the squared
+deviation from the per-channel probe mean. For each slice word ``s`` in
+increasing order, and each lane ``l`` (channel ``32s + l``):
+
+#. ``a_l`` adds ``x_psl`` over the probes in increasing ``p``, starting from
+   probe 0, and ``mean_l = r32(a_l inv(NP))``.
+#. For each probe in increasing ``p``, ``dev = r32(x_psl - mean_l)`` and
+   ``T_l = r32(T_l + r32(dev dev))``, where the very first term (``s = 0``,
+   ``p = 0``) starts ``T_l``.
+
+Then ``var = r32(r32(tree(T) inv(NP)) inv(C))``, where ``tree`` is the tree
+step of ``R_32``.
+
+The depth statistics follow the same pattern over the ``NP`` depths:
+``mean = r32(R_16(d) inv(NP))``, ``V = r32(R_16(q) inv(NP))`` with
+``q_p = r32(r32(d_p - mean) r32(d_p - mean))``, and the standard deviation is
+``r32(V rsqrt(V))``, or +0 when ``V`` is zero.
+
+Range checks
+^^^^^^^^^^^^
+
+Every read is checked against its range and every write against ``W``, as on
+the MAC array: a read outside its range returns a zero word, a write outside
+``W`` is dropped, and both set the range-violation fault. A skipped operation
+makes no access and retires clean, apart from the null commits above.
+
+Illegal encodings
+^^^^^^^^^^^^^^^^^
+
+The vector unit checks these fields and retires the operation with the
+illegal-instruction fault and no access:
+
+* any class: a nonzero reserved field, or ``SEQF`` on anything but REDUCE
+  function 3;
+* ACTIVATION: ``FUNC`` 4 to 7;
+* REDUCE: ``FUNC`` 5 to 7, ``NPIX`` of 0 for functions 3 and 4, ``CW`` above 7
+  for functions other than 3, or a mean over more than 256 pixels.
+
+Timing
+^^^^^^
+
+The unit runs one micro-operation at a time: a word read, one 32-lane FP32
+operation, a reduction level or a write. Every function is a short
+micro-program over the pixels and words of its operation, so throughput is
+set by the latency of the operators. Results do not depend on it.

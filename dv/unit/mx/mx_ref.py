@@ -1,0 +1,456 @@
+import argparse
+import os
+import sys
+
+import numpy as np
+
+WORDS = 7168
+MEM_WORDS = 8192
+OPC_CONV = 0x01
+OPC_GEMM = 0x02
+FAULT_ILLEGAL = 1 << 0
+FAULT_RANGE = 1 << 1
+
+
+# INSTRUCTION FIELDS
+def put(value, pos, width, field):
+    assert 0 <= field < (1 << width), (field, width)
+    return value | (field << pos)
+
+
+def common(opc, ra, rb, w, xuse=0):
+    d = put(0, 0, 6, opc)
+    d = put(d, 13, 1, xuse)
+    d = put(d, 16, 13, ra[0])
+    d = put(d, 29, 13, ra[1])
+    d = put(d, 42, 13, rb[0])
+    d = put(d, 55, 13, rb[1])
+    d = put(d, 68, 13, w[0])
+    d = put(d, 81, 13, w[1])
+    return d
+
+
+def conv_desc(p, ra, rb, w):
+    d = common(OPC_CONV, ra, rb, w, xuse=p.get("xuse", 1))
+    d = put(d, 102, 2, p["mode"])
+    d = put(d, 104, 3, p["k"])
+    d = put(d, 107, 1, p["s2"])
+    d = put(d, 108, 2, p["pad"])
+    d = put(d, 110, 3, p["cw"] - 1)
+    d = put(d, 113, 3, p["ow"] - 1)
+    d = put(d, 116, 1, p["sb"])
+    d = put(d, 117, 1, p["relu"])
+    d = put(d, 118, 4, p["ring"])
+    d = put(d, 122, 6, p.get("rsvd", 0))
+    d = put(d, 128 + 72, 8, p["iw"] - 1)
+    d = put(d, 128 + 80, 8, p["ih"] - 1)
+    d = put(d, 128 + 88, 8, p["ox0"])
+    d = put(d, 128 + 96, 8, p["oy0"])
+    d = put(d, 128 + 104, 8, p["tw"] - 1)
+    d = put(d, 128 + 112, 8, p["th"] - 1)
+    return d
+
+
+def gemm_desc(p, ra, rb, w):
+    d = common(OPC_GEMM, ra, rb, w)
+    d = put(d, 102, 2, p["mode"])
+    d = put(d, 104, 1, p["int8"])
+    d = put(d, 105, 1, p["sb"])
+    d = put(d, 106, 1, p["relu"])
+    d = put(d, 107, 4, p["kw"] - 1)
+    d = put(d, 111, 4, p["nw"] - 1)
+    d = put(d, 115, 12, p["m"] - 1)
+    return d
+
+
+# SCRATCHPAD ACCESS
+class Spm:
+    def __init__(self, mem):
+        self.mem = mem  # (MEM_WORDS, 64) uint8
+        self.fault = 0
+
+    def read(self, rng, off):
+        base, length = rng
+        if off < 0 or off >= length or base + off >= WORDS:
+            self.fault |= FAULT_RANGE
+            return np.zeros(64, np.uint8)
+        return self.mem[base + off].copy()
+
+    def write(self, rng, off, data, strb):
+        base, length = rng
+        if off < 0 or off >= length or base + off >= WORDS:
+            self.fault |= FAULT_RANGE
+            return
+        self.mem[base + off][strb] = data[strb]
+
+
+def f16_lanes(word):
+    return word.view(np.float16).astype(np.float32)
+
+
+def i8_pairs(word):
+    return word.view(np.int8).astype(np.int64)
+
+
+def drain(spm, acc, p, rb, sb, relu, is_int):
+    """acc: (P, N) float32 or int64; returns FP16 bit patterns (P, N)."""
+    if is_int:
+        v = ((acc + 2**31) % 2**32 - 2**31).astype(np.int32).astype(np.float32)
+    else:
+        v = acc.astype(np.float32)
+    n = v.shape[1]
+    ow = n // 32
+    if sb:
+        scale = np.zeros(n, np.float32)
+        bias = np.zeros(n, np.float32)
+        for ch in range(n):
+            sw = spm.read(rb, rb[1] - 4 * ow + ch // 16).view(np.float32)
+            bw = spm.read(rb, rb[1] - 2 * ow + ch // 16).view(np.float32)
+            scale[ch] = sw[ch % 16]
+            bias[ch] = bw[ch % 16]
+        with np.errstate(all="ignore"):
+            v = (v * scale[None, :]).astype(np.float32)
+            v = (v + bias[None, :]).astype(np.float32)
+    if relu:
+        v = np.where(np.signbit(v) & ~np.isnan(v), np.float32(0), v).astype(np.float32)
+    with np.errstate(all="ignore"):
+        h = v.astype(np.float16).view(np.uint16)
+    h = np.where(np.isnan(v), np.uint16(0x7E00), h)
+    return h
+
+
+def write_outputs(spm, w, h, ow, npix):
+    for pix in range(npix):
+        for g in range(ow):
+            data = h[pix, 32 * g:32 * g + 32].astype(np.uint16).view(np.uint8)
+            spm.write(w, pix * ow + g, data, np.ones(64, bool))
+
+
+def accumulate(acts, wgts, is_int):
+    """acts: list of (P,) arrays per term, wgts: list of (N,) arrays per term."""
+    p = acts[0].shape[0]
+    n = wgts[0].shape[0]
+    if is_int:
+        acc = np.zeros((p, n), np.int64)
+        for a, b in zip(acts, wgts):
+            acc += a[:, None] * b[None, :]
+        return acc
+    acc = np.zeros((p, n), np.float32)
+    with np.errstate(all="ignore"):
+        for a, b in zip(acts, wgts):
+            acc = (acc + (a[:, None] * b[None, :]).astype(np.float32)).astype(np.float32)
+    return acc
+
+
+def run_conv(spm, p, ra, rb, w):
+    k, s, pad = p["k"], 2 if p["s2"] else 1, p["pad"]
+    cw, ow = p["cw"], p["ow"]
+    iw, ih, tw, th = p["iw"], p["ih"], p["tw"], p["th"]
+    is_int = p["mode"] == 1
+    ring = p["ring"]
+    npix = tw * th
+    acts, wgts = [], []
+    for ky in range(k):
+        for kx in range(k):
+            t = ky * k + kx
+            # input words per pixel of the tile for this tap
+            words = []
+            for pix in range(npix):
+                u, v = pix % tw, pix // tw
+                x = s * (p["ox0"] + u) + kx - pad
+                y = s * (p["oy0"] + v) + ky - pad
+                if x < 0 or x >= iw or y < 0 or y >= ih:
+                    words.append(None)
+                    continue
+                slot = y % (1 << (ring - 1)) if ring else y
+                words.append([spm.read(ra, (slot * iw + x) * cw + si) for si in range(cw)])
+            for si in range(cw):
+                wwords = [[spm.read(rb, ((t * cw + si) * 32 + c) * ow + g) for g in range(ow)]
+                          for c in range(32)]
+                for c in range(32):
+                    wrow = np.concatenate(wwords[c])
+                    if is_int:
+                        wv = wrow.view(np.int8).astype(np.int64)
+                        for half in range(2):
+                            a = np.array([0 if wd is None else int(wd[si].view(np.int8)[2 * c + half])
+                                          for wd in words], np.int64)
+                            acts.append(a)
+                            wgts.append(wv[half::2])
+                    else:
+                        wv = wrow.view(np.float16).astype(np.float32)
+                        a = np.array([0.0 if wd is None else wd[si].view(np.float16)[c]
+                                      for wd in words], np.float32)
+                        acts.append(a)
+                        wgts.append(wv)
+    acc = accumulate(acts, wgts, is_int)
+    h = drain(spm, acc, p, rb, p["sb"], p["relu"], is_int)
+    write_outputs(spm, w, h, ow, npix)
+
+
+def run_gemm(spm, p, ra, rb, w):
+    mode, is_int = p["mode"], p["int8"]
+    kw, nw, m = p["kw"], p["nw"], p["m"]
+    mwd = (m + 31) // 32
+    acts, wgts = [], []
+    arows = None
+    if mode != 1:
+        arows = [[spm.read(ra, mm * kw + s) for s in range(kw)] for mm in range(m)]
+    for s in range(kw):
+        if mode == 2:
+            bt = [spm.read(rb, n * kw + s).view(np.float16).astype(np.float32) for n in range(32 * nw)]
+        for c in range(32):
+            k = 32 * s + c
+            if mode == 1:
+                acol = np.concatenate([spm.read(ra, k * mwd + ms) for ms in range(mwd)])
+                a = acol.view(np.float16).astype(np.float32)[:m]
+            if mode == 2:
+                b = np.array([bt[n][c] for n in range(32 * nw)], np.float32)
+            else:
+                brow = np.concatenate([spm.read(rb, k * nw + ns) for ns in range(nw)])
+            if is_int:
+                bv = brow.view(np.int8).astype(np.int64)
+                for half in range(2):
+                    a = np.array([int(arows[mm][s].view(np.int8)[2 * c + half]) for mm in range(m)], np.int64)
+                    acts.append(a)
+                    wgts.append(bv[half::2])
+                continue
+            if mode != 1:
+                a = np.array([arows[mm][s].view(np.float16)[c] for mm in range(m)], np.float32)
+            if mode != 2:
+                b = brow.view(np.float16).astype(np.float32)
+            acts.append(a)
+            wgts.append(b)
+    acc = accumulate(acts, wgts, is_int)
+    h = drain(spm, acc, p, rb, p["sb"], p["relu"], is_int)
+    write_outputs(spm, w, h, nw, m)
+
+
+def run_op(mem, op):
+    if op["skip"]:
+        return 0
+    spm = Spm(mem)
+    if op.get("illegal"):
+        return FAULT_ILLEGAL
+    if op["cls"] == "conv":
+        run_conv(spm, op["p"], op["ra"], op["rb"], op["w"])
+    else:
+        run_gemm(spm, op["p"], op["ra"], op["rb"], op["w"])
+    return spm.fault
+
+
+# CASE GENERATION
+def rand_f16(rng, n, scale=1.0):
+    v = (rng.standard_normal(n) * scale).astype(np.float16)
+    return v.view(np.uint8)
+
+
+def fill(rng, mem, base, words, kind):
+    for i in range(words):
+        if kind == "int8":
+            mem[base + i] = rng.integers(-128, 128, 64).astype(np.int8).view(np.uint8)
+        elif kind == "f32":
+            mem[base + i] = (rng.standard_normal(16).astype(np.float32)).view(np.uint8)
+        else:
+            mem[base + i] = rand_f16(rng, 32)
+
+
+def conv_case(rng, dim, big=False):
+    mode = int(rng.integers(0, 2)) if not big else 0
+    k = int(rng.integers(1, 8)) if not big else 3
+    s2 = int(rng.integers(0, 2)) if not big else 0
+    pad = int(rng.integers(0, 4)) if not big else 1
+    cw = int(rng.integers(1, 3)) if not big else 4
+    ow = int(rng.integers(1, 3)) if not big else 1
+    tw = int(rng.integers(1, 10)) if not big else 32
+    th = int(rng.integers(1, 6)) if not big else 32
+    ox0 = int(rng.integers(0, 4))
+    oy0 = int(rng.integers(0, 4))
+    iw = int(rng.integers(4, 24)) if not big else 32
+    ih = int(rng.integers(4, 24)) if not big else 32
+    if big:
+        ox0 = oy0 = 0
+    ring = int(rng.choice([0, 4, 5])) if not big else 0
+    if ring:
+        ih_store = 1 << (ring - 1)
+    else:
+        ih_store = ih
+    p = dict(mode=mode, k=k, s2=s2, pad=pad, cw=cw, ow=ow, sb=int(rng.integers(0, 2)) if not big else 1,
+             relu=int(rng.integers(0, 2)) if not big else 1, ring=ring, iw=iw, ih=ih, ox0=ox0, oy0=oy0, tw=tw, th=th)
+    ra_len = ih_store * iw * cw
+    rb_len = k * k * cw * 32 * ow + (4 * ow if p["sb"] else 0)
+    w_len = tw * th * ow
+    return p, ra_len, rb_len, w_len
+
+
+def gemm_case(rng, dim):
+    mode = int(rng.integers(0, 3))
+    is_int = int(rng.integers(0, 2)) if mode == 0 else 0
+    kw = int(rng.integers(1, 4))
+    nw = int(rng.integers(1, 3))
+    m = int(rng.integers(1, 80))
+    p = dict(mode=mode, int8=is_int, sb=int(rng.integers(0, 2)), relu=int(rng.integers(0, 2)),
+             kw=kw, nw=nw, m=m)
+    mwd = (m + 31) // 32
+    ra_len = 32 * kw * mwd if mode == 1 else m * kw
+    rb_len = (32 * nw * kw if mode == 2 else 32 * kw * nw) + (4 * nw if p["sb"] else 0)
+    w_len = m * nw
+    return p, ra_len, rb_len, w_len
+
+
+def place(alloc, length):
+    base = alloc[0]
+    alloc[0] += length
+    assert alloc[0] <= WORDS, "case does not fit"
+    return base
+
+
+def make_case(seed, dim, kind, n_ops):
+    rng = np.random.default_rng(seed)
+    mem = np.zeros((MEM_WORDS, 64), np.uint8)
+    ops = []
+    alloc = [0]
+    if kind == "perf":
+        # one 32-channel output group of a 3x3 128 to 128 convolution, issued once per group
+        p, ra_len, rb_len, w_len = conv_case(rng, dim, True)
+        ra = (place(alloc, ra_len), ra_len)
+        rb = (place(alloc, rb_len), rb_len)
+        w = (place(alloc, w_len), w_len)
+        fill(rng, mem, ra[0], ra_len, "f16")
+        fill(rng, mem, rb[0], rb_len, "f16")
+        fill(rng, mem, rb[0] + rb_len - 4, 4, "f32")
+        return mem, [dict(cls="conv", p=p, ra=ra, rb=rb, w=w, skip=False, tag=i) for i in range(n_ops)]
+    for i in range(n_ops):
+        big = False
+        while True:
+            cls = "conv" if (kind in ("conv", "perf") or (kind == "mixed" and rng.integers(0, 2))) else "gemm"
+            if cls == "conv":
+                p, ra_len, rb_len, w_len = conv_case(rng, dim, big)
+            else:
+                p, ra_len, rb_len, w_len = gemm_case(rng, dim)
+            if alloc[0] + ra_len + rb_len + w_len + 8 <= WORDS:
+                break
+            alloc = [0]
+            mem[:] = 0
+            ops = []
+        is_int = (cls == "conv" and p["mode"] == 1) or (cls == "gemm" and p["int8"])
+        ra = (place(alloc, ra_len), ra_len)
+        rb = (place(alloc, rb_len), rb_len)
+        w = (place(alloc, w_len), w_len)
+        fill(rng, mem, ra[0], ra_len, "int8" if is_int else "f16")
+        fill(rng, mem, rb[0], rb_len, "int8" if is_int else "f16")
+        if p["sb"]:
+            n_sb = 4 * (p["ow"] if cls == "conv" else p["nw"])
+            fill(rng, mem, rb[0] + rb_len - n_sb, n_sb, "f32")
+        op = dict(cls=cls, p=p, ra=ra, rb=rb, w=w, skip=False, tag=i % 8)
+        if kind == "fault" and i % 3 == 1:
+            # shorten a range so that part of the operation falls outside it
+            which = rng.integers(0, 3)
+            if which == 0:
+                op["ra"] = (ra[0], max(1, ra[1] // 2))
+            elif which == 1:
+                op["rb"] = (rb[0], max(1, rb[1] - 7))
+            else:
+                op["w"] = (w[0], max(1, w[1] // 2))
+        if kind == "fault" and i % 3 == 2:
+            if rng.integers(0, 2):
+                op["skip"] = True
+            else:
+                op["illegal"] = True
+                if cls == "conv":
+                    p["rsvd"] = 1
+                else:
+                    p["mode"] = 3
+        ops.append(op)
+    return mem, ops
+
+
+def desc_of(op):
+    if op["cls"] == "conv":
+        return conv_desc(op["p"], op["ra"], op["rb"], op["w"])
+    return gemm_desc(op["p"], op["ra"], op["rb"], op["w"])
+
+
+def write_hex(path, mem):
+    with open(path, "w") as f:
+        for row in mem:
+            f.write(row[::-1].tobytes().hex() + "\n")
+
+
+def read_hex(path):
+    rows = []
+    with open(path) as f:
+        for line in f:
+            line = line.strip()
+            if not line or line.startswith("//"):
+                continue
+            rows.append(np.frombuffer(bytes.fromhex(line.rjust(128, "0")), np.uint8)[::-1])
+    return np.array(rows, np.uint8)
+
+
+def cmd_gen(args):
+    os.makedirs(args.out, exist_ok=True)
+    mem, ops = make_case(args.seed, args.dim, args.kind, args.ops)
+    write_hex(os.path.join(args.out, "mem_in.hex"), mem)
+    exp = mem.copy()
+    faults = []
+    for op in ops:
+        faults.append(run_op(exp, op))
+    write_hex(os.path.join(args.out, "mem_exp.hex"), exp)
+    with open(os.path.join(args.out, "ops.hex"), "w") as f:
+        for op in ops:
+            word = (int(op["skip"]) << 259) | (op["tag"] << 256) | desc_of(op)
+            f.write("%065x\n" % word)
+    with open(os.path.join(args.out, "nops.txt"), "w") as f:
+        f.write("%d\n" % len(ops))
+    with open(os.path.join(args.out, "ret_exp.txt"), "w") as f:
+        for op, fault in zip(ops, faults):
+            f.write("%d %d\n" % (op["tag"], fault))
+    return 0
+
+
+def cmd_check(args):
+    exp = read_hex(os.path.join(args.out, "mem_exp.hex"))
+    got = read_hex(os.path.join(args.out, "mem_out.hex"))
+    errors = 0
+    with open(os.path.join(args.out, "ret_exp.txt")) as f:
+        rexp = [tuple(map(int, line.split())) for line in f if line.strip()]
+    with open(os.path.join(args.out, "ret.txt")) as f:
+        rgot = [tuple(map(int, line.split())) for line in f if line.strip()]
+    if args.aborted:
+        rexp = rexp[1:]
+    if rexp != rgot:
+        print("retire mismatch: expected %s got %s" % (rexp, rgot))
+        errors += 1
+    skip_rows = set()
+    if args.aborted:
+        # the aborted operation's writes are unspecified
+        ops_hex = open(os.path.join(args.out, "ops.hex")).read().split()
+        d0 = int(ops_hex[0], 16)
+        wb, wl = (d0 >> 68) & 0x1FFF, (d0 >> 81) & 0x1FFF
+        skip_rows = set(range(wb, wb + wl))
+    bad = [r for r in np.nonzero((exp[:WORDS] != got[:WORDS]).any(axis=1))[0] if r not in skip_rows]
+    if bad:
+        errors += 1
+        r = bad[0]
+        print("%d words differ, first at %d" % (len(bad), r))
+        print(" expected %s" % exp[r].view(np.uint16)[:8])
+        print(" got      %s" % got[r].view(np.uint16)[:8])
+    print("check: %s" % ("pass" if errors == 0 else "FAIL"))
+    return 1 if errors else 0
+
+
+def main():
+    ap = argparse.ArgumentParser()
+    ap.add_argument("cmd", choices=["gen", "check"])
+    ap.add_argument("--out", required=True)
+    ap.add_argument("--seed", type=int, default=1)
+    ap.add_argument("--dim", type=int, default=8)
+    ap.add_argument("--kind", default="mixed")
+    ap.add_argument("--ops", type=int, default=4)
+    ap.add_argument("--aborted", action="store_true")
+    args = ap.parse_args()
+    sys.exit(cmd_gen(args) if args.cmd == "gen" else cmd_check(args))
+
+
+if __name__ == "__main__":
+    main()

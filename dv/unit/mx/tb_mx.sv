@@ -1,0 +1,191 @@
+module tb_mx;
+
+  parameter int DIM = 8;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  logic abort;
+  logic idle;
+  logic op_valid;
+  logic op_ready;
+  logic [255:0] op_desc;
+  logic [2:0] op_tag;
+  logic op_skip;
+  logic ret_valid;
+  logic [2:0] ret_tag;
+  logic [4:0] ret_fault;
+  logic [1:0] req_valid, req_ready, req_write, rsp_valid;
+  logic [25:0] req_addr;
+  logic [1023:0] req_wdata, rsp_data;
+  logic [127:0] req_wstrb;
+  logic perf_active;
+
+  bw_mx #(
+      .DIM(DIM)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .abort(abort),
+      .idle(idle),
+      .op_valid(op_valid),
+      .op_ready(op_ready),
+      .op_desc(op_desc),
+      .op_tag(op_tag),
+      .op_skip(op_skip),
+      .ret_valid(ret_valid),
+      .ret_tag(ret_tag),
+      .ret_fault(ret_fault),
+      .spma_req_valid(req_valid[0]),
+      .spma_req_ready(req_ready[0]),
+      .spma_req_write(req_write[0]),
+      .spma_req_addr(req_addr[12:0]),
+      .spma_req_wdata(req_wdata[511:0]),
+      .spma_req_wstrb(req_wstrb[63:0]),
+      .spma_rsp_valid(rsp_valid[0]),
+      .spma_rsp_data(rsp_data[511:0]),
+      .spmb_req_valid(req_valid[1]),
+      .spmb_req_ready(req_ready[1]),
+      .spmb_req_write(req_write[1]),
+      .spmb_req_addr(req_addr[25:13]),
+      .spmb_req_wdata(req_wdata[1023:512]),
+      .spmb_req_wstrb(req_wstrb[127:64]),
+      .spmb_rsp_valid(rsp_valid[1]),
+      .spmb_rsp_data(rsp_data[1023:512]),
+      .perf_active(perf_active)
+  );
+
+  spm_model #(
+      .LANES(2)
+  ) u_spm (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req_valid(req_valid),
+      .req_ready(req_ready),
+      .req_write(req_write),
+      .req_addr(req_addr),
+      .req_wdata(req_wdata),
+      .req_wstrb(req_wstrb),
+      .rsp_valid(rsp_valid),
+      .rsp_data(rsp_data)
+  );
+
+  // OPERATION LIST
+  logic [259:0] ops[0:63];  // {skip, tag, desc}
+  int n_ops;
+  int abort_at;
+  int gap_pct;
+  int timeout;
+  longint cycle;
+  longint active;
+  longint first_issue;
+  longint last_retire;
+  int retired;
+  int errors;
+  int rfile;
+  string case_dir;
+
+  int debug = 0;
+  initial void'($value$plusargs("debug=%d", debug));
+  always_ff @(posedge clk) begin
+    if (debug > 0 && cycle % debug == 0)
+      $display(
+          "%0d st %0d done %0d m %0d af %0d bf %0d busy %0d%0d%0d%0d",
+          cycle,
+          dut.state,
+          dut.iw_done,
+          dut.group_m,
+          dut.a_filled,
+          dut.b_filled,
+          dut.afetch_busy,
+          dut.bfetch_busy,
+          dut.drain_busy,
+          dut.cap_busy
+      );
+    cycle <= cycle + 1;
+    if (perf_active) active <= active + 1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && ret_valid) begin
+      $fdisplay(rfile, "%0d %0d", ret_tag, ret_fault);
+      retired <= retired + 1;
+      last_retire <= cycle;
+    end
+  end
+
+  // Operations issued before an abort are dropped, so the list restarts after the marker.
+  initial begin
+    int fd;
+    string line;
+    cycle = 0;
+    active = 0;
+    retired = 0;
+    errors = 0;
+    first_issue = -1;
+    abort = 1'b0;
+    op_valid = 1'b0;
+    op_desc = '0;
+    op_tag = '0;
+    op_skip = 1'b0;
+    abort_at = -1;
+    gap_pct = 0;
+    timeout = 400000;
+    void'($value$plusargs("abort_at=%d", abort_at));
+    void'($value$plusargs("gap=%d", gap_pct));
+    void'($value$plusargs("timeout=%d", timeout));
+    if (!$value$plusargs("case=%s", case_dir)) $fatal(1, "no +case");
+    $readmemh({case_dir, "/ops.hex"}, ops);
+    fd = $fopen({case_dir, "/nops.txt"}, "r");
+    void'($fscanf(fd, "%d", n_ops));
+    $fclose(fd);
+    rfile = $fopen({case_dir, "/ret.txt"}, "w");
+
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    // Inputs change and ready is sampled at the falling edge, away from the DUT's edge.
+    for (int i = 0; i < n_ops; i++) begin
+      @(negedge clk);
+      while ($urandom_range(99) < gap_pct) @(negedge clk);
+      op_valid = 1'b1;
+      op_desc  = ops[i][255:0];
+      op_tag   = ops[i][258:256];
+      op_skip  = ops[i][259];
+      while (!op_ready) @(negedge clk);
+      @(negedge clk);
+      if (first_issue < 0) first_issue = cycle;
+      op_valid = 1'b0;
+      if (i == 0 && abort_at >= 0) begin
+        repeat (abort_at) @(posedge clk);
+        @(negedge clk);
+        abort = 1'b1;
+        repeat (3) @(negedge clk);
+        while (!idle) @(negedge clk);
+        repeat (2) @(negedge clk);
+        abort = 1'b0;
+        @(posedge clk);
+      end
+    end
+
+    while (retired < n_ops - ((abort_at >= 0) ? 1 : 0) && cycle < timeout) @(posedge clk);
+    if (cycle >= timeout) begin
+      $display("ERROR: timeout with %0d of %0d retired", retired, n_ops);
+      errors++;
+    end
+    repeat (20) @(posedge clk);
+    if (!idle) begin
+      $display("ERROR: not idle at the end");
+      errors++;
+    end
+    $fclose(rfile);
+    u_spm.dump({case_dir, "/mem_out.hex"});
+    $display("active %0d cycles %0d", active, last_retire - first_issue);
+    $display("tb_mx: %0d errors", errors);
+    if (errors != 0) $fatal(1, "tb_mx failed");
+    $finish;
+  end
+
+endmodule

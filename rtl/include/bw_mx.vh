@@ -1,0 +1,68 @@
+// MAC array fields: CONV and GEMM instruction bits and the decoded operation bus.
+
+// CONV INSTRUCTION
+localparam BW_MX_C_MODE = 102;  // 2 bits: 0 FP16, 1 INT8
+localparam BW_MX_C_KSIZE = 104;  // 3 bits
+localparam BW_MX_C_STRIDE2 = 107;
+localparam BW_MX_C_PAD = 108;  // 2 bits
+localparam BW_MX_C_CINW = 110;  // 3 bits
+localparam BW_MX_C_COUTW = 113;  // 3 bits
+localparam BW_MX_C_SB = 116;
+localparam BW_MX_C_RELU = 117;
+localparam BW_MX_C_RING = 118;  // 4 bits
+localparam BW_MX_C_RSVD = 122;  // 6 bits
+localparam BW_MX_X_INW = 128 + 72;  // extension bits, in the 256-bit descriptor
+localparam BW_MX_X_INH = 128 + 80;
+localparam BW_MX_X_OX0 = 128 + 88;
+localparam BW_MX_X_OY0 = 128 + 96;
+localparam BW_MX_X_OTW = 128 + 104;
+localparam BW_MX_X_OTH = 128 + 112;
+localparam BW_MX_X_RSVD = 128 + 120;  // 8 bits
+
+// GEMM INSTRUCTION
+localparam BW_MX_G_MODE = 102;  // 2 bits: 0 plain, 1 A transposed, 2 B transposed
+localparam BW_MX_G_INT8 = 104;
+localparam BW_MX_G_SB = 105;
+localparam BW_MX_G_RELU = 106;
+localparam BW_MX_G_KW = 107;  // 4 bits
+localparam BW_MX_G_NW = 111;  // 4 bits
+localparam BW_MX_G_MM = 115;  // 12 bits
+localparam BW_MX_G_RSVD = 127;
+
+// DECODED OPERATION BUS
+localparam BW_MX_F_GEMM = 0;
+localparam BW_MX_F_INT8 = 1;
+localparam BW_MX_F_AT = 2;
+localparam BW_MX_F_BT = 3;
+localparam BW_MX_F_SB = 4;
+localparam BW_MX_F_RELU = 5;
+localparam BW_MX_F_K = 6;  // 3 bits, kernel side
+localparam BW_MX_F_S2 = 9;
+localparam BW_MX_F_PAD = 10;  // 2 bits
+localparam BW_MX_F_RING = 12;  // 4 bits
+localparam BW_MX_F_CW = 16;  // 5 bits, input words per pixel (GEMM: K words)
+localparam BW_MX_F_OW = 21;  // 5 bits, output words per pixel (GEMM: N words)
+localparam BW_MX_F_IW = 26;  // 9 bits
+localparam BW_MX_F_IH = 35;  // 9 bits
+localparam BW_MX_F_OX0 = 44;  // 8 bits
+localparam BW_MX_F_OY0 = 52;  // 8 bits
+localparam BW_MX_F_TW = 60;  // 9 bits
+localparam BW_MX_F_NPO = 69;  // 17 bits, output pixels (GEMM: M)
+localparam BW_MX_F_NB = 86;  // 12 bits, pixel blocks per output channel group
+localparam BW_MX_F_NG = 98;  // 9 bits, input groups per pass
+localparam BW_MX_F_MWD = 107;  // 8 bits, A-transposed words per K row
+localparam BW_MX_F_RA_BASE = 115;  // 13 bits each
+localparam BW_MX_F_RA_LEN = 128;
+localparam BW_MX_F_RB_BASE = 141;
+localparam BW_MX_F_RB_LEN = 154;
+localparam BW_MX_F_W_BASE = 167;
+localparam BW_MX_F_W_LEN = 180;
+localparam BW_MX_CFG_W = 193;
+
+// ARRAY
+localparam BW_MX_SLOTS = 4;  // interleaved accumulations per element
+localparam BW_MX_QUADS = 32;  // pair indices per input group
+localparam [15:0] BW_MX_ACT_BUBBLE = 16'h0000;  // +0
+localparam [15:0] BW_MX_WGT_BUBBLE = 16'h8000;  // -0, so a bubble adds -0 and leaves any sum unchanged
+localparam [31:0] BW_MX_ONE = 32'h3F80_0000;
+localparam [31:0] BW_MX_NEG_ZERO = 32'h8000_0000;

@@ -1,0 +1,530 @@
+// MAC array unit: CONV and GEMM on a DIM x DIM output-stationary array.
+/* verilator lint_off PINCONNECTEMPTY */  // unused outputs of shared blocks are left open
+/* verilator lint_off SYMRSVDWORD */  // abort is a port name of the unit contract
+module bw_mx #(
+    parameter DIM = 32
+) (
+    clk,
+    rst_n,
+    abort,
+    idle,
+    op_valid,
+    op_ready,
+    op_desc,
+    op_tag,
+    op_skip,
+    ret_valid,
+    ret_tag,
+    ret_fault,
+    spma_req_valid,
+    spma_req_ready,
+    spma_req_write,
+    spma_req_addr,
+    spma_req_wdata,
+    spma_req_wstrb,
+    spma_rsp_valid,
+    spma_rsp_data,
+    spmb_req_valid,
+    spmb_req_ready,
+    spmb_req_write,
+    spmb_req_addr,
+    spmb_req_wdata,
+    spmb_req_wstrb,
+    spmb_rsp_valid,
+    spmb_rsp_data,
+    perf_active
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "bw_defs.vh"
+  `include "bw_mx.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam BLOCK_SHIFT = $clog2(4 * DIM);
+  localparam integer BLOCK_ROUND = 4 * DIM - 1;
+
+  input wire clk;
+  input wire rst_n;
+  input wire abort;
+  output wire idle;
+  input wire op_valid;
+  output wire op_ready;
+  input wire [BW_DESC_W-1:0] op_desc;
+  input wire [BW_TAG_W-1:0] op_tag;
+  input wire op_skip;
+  output reg ret_valid;
+  output reg [BW_TAG_W-1:0] ret_tag;
+  output reg [BW_FAULT_W-1:0] ret_fault;
+  output wire spma_req_valid;
+  input wire spma_req_ready;
+  output wire spma_req_write;
+  output wire [BW_SPM_AW-1:0] spma_req_addr;
+  output wire [BW_SPM_DW-1:0] spma_req_wdata;
+  output wire [BW_SPM_SW-1:0] spma_req_wstrb;
+  input wire spma_rsp_valid;
+  input wire [BW_SPM_DW-1:0] spma_rsp_data;
+  output wire spmb_req_valid;
+  input wire spmb_req_ready;
+  output wire spmb_req_write;
+  output wire [BW_SPM_AW-1:0] spmb_req_addr;
+  output wire [BW_SPM_DW-1:0] spmb_req_wdata;
+  output wire [BW_SPM_SW-1:0] spmb_req_wstrb;
+  input wire spmb_rsp_valid;
+  input wire [BW_SPM_DW-1:0] spmb_rsp_data;
+  output wire perf_active;
+
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_DECODE = 3'd1;
+  localparam [2:0] ST_SIZE = 3'd2;
+  localparam [2:0] ST_START = 3'd3;
+  localparam [2:0] ST_RUN = 3'd4;
+  localparam [2:0] ST_RETIRE = 3'd5;
+  localparam [2:0] ST_ABORT = 3'd6;
+
+  // ISSUE QUEUE
+  reg q_valid;
+  reg [BW_DESC_W-1:0] q_desc;
+  reg [BW_TAG_W-1:0] q_tag;
+  reg q_skip;
+  reg alive;
+  reg [2:0] state;
+  wire take = (state == ST_IDLE) && q_valid && !abort;
+
+  assign op_ready = alive && !q_valid && !abort;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alive   <= 1'b0;
+      q_valid <= 1'b0;
+      q_skip  <= 1'b0;
+      q_tag   <= {BW_TAG_W{1'b0}};
+    end else begin
+      alive <= 1'b1;
+      if (abort) q_valid <= 1'b0;
+      else if (op_valid && op_ready) begin
+        q_valid <= 1'b1;
+        q_skip  <= op_skip;
+        q_tag   <= op_tag;
+      end else if (take) q_valid <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (op_valid && op_ready) q_desc <= op_desc;
+  end
+
+  // DECODE
+  wire [BW_DESC_W-1:0] d = q_desc;
+  wire d_gemm = (d[BW_I_OPC+:BW_OPC_W] == BW_OPC_GEMM);
+  wire d_conv = (d[BW_I_OPC+:BW_OPC_W] == BW_OPC_CONV);
+  wire [1:0] c_mode = d[BW_MX_C_MODE+:2];
+  wire [1:0] g_mode = d[BW_MX_G_MODE+:2];
+  wire conv_bad = (c_mode[1]) || (d[BW_MX_C_KSIZE+:3] == 3'd0) || !d[BW_I_XUSE] ||
+      (d[BW_MX_C_RSVD+:6] != 6'd0) || (d[BW_MX_X_RSVD+:8] != 8'd0) ||
+      (d[BW_MX_C_RING+:4] > 4'd9);
+  wire gemm_bad = (g_mode == 2'd3) || (d[BW_MX_G_INT8] && (g_mode != 2'd0)) || d[BW_MX_G_RSVD];
+  wire d_illegal = d_conv ? conv_bad : (d_gemm ? gemm_bad : 1'b1);
+
+  reg [BW_MX_CFG_W-1:0] cfg;
+  reg [8:0] tile_h;
+  reg cur_skip;
+  reg cur_illegal;
+  reg [BW_TAG_W-1:0] cur_tag;
+
+  wire [8:0] cfg_tw = cfg[BW_MX_F_TW+:9];
+  wire [2:0] cfg_k = cfg[BW_MX_F_K+:3];
+  wire [4:0] cfg_cw = cfg[BW_MX_F_CW+:5];
+  wire [16:0] conv_npo = cfg_tw * tile_h;
+  wire [16:0] npo_now = cfg[BW_MX_F_GEMM] ? cfg[BW_MX_F_NPO+:17] : conv_npo;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [19:0] npo_round = {3'd0, npo_now} + BLOCK_ROUND[19:0];  // low bits are the remainder
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [5:0] k_square = cfg_k * cfg_k;
+  wire [8:0] groups = k_square * cfg_cw;
+
+  always @(posedge clk) begin
+    if (take) begin
+      cfg <= {BW_MX_CFG_W{1'b0}};
+      cfg[BW_MX_F_GEMM] <= d_gemm;
+      cfg[BW_MX_F_RA_BASE+:BW_SPM_AW] <= d[BW_I_RA_BASE+:BW_SPM_AW];
+      cfg[BW_MX_F_RA_LEN+:BW_SPM_AW] <= d[BW_I_RA_LEN+:BW_SPM_AW];
+      cfg[BW_MX_F_RB_BASE+:BW_SPM_AW] <= d[BW_I_RB_BASE+:BW_SPM_AW];
+      cfg[BW_MX_F_RB_LEN+:BW_SPM_AW] <= d[BW_I_RB_LEN+:BW_SPM_AW];
+      cfg[BW_MX_F_W_BASE+:BW_SPM_AW] <= d[BW_I_W_BASE+:BW_SPM_AW];
+      cfg[BW_MX_F_W_LEN+:BW_SPM_AW] <= d[BW_I_W_LEN+:BW_SPM_AW];
+      if (d_gemm) begin
+        cfg[BW_MX_F_INT8] <= d[BW_MX_G_INT8];
+        cfg[BW_MX_F_AT] <= (g_mode == 2'd1);
+        cfg[BW_MX_F_BT] <= (g_mode == 2'd2);
+        cfg[BW_MX_F_SB] <= d[BW_MX_G_SB];
+        cfg[BW_MX_F_RELU] <= d[BW_MX_G_RELU];
+        cfg[BW_MX_F_K+:3] <= 3'd1;
+        cfg[BW_MX_F_CW+:5] <= {1'b0, d[BW_MX_G_KW+:4]} + 5'd1;
+        cfg[BW_MX_F_OW+:5] <= {1'b0, d[BW_MX_G_NW+:4]} + 5'd1;
+        cfg[BW_MX_F_NPO+:17] <= {5'd0, d[BW_MX_G_MM+:12]} + 17'd1;
+        cfg[BW_MX_F_MWD+:8] <= {1'b0, d[BW_MX_G_MM+5+:7]} + 8'd1;
+        tile_h <= 9'd1;
+      end else begin
+        cfg[BW_MX_F_INT8] <= (c_mode == 2'd1);
+        cfg[BW_MX_F_SB] <= d[BW_MX_C_SB];
+        cfg[BW_MX_F_RELU] <= d[BW_MX_C_RELU];
+        cfg[BW_MX_F_K+:3] <= d[BW_MX_C_KSIZE+:3];
+        cfg[BW_MX_F_S2] <= d[BW_MX_C_STRIDE2];
+        cfg[BW_MX_F_PAD+:2] <= d[BW_MX_C_PAD+:2];
+        cfg[BW_MX_F_RING+:4] <= d[BW_MX_C_RING+:4];
+        cfg[BW_MX_F_CW+:5] <= {2'd0, d[BW_MX_C_CINW+:3]} + 5'd1;
+        cfg[BW_MX_F_OW+:5] <= {2'd0, d[BW_MX_C_COUTW+:3]} + 5'd1;
+        cfg[BW_MX_F_IW+:9] <= {1'b0, d[BW_MX_X_INW+:8]} + 9'd1;
+        cfg[BW_MX_F_IH+:9] <= {1'b0, d[BW_MX_X_INH+:8]} + 9'd1;
+        cfg[BW_MX_F_OX0+:8] <= d[BW_MX_X_OX0+:8];
+        cfg[BW_MX_F_OY0+:8] <= d[BW_MX_X_OY0+:8];
+        cfg[BW_MX_F_TW+:9] <= {1'b0, d[BW_MX_X_OTW+:8]} + 9'd1;
+        tile_h <= {1'b0, d[BW_MX_X_OTH+:8]} + 9'd1;
+      end
+    end else if (state == ST_DECODE) begin
+      cfg[BW_MX_F_NPO+:17] <= npo_now;
+      cfg[BW_MX_F_NG+:9]   <= groups;
+    end else if (state == ST_SIZE) begin
+      cfg[BW_MX_F_NB+:12] <= npo_round[BLOCK_SHIFT+:12];
+    end
+  end
+
+  // CONTROL
+  wire afetch_busy;
+  wire bfetch_busy;
+  wire drain_busy;
+  wire afetch_fault;
+  wire bfetch_fault;
+  wire drain_fault;
+  wire issue_done;
+  wire cap_busy;
+  wire flush = (state == ST_ABORT);
+  wire start = (state == ST_START);
+  wire run_done = issue_done && !afetch_busy && !bfetch_busy && !drain_busy && !cap_busy;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state <= ST_IDLE;
+      cur_skip <= 1'b0;
+      cur_illegal <= 1'b0;
+      cur_tag <= {BW_TAG_W{1'b0}};
+      ret_valid <= 1'b0;
+      ret_tag <= {BW_TAG_W{1'b0}};
+      ret_fault <= {BW_FAULT_W{1'b0}};
+    end else begin
+      ret_valid <= 1'b0;
+      if (abort) begin
+        state <= ST_ABORT;
+      end else begin
+        case (state)
+          ST_IDLE: begin
+            if (take) begin
+              state <= ST_DECODE;
+              cur_skip <= q_skip;
+              cur_illegal <= d_illegal;
+              cur_tag <= q_tag;
+            end
+          end
+          ST_DECODE: state <= (cur_skip || cur_illegal) ? ST_RETIRE : ST_SIZE;
+          ST_SIZE: state <= ST_START;
+          ST_START: state <= ST_RUN;
+          ST_RUN: if (run_done) state <= ST_RETIRE;
+          ST_RETIRE: begin
+            state <= ST_IDLE;
+            ret_valid <= 1'b1;
+            ret_tag <= cur_tag;
+            ret_fault <= {BW_FAULT_W{1'b0}};
+            if (!cur_skip) begin
+              ret_fault[BW_FAULT_ILLEGAL] <= cur_illegal;
+              ret_fault[BW_FAULT_RANGE] <= !cur_illegal &&
+                  (afetch_fault || bfetch_fault || drain_fault);
+            end
+          end
+          default: begin
+            if (!afetch_busy && !bfetch_busy && !drain_busy && !cap_busy) state <= ST_IDLE;
+          end
+        endcase
+      end
+    end
+  end
+
+  assign idle = alive && ((state == ST_IDLE) || (state == ST_ABORT)) && !q_valid &&
+      !afetch_busy && !bfetch_busy && !drain_busy && !cap_busy;
+
+  // ISSUE
+  reg [1:0] phase;
+  reg in_group;
+  reg [4:0] quad;
+  reg [23:0] group_m;
+  reg [23:0] rel_count;
+  wire [23:0] a_filled;
+  wire [23:0] b_filled;
+  wire shadow_busy;
+  wire [3:0] iw_g;
+  wire [1:0] iw_h;
+  wire [11:0] iw_b;
+  wire iw_first;
+  wire iw_last;
+  wire iw_done;
+  wire running = (state == ST_RUN);
+  wire group_go = running && (phase == 2'd0) && !in_group && !iw_done &&
+      (group_m < a_filled) && (group_m < b_filled) && !(iw_last && shadow_busy);
+  wire step = group_go || in_group;
+  wire [4:0] step_c = group_go ? 5'd0 : quad;
+  wire group_end = in_group && (phase == 2'd3) && (quad == 5'd31);
+
+  assign issue_done = iw_done && !in_group;
+
+  bw_mx_walk #(
+      .DIM(DIM)
+  ) u_issue_walk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .start(start),
+      .step(group_end),
+      .g(iw_g),
+      .h(iw_h),
+      .b(iw_b),
+      .gi(),
+      .ky(),
+      .kx(),
+      .s(),
+      .first_grp(iw_first),
+      .last_grp(iw_last),
+      .last_pass(),
+      .done(iw_done)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase <= 2'd0;
+      in_group <= 1'b0;
+      quad <= 5'd0;
+      group_m <= 24'd0;
+      rel_count <= 24'd0;
+    end else begin
+      phase <= phase + 2'd1;
+      if (start || flush) begin
+        in_group <= 1'b0;
+        quad <= 5'd0;
+        group_m <= 24'd0;
+        rel_count <= 24'd0;
+      end else begin
+        if (group_go) in_group <= 1'b1;
+        else if (group_end) in_group <= 1'b0;
+        if (step && (phase == 2'd3)) quad <= (quad == 5'd31) ? 5'd0 : quad + 5'd1;
+        if (group_end) group_m <= group_m + 24'd1;
+
+        // Release the buffers of a group one quad before it ends. Refill writes take at
+        // least seven cycles to land, so they never overtake the last reads.
+        if (step && (phase == 2'd0) && (step_c == 5'd31)) rel_count <= rel_count + 24'd1;
+      end
+    end
+  end
+
+  // BUFFERS
+  wire a_wr_valid;
+  wire a_wr_half;
+  wire a_wr_col;
+  wire [6:0] a_wr_idx;
+  wire [4:0] a_wr_c;
+  wire [BW_SPM_DW-1:0] a_wr_data;
+  wire b_wr_valid;
+  wire b_wr_half;
+  wire b_wr_trans;
+  wire [4:0] b_wr_idx;
+  wire [BW_SPM_DW-1:0] b_wr_data;
+  wire [DIM*16-1:0] a_sel;
+  wire [DIM*16-1:0] b_sel;
+
+  bw_mx_abuf #(
+      .DIM(DIM)
+  ) u_abuf (
+      .clk(clk),
+      .wr_valid(a_wr_valid),
+      .wr_half(a_wr_half),
+      .wr_col(a_wr_col),
+      .wr_idx(a_wr_idx),
+      .wr_c(a_wr_c),
+      .wr_data(a_wr_data),
+      .rd_half(group_m[0]),
+      .rd_q(phase),
+      .rd_c(step_c),
+      .rd_vec(a_sel)
+  );
+
+  bw_mx_bbuf #(
+      .DIM(DIM)
+  ) u_bbuf (
+      .clk(clk),
+      .wr_valid(b_wr_valid),
+      .wr_half(b_wr_half),
+      .wr_trans(b_wr_trans),
+      .wr_idx(b_wr_idx),
+      .wr_data(b_wr_data),
+      .rd_half(group_m[0]),
+      .rd_c(step_c),
+      .rd_vec(b_sel)
+  );
+
+  // ARRAY EDGE
+  reg [DIM*16-1:0] a_edge;
+  reg [DIM*16-1:0] b_edge;
+  reg first_edge;
+  reg last_edge;
+  reg [1:0] slot_edge;
+  reg [2:0] cap_line;
+  reg [1:0] slot_line[0:2];
+  reg active_edge;
+
+  always @(posedge clk) begin
+    a_edge <= step ? a_sel : {DIM{BW_MX_ACT_BUBBLE}};
+    b_edge <= step ? b_sel : {DIM{BW_MX_WGT_BUBBLE}};
+    first_edge <= step && iw_first && (step_c == 5'd0);
+    slot_edge <= phase;
+    slot_line[0] <= slot_edge;
+    slot_line[1] <= slot_line[0];
+    slot_line[2] <= slot_line[1];
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_edge <= 1'b0;
+      cap_line <= 3'd0;
+      active_edge <= 1'b0;
+    end else begin
+      last_edge <= step && iw_last && (step_c == 5'd31);
+      cap_line <= {cap_line[1:0], last_edge};
+      active_edge <= step;
+    end
+  end
+
+  assign cap_busy = last_edge || (|cap_line);
+  assign perf_active = active_edge;
+
+  wire [DIM*32-1:0] head;
+  wire shift;
+
+  bw_mx_array #(
+      .DIM(DIM)
+  ) u_array (
+      .clk(clk),
+      .rst_n(rst_n),
+      .int8(cfg[BW_MX_F_INT8]),
+      .a_vec(a_edge),
+      .b_vec(b_edge),
+      .first(first_edge),
+      .cap_valid(cap_line[2]),
+      .cap_slot(slot_line[2]),
+      .shift(shift),
+      .head(head)
+  );
+
+  // FETCH AND DRAIN
+  wire sb_start;
+  wire [3:0] sb_g;
+  wire sb_valid;
+  wire [1:0] sb_idx;
+  wire wq_valid;
+  wire wq_ready;
+  wire [BW_SPM_AW-1:0] wq_addr;
+  wire [BW_SPM_DW-1:0] wq_data;
+  wire [BW_SPM_SW-1:0] wq_strb;
+
+  bw_mx_afetch #(
+      .DIM(DIM)
+  ) u_afetch (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .start(start),
+      .flush(flush),
+      .rel_count(rel_count),
+      .spma_req_valid(spma_req_valid),
+      .spma_req_ready(spma_req_ready),
+      .spma_req_write(spma_req_write),
+      .spma_req_addr(spma_req_addr),
+      .spma_req_wdata(spma_req_wdata),
+      .spma_req_wstrb(spma_req_wstrb),
+      .spma_rsp_valid(spma_rsp_valid),
+      .spma_rsp_data(spma_rsp_data),
+      .wr_valid(a_wr_valid),
+      .wr_half(a_wr_half),
+      .wr_col(a_wr_col),
+      .wr_idx(a_wr_idx),
+      .wr_c(a_wr_c),
+      .wr_data(a_wr_data),
+      .filled_count(a_filled),
+      .fault(afetch_fault),
+      .busy(afetch_busy)
+  );
+
+  bw_mx_bfetch #(
+      .DIM(DIM)
+  ) u_bfetch (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .start(start),
+      .flush(flush),
+      .rel_count(rel_count),
+      .sb_start(sb_start),
+      .sb_g(sb_g),
+      .wq_valid(wq_valid),
+      .wq_ready(wq_ready),
+      .wq_addr(wq_addr),
+      .wq_data(wq_data),
+      .wq_strb(wq_strb),
+      .spmb_req_valid(spmb_req_valid),
+      .spmb_req_ready(spmb_req_ready),
+      .spmb_req_write(spmb_req_write),
+      .spmb_req_addr(spmb_req_addr),
+      .spmb_req_wdata(spmb_req_wdata),
+      .spmb_req_wstrb(spmb_req_wstrb),
+      .spmb_rsp_valid(spmb_rsp_valid),
+      .spmb_rsp_data(spmb_rsp_data),
+      .wr_valid(b_wr_valid),
+      .wr_half(b_wr_half),
+      .wr_trans(b_wr_trans),
+      .wr_idx(b_wr_idx),
+      .sb_valid(sb_valid),
+      .sb_idx(sb_idx),
+      .wr_data(b_wr_data),
+      .filled_count(b_filled),
+      .fault(bfetch_fault),
+      .busy(bfetch_busy)
+  );
+
+  bw_mx_drain #(
+      .DIM(DIM)
+  ) u_drain (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .start(start),
+      .flush(flush),
+      .reserve(group_go && iw_last),
+      .pass_g(iw_g),
+      .pass_h(iw_h),
+      .pass_b(iw_b),
+      .cap_valid(cap_line[2]),
+      .cap_slot(slot_line[2]),
+      .head(head),
+      .shift(shift),
+      .sb_start(sb_start),
+      .sb_g(sb_g),
+      .sb_valid(sb_valid),
+      .sb_idx(sb_idx),
+      .sb_data(b_wr_data),
+      .wq_valid(wq_valid),
+      .wq_ready(wq_ready),
+      .wq_addr(wq_addr),
+      .wq_data(wq_data),
+      .wq_strb(wq_strb),
+      .shadow_busy(shadow_busy),
+      .fault(drain_fault),
+      .busy(drain_busy)
+  );
+
+endmodule

@@ -1,0 +1,70 @@
+// Processing element: FP16 or INT8 multiply-accumulate looping over four interleaved sums.
+/* verilator lint_off PINCONNECTEMPTY */  // unused outputs of shared blocks are left open
+module bw_mx_pe (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        int8,
+    input  wire [15:0] a,
+    input  wire [15:0] b,
+    input  wire        first,      // start this slot's sum from zero
+    input  wire        cap_valid,
+    input  wire [ 1:0] cap_slot,
+    input  wire        shift,
+    input  wire [31:0] shift_in,
+    output wire [31:0] shift_out
+);
+
+  // ACCUMULATION LOOP
+  reg  [31:0] loop_sum;
+  wire [31:0] c_in = first ? 32'd0 : loop_sum;
+  wire [31:0] fp_sum;
+
+  bw_fp16_mac u_mac (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(1'b1),
+      .in_valid(1'b1),
+      .a(a),
+      .b(b),
+      .c(c_in),
+      .out_valid(),
+      .y(fp_sum)
+  );
+
+  // INT8 PAIR PATH, SAME LATENCY AS THE FP16 MAC
+  reg signed [15:0] int_lo_s1;
+  reg signed [15:0] int_hi_s1;
+  reg [31:0] int_c_s1;
+  reg signed [16:0] int_pair_s2;
+  reg [31:0] int_c_s2;
+  reg [31:0] int_sum_s3;
+
+  always @(posedge clk) begin
+    int_lo_s1 <= $signed(a[7:0]) * $signed(b[7:0]);
+    int_hi_s1 <= $signed(a[15:8]) * $signed(b[15:8]);
+    int_c_s1 <= c_in;
+    int_pair_s2 <= int_lo_s1 + int_hi_s1;
+    int_c_s2 <= int_c_s1;
+    int_sum_s3 <= int_c_s2 + {{15{int_pair_s2[16]}}, int_pair_s2};
+  end
+
+  wire [31:0] sum = int8 ? int_sum_s3 : fp_sum;
+
+  always @(posedge clk) loop_sum <= sum;
+
+  // DRAIN COPY
+  reg [31:0] shadow[0:3];
+
+  always @(posedge clk) begin
+    if (cap_valid) shadow[cap_slot] <= sum;
+    else if (shift) begin
+      shadow[0] <= shadow[1];
+      shadow[1] <= shadow[2];
+      shadow[2] <= shadow[3];
+      shadow[3] <= shift_in;
+    end
+  end
+
+  assign shift_out = shadow[0];
+
+endmodule

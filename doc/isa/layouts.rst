@@ -133,8 +133,9 @@ derives every address from them and from its own counters.
        record index of the current tile
    * - ``TILE_END``
      - ``aux``
-     - writes tile entry ``aux`` as ``(F, i - F)`` and starts the next tile
-       at ``F = i``
+     - writes tile entry ``aux[15:0]`` as ``(F, i - F)`` and starts the next
+       tile at ``F = i`` (bits [26:16] carry the tile's pixel count, which the
+       writer does not use)
    * - ``FLUSH``
      - none
      - writes out everything held, then answers ``wr_flush_done`` once every

@@ -112,7 +112,7 @@ module bw_wr (
   wire [31:0] pix_value = is_record ? record_count : tile_first + wr_in_aux;
   wire [31:0] tile_count = record_count - tile_first;
   wire [34:0] pix_beat = pix_base_beat + {21'd0, wr_in_pix[16:3]};
-  wire [34:0] tile_beat = tile_base_beat + {5'd0, wr_in_aux[31:2]};
+  wire [34:0] tile_beat = tile_base_beat + {21'd0, wr_in_aux[15:2]};
 
   reg [34:0] next_beat;
   reg [7:0] next_lanes;
@@ -261,6 +261,6 @@ module bw_wr (
   assign perf_record = item_done && is_record;
   assign idle = !chunk_valid && comb_empty && (writes_out == 8'd0);
 
-  wire unused = perf_full_line | (|wr_in_aux[31:30]);
+  wire unused = perf_full_line | (|wr_in_aux[31:30]) | (|wr_in_aux[26:16]);
 
 endmodule

@@ -54,7 +54,7 @@ def make_case(seed):
                 rec = int.from_bytes(rng.bytes(REC_W // 8), "little")
                 items.append((RECORD, int(p), 0, rec))
                 record += 1
-        items.append((TILE_END, 0, t, 0))
+        items.append((TILE_END, 0, t | (len(slots) << 16), 0))
         if rng.integers(6) == 0:
             items.append((FLUSH, 0, 0, 0))
     items.append((FLUSH, 0, 0, 0))
@@ -94,7 +94,7 @@ def expected(cfg, items):
         elif kind == ALIAS:
             put(cfg["pix_base"] + 4 * pix, (first + aux).to_bytes(4, "little"))
         elif kind == TILE_END:
-            put(cfg["tile_base"] + 8 * aux,
+            put(cfg["tile_base"] + 8 * (aux & 0xFFFF),
                 first.to_bytes(4, "little") + (record - first).to_bytes(4, "little"))
             first = record
         else:

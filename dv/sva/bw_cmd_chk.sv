@@ -26,19 +26,31 @@ module bw_cmd_chk (
   // ISSUE HANDSHAKE
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(op_valid));
   assert property (@(posedge clk) disable iff (!rst_n)
-                   (|(op_valid & ~op_ready) && !abort) |=> (op_valid == $past(op_valid)) || abort);
+                   (|(op_valid & ~op_ready) && !abort) |=> (op_valid == $past(
+      op_valid
+  )) || abort);
   assert property (@(posedge clk) disable iff (!rst_n)
                    (|(op_valid & ~op_ready) && !abort) |=>
-                   abort || (op_desc == $past(op_desc) && op_tag == $past(op_tag) &&
-                             op_skip == $past(op_skip) && op_seq == $past(op_seq)));
+                   abort || (op_desc == $past(
+      op_desc
+  ) && op_tag == $past(
+      op_tag
+  ) && op_skip == $past(
+      op_skip
+  ) && op_seq == $past(
+      op_seq
+  )));
   assert property (@(posedge clk) disable iff (!rst_n) abort |-> op_valid == 5'd0);
   assert property (@(posedge clk) disable iff (!rst_n) !busy |-> op_valid == 5'd0);
 
   // FETCH HANDSHAKE
   assert property (@(posedge clk) disable iff (!rst_n)
                    (fetch_req_valid && !fetch_req_ready) |=>
-                   fetch_req_valid && fetch_req_addr == $past(fetch_req_addr) &&
-                   fetch_req_beats == $past(fetch_req_beats));
+                   fetch_req_valid && fetch_req_addr == $past(
+      fetch_req_addr
+  ) && fetch_req_beats == $past(
+      fetch_req_beats
+  ));
   assert property (@(posedge clk) disable iff (!rst_n)
                    fetch_req_valid |-> fetch_req_beats >= 5'd1 && fetch_req_beats <= 5'd16);
   assert property (@(posedge clk) disable iff (!rst_n)

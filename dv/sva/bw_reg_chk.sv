@@ -27,7 +27,11 @@ module bw_reg_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) ring_head_wr_valid |=> !ring_head_wr_valid);
 
   // SHADOW BANK AND INTERRUPT
-  assert property (@(posedge clk) disable iff (!rst_n) (job_cfg != $past(job_cfg)) |-> $past(start_req));
+  assert property (@(posedge clk) disable iff (!rst_n) (job_cfg != $past(
+      job_cfg
+  )) |-> $past(
+      start_req
+  ));
   assert property (@(posedge clk) disable iff (!rst_n) irq == |irq_live);
 
   always @(posedge clk) begin

@@ -157,10 +157,11 @@ module bw_cmd (
   wire set_done;
   reg [5:0] retire_backlog;
 
+  wire start = job_start & (state == ST_IDLE);
   wire run = state == ST_RUN;
   wire drain_done = fetch_idle & (retire_backlog == 6'd0);
   wire abort_done = (abort_age == 2'd3) & (&unit_idle) & drain_done;
-  wire clear = job_start | (state == ST_ABORT && abort_done);
+  wire clear = start | (state == ST_ABORT && abort_done);
   wire flush = (state == ST_FINISH) | (state == ST_ABORT);
 
   wire decode_ready;
@@ -189,7 +190,7 @@ module bw_cmd (
       frame_start <= issue_fence_frame;
       case (state)
         ST_IDLE: begin
-          if (job_start) state <= ST_CHECK;
+          if (start) state <= ST_CHECK;
           else if (ring_head_wr_valid) head <= ring_head_wr_data;
         end
         ST_CHECK: begin
@@ -241,7 +242,7 @@ module bw_cmd (
   // Retire events reach the counter one a cycle, so the job end waits for the backlog.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) retire_backlog <= 6'd0;
-    else if (job_start) retire_backlog <= 6'd0;
+    else if (start) retire_backlog <= 6'd0;
     else
       retire_backlog <= retire_backlog + {3'd0, issue_retired} + {5'd0, set_done} -
           {5'd0, perf_retired};
@@ -258,7 +259,7 @@ module bw_cmd (
   bw_cmd_fetch u_fetch (
       .clk(clk),
       .rst_n(rst_n),
-      .start(job_start),
+      .start(start),
       .run(run & ~dec_stopped),
       .drain(flush | dec_stopped),
       .ring_base(ring_base),
@@ -290,7 +291,7 @@ module bw_cmd (
   bw_cmd_decode u_decode (
       .clk(clk),
       .rst_n(rst_n),
-      .start(job_start),
+      .start(start),
       .flush(flush),
       .lag(lag),
       .in_valid(entry_valid & run),

@@ -146,7 +146,7 @@ module bw_cmd_fetch (
         if (!fetch_req_valid) req_state <= REQ_CALC;
       end
 
-      // One request at a time: measure, size, send.
+      // Requests are measured, sized and sent one at a time.
       case (req_state)
         REQ_CALC: begin
           if (run && !discard && !start && !burst_full) begin
@@ -218,34 +218,66 @@ module bw_cmd_fetch (
   end
 
   // BUFFER BANKS (even and odd ring entries)
+  // The response code sits in its own arrays so that each instruction array
+  // stays at 4,096 bits and is built from flops rather than a macro.
   wire read_issue;
-  wire [ENTRY_W-1:0] even_data;
-  wire [ENTRY_W-1:0] odd_data;
+  wire [BW_INSTR_W-1:0] even_instr;
+  wire [BW_INSTR_W-1:0] odd_instr;
+  wire [1:0] even_resp;
+  wire [1:0] odd_resp;
+  wire [ENTRY_W-1:0] even_data = {even_resp, even_instr};
+  wire [ENTRY_W-1:0] odd_data = {odd_resp, odd_instr};
 
   bw_ram_1r1w #(
       .DEPTH(BW_CMD_BUF / 2),
-      .WIDTH(ENTRY_W)
+      .WIDTH(BW_INSTR_W)
   ) u_even (
       .clk(clk),
       .wr_en(write_even),
       .wr_addr(buffer_addr),
-      .wr_data({fetch_rsp_resp, fetch_rsp_data[BW_INSTR_W-1:0]}),
+      .wr_data(fetch_rsp_data[BW_INSTR_W-1:0]),
       .rd_en(read_issue),
       .rd_addr(rd_lin[5:1]),
-      .rd_data(even_data)
+      .rd_data(even_instr)
   );
 
   bw_ram_1r1w #(
       .DEPTH(BW_CMD_BUF / 2),
-      .WIDTH(ENTRY_W)
+      .WIDTH(2)
+  ) u_even_resp (
+      .clk(clk),
+      .wr_en(write_even),
+      .wr_addr(buffer_addr),
+      .wr_data(fetch_rsp_resp),
+      .rd_en(read_issue),
+      .rd_addr(rd_lin[5:1]),
+      .rd_data(even_resp)
+  );
+
+  bw_ram_1r1w #(
+      .DEPTH(BW_CMD_BUF / 2),
+      .WIDTH(BW_INSTR_W)
   ) u_odd (
       .clk(clk),
       .wr_en(write_odd),
       .wr_addr(buffer_addr),
-      .wr_data({fetch_rsp_resp, fetch_rsp_data[2*BW_INSTR_W-1:BW_INSTR_W]}),
+      .wr_data(fetch_rsp_data[2*BW_INSTR_W-1:BW_INSTR_W]),
       .rd_en(read_issue),
       .rd_addr(rd_lin[5:1]),
-      .rd_data(odd_data)
+      .rd_data(odd_instr)
+  );
+
+  bw_ram_1r1w #(
+      .DEPTH(BW_CMD_BUF / 2),
+      .WIDTH(2)
+  ) u_odd_resp (
+      .clk(clk),
+      .wr_en(write_odd),
+      .wr_addr(buffer_addr),
+      .wr_data(fetch_rsp_resp),
+      .rd_en(read_issue),
+      .rd_addr(rd_lin[5:1]),
+      .rd_data(odd_resp)
   );
 
   // READ-OUT QUEUE

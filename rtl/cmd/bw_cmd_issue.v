@@ -201,7 +201,8 @@ module bw_cmd_issue (
   reg [39:0] out_dram_base;
   reg [31:0] out_dram_bytes;
 
-  wire out_accept = out_valid & ~abort & op_ready[out_unit];
+  wire [NU-1:0] out_onehot;
+  wire out_accept = |(out_onehot & op_ready);
 
   // FAULT PENDING
   reg pend_valid;
@@ -247,8 +248,17 @@ module bw_cmd_issue (
       next_wait[free_slot] = 1'b1;
   end
 
-  // path outside L0, L1 and Full skips every predicated operation
-  wire path_skip = (head_pmask != 3'd0) & ((tile_path == 2'd3) | ~head_pmask[tile_path]);
+  // A path other than L0, L1 or Full skips every predicated operation.
+  reg path_on;
+  always @(*) begin
+    case (tile_path)
+      BW_PATH_L0: path_on = head_pmask[0];
+      BW_PATH_L1: path_on = head_pmask[1];
+      BW_PATH_FULL: path_on = head_pmask[2];
+      default: path_on = 1'b0;
+    endcase
+  end
+  wire path_skip = (head_pmask != 3'd0) & ~path_on;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -313,14 +323,15 @@ module bw_cmd_issue (
   genvar ui;
   generate
     for (ui = 0; ui < NU; ui = ui + 1) begin : g_op_valid
-      assign op_valid[ui] = out_valid & ~abort & (out_unit == ui);
+      assign out_onehot[ui] = out_valid & ~abort & (out_unit == ui);
     end
   endgenerate
 
-  assign op_desc = out_desc;
-  assign op_tag  = out_tag;
-  assign op_skip = out_skip;
-  assign op_seq  = out_seq;
+  assign op_valid = out_onehot;
+  assign op_desc  = out_desc;
+  assign op_tag   = out_tag;
+  assign op_skip  = out_skip;
+  assign op_seq   = out_seq;
 
   // RETIRE REGISTERS
   reg [NU-1:0] r_valid;
@@ -421,7 +432,7 @@ module bw_cmd_issue (
       pend_idx <= best_idx;
       pend_code <= best_code;
       pend_ring <= best_ring;
-      fault_known <= pend_valid & ~older_live & ~(|(r_valid &{NU{1'b1}}));
+      fault_known <= pend_valid & ~older_live;
     end
   end
 

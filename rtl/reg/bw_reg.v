@@ -86,11 +86,12 @@ module bw_reg #(
   };
   wire [31:0] write_bits = apb_pwdata & byte_mask;
 
-  function [31:0] merge;
+  function [31:0] merge_bits;
     input [31:0] old_value;
+    input [31:0] new_value;
     input [31:0] mask;
     begin
-      merge = (old_value & ~(byte_mask & mask)) | (apb_pwdata & byte_mask & mask);
+      merge_bits = (old_value & ~mask) | (new_value & mask);
     end
   endfunction
 
@@ -152,6 +153,7 @@ module bw_reg #(
   wire access_is_perf = word_addr >= BW_REG_PERF && word_addr < BW_REG_PERF + BW_PERF_N;
 
   reg mapped;
+  reg mapped_q;
   always @(*) begin
     case (word_addr)
       BW_REG_ID, BW_REG_VERSION, BW_REG_BUILD, BW_REG_CTRL, BW_REG_STATUS, BW_REG_FAULT_INDEX,
@@ -163,7 +165,7 @@ module bw_reg #(
   end
 
   assign apb_pready  = ready_q;
-  assign apb_pslverr = access & ~mapped;
+  assign apb_pslverr = access & ~mapped_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) ready_q <= 1'b0;
@@ -187,7 +189,7 @@ module bw_reg #(
 
   wire [31:0] status_set = {23'd0, cmd_fault ? cmd_fault_code : 5'd0, 2'b00, cmd_done, 1'b0};
   wire [31:0] irq_set = {30'd0, cmd_fault, cmd_done};
-  wire [31:0] head_merged = merge({16'd0, cmd_head}, 32'h0000_FFFF);
+  wire [31:0] head_merged = merge_bits({16'd0, cmd_head}, apb_pwdata, byte_mask & 32'h0000_FFFF);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -209,11 +211,16 @@ module bw_reg #(
 
       if (write_access) begin
         case (word_addr)
-          BW_REG_RING_BASE_LO: ring_base_lo <= merge(ring_base_lo, 32'hFFFF_FE00);
-          BW_REG_RING_BASE_HI: ring_base_hi <= merge(ring_base_hi, 32'h0000_00FF);
-          BW_REG_RING_SIZE: ring_size_q <= merge(ring_size_q, 32'h0001_FFFF);
-          BW_REG_RING_TAIL: ring_tail_q <= merge(ring_tail_q, 32'h0000_FFFF);
-          BW_REG_IRQ_ENABLE: irq_enable <= merge(irq_enable, 32'h0000_0003);
+          BW_REG_RING_BASE_LO:
+          ring_base_lo <= merge_bits(ring_base_lo, apb_pwdata, byte_mask & 32'hFFFF_FE00);
+          BW_REG_RING_BASE_HI:
+          ring_base_hi <= merge_bits(ring_base_hi, apb_pwdata, byte_mask & 32'h0000_00FF);
+          BW_REG_RING_SIZE:
+          ring_size_q <= merge_bits(ring_size_q, apb_pwdata, byte_mask & 32'h0001_FFFF);
+          BW_REG_RING_TAIL:
+          ring_tail_q <= merge_bits(ring_tail_q, apb_pwdata, byte_mask & 32'h0000_FFFF);
+          BW_REG_IRQ_ENABLE:
+          irq_enable <= merge_bits(irq_enable, apb_pwdata, byte_mask & 32'h0000_0003);
           default: ;
         endcase
       end
@@ -241,7 +248,7 @@ module bw_reg #(
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) job_word[gi] <= job_reset(gi);
         else if (write_access && access_job == gi)
-          job_word[gi] <= merge(job_word[gi], job_mask(gi));
+          job_word[gi] <= merge_bits(job_word[gi], apb_pwdata, byte_mask & job_mask(gi));
       end
     end
   endgenerate
@@ -315,6 +322,7 @@ module bw_reg #(
   endgenerate
 
   // READ DATA
+  reg [31:0] read_value;
   wire [31:0] build_word = {
     8'd0, GGU_PIPES[7:0], MX_DIM[7:0], 5'd0, BW_HAS_SH23[0], BW_HAS_SAES[0], BW_HAS_DCACHE[0]
   };
@@ -322,26 +330,41 @@ module bw_reg #(
   wire [9:0] perf_offset = word_addr - BW_REG_PERF;
   wire [3:0] perf_index = perf_offset[3:0];
 
+  integer ri;
   always @(*) begin
-    apb_prdata = 32'd0;
+    read_value = 32'd0;
     case (word_addr)
-      BW_REG_ID: apb_prdata = BW_REG_ID_VALUE;
-      BW_REG_VERSION: apb_prdata = BW_REG_VERSION_VALUE;
-      BW_REG_BUILD: apb_prdata = build_word;
-      BW_REG_STATUS: apb_prdata = status_sticky | {31'd0, cmd_busy};
-      BW_REG_FAULT_INDEX: apb_prdata = {16'd0, fault_index};
-      BW_REG_IRQ_ENABLE: apb_prdata = irq_enable;
-      BW_REG_IRQ_STATUS: apb_prdata = irq_status;
-      BW_REG_RING_BASE_LO: apb_prdata = ring_base_lo;
-      BW_REG_RING_BASE_HI: apb_prdata = ring_base_hi;
-      BW_REG_RING_SIZE: apb_prdata = ring_size_q;
-      BW_REG_RING_HEAD: apb_prdata = {16'd0, cmd_head};
-      BW_REG_RING_TAIL: apb_prdata = ring_tail_q;
+      BW_REG_ID: read_value = BW_REG_ID_VALUE;
+      BW_REG_VERSION: read_value = BW_REG_VERSION_VALUE;
+      BW_REG_BUILD: read_value = build_word;
+      BW_REG_STATUS: read_value = status_sticky | {31'd0, cmd_busy};
+      BW_REG_FAULT_INDEX: read_value = {16'd0, fault_index};
+      BW_REG_IRQ_ENABLE: read_value = irq_enable;
+      BW_REG_IRQ_STATUS: read_value = irq_status;
+      BW_REG_RING_BASE_LO: read_value = ring_base_lo;
+      BW_REG_RING_BASE_HI: read_value = ring_base_hi;
+      BW_REG_RING_SIZE: read_value = ring_size_q;
+      BW_REG_RING_HEAD: read_value = {16'd0, cmd_head};
+      BW_REG_RING_TAIL: read_value = ring_tail_q;
       default: begin
-        if (access_is_job) apb_prdata = job_word[access_job];
-        else if (access_is_perf) apb_prdata = perf_count[perf_index];
+        for (ri = 0; ri < BW_REG_JOB_WORDS; ri = ri + 1)
+        if (access_is_job && access_job == ri[6:0]) read_value = job_word[ri];
+        for (ri = 0; ri < BW_PERF_N; ri = ri + 1)
+        if (access_is_perf && perf_index == ri[3:0]) read_value = perf_count[ri];
       end
     endcase
+  end
+
+  // The read data and the decode error are taken in the setup phase, so no
+  // path runs from the address port to the data port within a cycle.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_prdata <= 32'd0;
+      mapped_q   <= 1'b0;
+    end else if (apb_psel && !apb_penable) begin
+      apb_prdata <= read_value;
+      mapped_q   <= mapped;
+    end
   end
 
   // PROTECTION AND BYTE ADDRESS UNUSED

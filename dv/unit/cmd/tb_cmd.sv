@@ -145,12 +145,14 @@ module tb_cmd;
         end
       end
       if ((!fetch_rsp_valid || fetch_rsp_ready) && fetch_q.size() > 0 &&
-          fetch_q[0].ready_at <= cycle && $urandom_range(99) >= fetch_gap_pct) begin
+          fetch_q[0].ready_at <= cycle && $urandom_range(
+              99
+          ) >= fetch_gap_pct) begin
         automatic int beat = fetch_q[0].first_beat + rsp_beat;
         fetch_rsp_valid <= 1;
-        fetch_rsp_data <= {ring_mem[2*beat+1], ring_mem[2*beat]};
-        fetch_rsp_resp <= beat_err[beat];
-        fetch_rsp_last <= (rsp_beat == fetch_q[0].beats - 1);
+        fetch_rsp_data  <= {ring_mem[2*beat+1], ring_mem[2*beat]};
+        fetch_rsp_resp  <= beat_err[beat];
+        fetch_rsp_last  <= (rsp_beat == fetch_q[0].beats - 1);
       end else if (fetch_rsp_ready) begin
         fetch_rsp_valid <= 0;
         fetch_rsp_data  <= {256{1'bx}};
@@ -177,7 +179,7 @@ module tb_cmd;
       for (int u = 0; u < NU; u++) begin
         unit_q[u].delete();
         last_retire[u] = 0;
-        idle_wait[u] = 0;
+        idle_wait[u]   = 0;
       end
       op_ready  <= 0;
       ret_valid <= 0;
@@ -288,7 +290,7 @@ module tb_cmd;
       exp_instr_count++;
       if (err != 0) begin
         exp_fault = 1;
-        exp_code = (err == BW_RESP_DECERR) ? 5'b01000 : 5'b10000;
+        exp_code  = (err == BW_RESP_DECERR) ? 5'b01000 : 5'b10000;
         exp_index = ring;
         break;
       end
@@ -304,13 +306,12 @@ module tb_cmd;
         if (in[41:29] != 0 && int'(in[28:16]) + int'(in[41:29]) > 7168) illegal = 1;
         if (in[67:55] != 0 && int'(in[54:42]) + int'(in[67:55]) > 7168) illegal = 1;
         if (in[93:81] != 0 && int'(in[80:68]) + int'(in[93:81]) > 7168) illegal = 1;
-        if (opc == BW_OPC_BILINEAR && in[101] && npix > 0 &&
-            lookups + npix - 1 - lag >= commits)
+        if (opc == BW_OPC_BILINEAR && in[101] && npix > 0 && lookups + npix - 1 - lag >= commits)
           illegal = 1;
       end
       if (illegal) begin
         exp_fault = 1;
-        exp_code = 5'b00001;
+        exp_code  = 5'b00001;
         exp_index = ring;
         break;
       end
@@ -333,7 +334,7 @@ module tb_cmd;
         bit [2:0] pm = in[8:6];
         o.desc = {in[13] ? slots[in[12:9]] : 128'd0, in};
         o.unit = unit_of(opc);
-        o.seq = 0;
+        o.seq  = 0;
         if (opc == BW_OPC_BILINEAR && in[101]) begin
           o.seq = 17'(lookups);
           lookups += npix;
@@ -350,17 +351,17 @@ module tb_cmd;
         o.fence_before = last_fence;
         exp_ops.push_back(o);
         if (in[TB_FAULT+:5] != 0 && exp_unit_fault < 0) begin
-          exp_unit_fault = exp_ops.size() - 1;
-          exp_unit_code = lowest(in[TB_FAULT+:5]);
+          exp_unit_fault  = exp_ops.size() - 1;
+          exp_unit_code   = lowest(in[TB_FAULT+:5]);
           exp_unit_frames = exp_frames;
         end
       end
     end
     // an operation fault comes before any later decode fault or the end
     if (exp_unit_fault >= 0) begin
-      exp_fault = 1;
-      exp_code = exp_unit_code;
-      exp_index = exp_ops[exp_unit_fault].ring;
+      exp_fault  = 1;
+      exp_code   = exp_unit_code;
+      exp_index  = exp_ops[exp_unit_fault].ring;
       exp_frames = exp_unit_frames;
     end
   endfunction
@@ -381,6 +382,7 @@ module tb_cmd;
   int wnote_count;
   int frame_count;
   int retire_pulses;
+  int stall_cycles;
   int max_flight;
   int overlap_seen;  // issues made while an independent op was in flight
 
@@ -449,24 +451,28 @@ module tb_cmd;
             fail($sformatf("unexpected issue of %h", op_desc[127:0]));
           end else begin
             e = exp_ops[issued];
-            if (u != e.unit) fail($sformatf("op %0d issued to unit %0d, expected %0d", issued, u, e.unit));
+            if (u != e.unit)
+              fail($sformatf("op %0d issued to unit %0d, expected %0d", issued, u, e.unit));
             if (op_desc !== e.desc)
               fail($sformatf("op %0d desc %h expected %h", issued, op_desc, e.desc));
-            if (op_seq !== e.seq) fail($sformatf("op %0d seq %0d expected %0d", issued, op_seq, e.seq));
-            if (op_skip !== e.skip) fail($sformatf("op %0d skip %0d expected %0d", issued, op_skip, e.skip));
+            if (op_seq !== e.seq)
+              fail($sformatf("op %0d seq %0d expected %0d", issued, op_seq, e.seq));
+            if (op_skip !== e.skip)
+              fail($sformatf("op %0d skip %0d expected %0d", issued, op_skip, e.skip));
             // every operation before the last fence has retired
             foreach (exp_ops[k])
-              if (k < issued && exp_ops[k].prog < e.fence_before && !retired_flag.exists(k))
-                fail($sformatf("op %0d issued across a fence before op %0d retired", issued, k));
+            if (k < issued && exp_ops[k].prog < e.fence_before && !retired_flag.exists(k))
+              fail($sformatf("op %0d issued across a fence before op %0d retired", issued, k));
           end
           foreach (flight[i]) begin
             if (flight[i].tag == op_tag) fail($sformatf("tag %0d issued twice", op_tag));
             if (must_wait(op_desc, flight[i].desc))
-              fail($sformatf("op %0d issued over conflicting op %0d in flight", issued, flight[i].order));
+              fail($sformatf(
+                   "op %0d issued over conflicting op %0d in flight", issued, flight[i].order));
           end
           if (flight.size() > 0) overlap_seen++;
-          f.desc = op_desc;
-          f.tag = op_tag;
+          f.desc  = op_desc;
+          f.tag   = op_tag;
           f.order = issued;
           flight.push_back(f);
           if (flight.size() > 8) fail("more than 8 operations in flight");
@@ -483,8 +489,9 @@ module tb_cmd;
         else begin
           automatic int k = wnotes_expected.pop_front();
           automatic bit [255:0] d = exp_ops[k].desc;
-          automatic bit dw = (d[5:0] == BW_OPC_DMA_STORE || d[5:0] == BW_OPC_PATH_EMIT) &&
-              d[199:168] != 0;
+          automatic
+          bit
+          dw = (d[5:0] == BW_OPC_DMA_STORE || d[5:0] == BW_OPC_PATH_EMIT) && d[199:168] != 0;
           if (wnote_spm_base != (d[93:81] != 0 ? d[80:68] : 13'd0) || wnote_spm_len != d[93:81] ||
               wnote_dram_base != (dw ? d[167:128] : 40'd0) ||
               wnote_dram_bytes != (dw ? d[199:168] : 32'd0))
@@ -494,6 +501,7 @@ module tb_cmd;
       end
       if (frame_start) frame_count++;
       if (perf_retired) retire_pulses++;
+      if (perf_stall) stall_cycles++;
     end
   end
 
@@ -558,6 +566,7 @@ module tb_cmd;
     wnote_count = 0;
     frame_count = 0;
     retire_pulses = 0;
+    stall_cycles = 0;
     max_flight = 0;
     overlap_seen = 0;
     sw_next = 0;
@@ -572,10 +581,11 @@ module tb_cmd;
     ring_head_wr_valid <= 0;
     @(posedge clk);
     if (head != head_index) fail("RING_HEAD write not taken while idle");
-    if (!trickle) while (sw_next < prog.size() && sw_next < ring_size - 1) begin
-      feed_ring();
-      @(posedge clk);
-    end
+    if (!trickle)
+      while (sw_next < prog.size() && sw_next < ring_size - 1) begin
+        feed_ring();
+        @(posedge clk);
+      end
     job_start <= 1;
     @(posedge clk);
     job_start <= 0;
@@ -586,7 +596,7 @@ module tb_cmd;
       if (done) saw_done = 1;
       if (fault) begin
         saw_fault = 1;
-        got_code = fault_code;
+        got_code  = fault_code;
         got_index = fault_index;
       end
       if (cycle - start_cycle > TIMEOUT) begin
@@ -604,10 +614,17 @@ module tb_cmd;
       if (issued != 0 || fetch_requests != requests_before)
         fail($sformatf("%s: fetch or issue after a parameter fault", name));
     end else if (exp_fault) begin
-      if (!saw_fault) fail($sformatf("%s: expected fault %b at %0d, none", name, exp_code, exp_index));
+      if (!saw_fault)
+        fail($sformatf("%s: expected fault %b at %0d, none", name, exp_code, exp_index));
       else if (got_code != exp_code || got_index != exp_index)
-        fail($sformatf("%s: fault %b at %0d, expected %b at %0d", name, got_code, got_index,
-                       exp_code, exp_index));
+        fail($sformatf(
+             "%s: fault %b at %0d, expected %b at %0d",
+             name,
+             got_code,
+             got_index,
+             exp_code,
+             exp_index
+             ));
       if (saw_done) fail($sformatf("%s: done after a fault", name));
       if (exp_unit_fault >= 0 ? issued <= exp_unit_fault : issued != exp_ops.size())
         fail($sformatf("%s: %0d operations issued before the fault", name, issued));
@@ -618,12 +635,15 @@ module tb_cmd;
       if (!saw_done || saw_fault) fail($sformatf("%s: no clean done", name));
       if (issued != exp_ops.size())
         fail($sformatf("%s: %0d operations issued, expected %0d", name, issued, exp_ops.size()));
-      if (retired_ops != issued) fail($sformatf("%s: %0d retired of %0d", name, retired_ops, issued));
+      if (retired_ops != issued)
+        fail($sformatf("%s: %0d retired of %0d", name, retired_ops, issued));
       if (head != exp_end_index)
         fail($sformatf("%s: RING_HEAD %0d, expected %0d", name, head, exp_end_index));
       if (retire_pulses != exp_instr_count)
-        fail($sformatf("%s: %0d retired-instruction events, expected %0d", name, retire_pulses,
-                       exp_instr_count));
+        fail(
+            $sformatf(
+            "%s: %0d retired-instruction events, expected %0d", name, retire_pulses, exp_instr_count
+            ));
       if (frame_count != exp_frames)
         fail($sformatf("%s: %0d frame starts, expected %0d", name, frame_count, exp_frames));
     end
@@ -644,7 +664,7 @@ module tb_cmd;
   function automatic bit [127:0] op(bit [5:0] opc, int ra_b = 0, int ra_l = 0, int rb_b = 0,
                                     int rb_l = 0, int w_b = 0, int w_l = 0);
     bit [127:0] i = '0;
-    i[5:0] = opc;
+    i[5:0]   = opc;
     i[28:16] = 13'(ra_b);
     i[41:29] = 13'(ra_l);
     i[54:42] = 13'(rb_b);
@@ -656,7 +676,7 @@ module tb_cmd;
 
   function automatic bit [127:0] with_slot(bit [127:0] i, int s);
     i[12:9] = 4'(s);
-    i[13] = 1;
+    i[13]   = 1;
     return i;
   endfunction
 
@@ -700,7 +720,7 @@ module tb_cmd;
   // low half of a slot: base [39:0], bytes [71:40] straddles the halves
   task automatic set_dram(int s, longint base, int bytes);
     bit [127:0] x = '0;
-    x[39:0] = base[39:0];
+    x[39:0]  = base[39:0];
     x[71:40] = bytes;
     prog.push_back(set_half(s, 0, x[63:0]));
     prog.push_back(set_half(s, 1, x[127:64]));
@@ -709,16 +729,27 @@ module tb_cmd;
   // ============================================================
   // RANDOM PROGRAMS
   // ============================================================
-  task automatic random_program(int length, int lag, bit allow_faults, bit allow_illegal);
+  task automatic random_program(int length, int lag, bit allow_faults, bit allow_illegal,
+                                bit spread = 0);
     longint lookups = 0, commits = 0;
     int spm_bases[] = '{0, 8, 16, 40, 4096, 4100, 6144, 7100};
     int spm_lens[] = '{0, 4, 8, 16, 64};
     longint dram_bases[] = '{'h1000, 'h1080, 'h2000, 'h8000};
     int dram_lens[] = '{0, 64, 256, 512};
-    bit [5:0] classes[] = '{BW_OPC_CONV, BW_OPC_GEMM, BW_OPC_NORM, BW_OPC_ACT, BW_OPC_REDUCE,
-                            BW_OPC_BILINEAR, BW_OPC_DMA_LOAD, BW_OPC_DMA_STORE,
-                            BW_OPC_PATH_BEGIN, BW_OPC_PATH_GATHER, BW_OPC_PATH_DECIDE,
-                            BW_OPC_PATH_EMIT};
+    bit [5:0] classes[] = '{
+        BW_OPC_CONV,
+        BW_OPC_GEMM,
+        BW_OPC_NORM,
+        BW_OPC_ACT,
+        BW_OPC_REDUCE,
+        BW_OPC_BILINEAR,
+        BW_OPC_DMA_LOAD,
+        BW_OPC_DMA_STORE,
+        BW_OPC_PATH_BEGIN,
+        BW_OPC_PATH_GATHER,
+        BW_OPC_PATH_DECIDE,
+        BW_OPC_PATH_EMIT
+    };
     prog.delete();
     for (int n = 0; n < length; n++) begin
       int kind = $urandom_range(99);
@@ -732,10 +763,32 @@ module tb_cmd;
           commits = 0;
         end
       end else begin
-        bit [5:0] opc = classes[$urandom_range(classes.size() - 1)];
-        bit [127:0] i = op(opc, spm_bases[$urandom_range(7)], spm_lens[$urandom_range(4)],
-                           spm_bases[$urandom_range(7)], spm_lens[$urandom_range(4)],
-                           spm_bases[$urandom_range(7)], spm_lens[$urandom_range(4)]);
+        bit [5:0] opc = classes[$urandom_range(classes.size()-1)];
+        bit [127:0] i = op(
+            opc,
+            spm_bases[$urandom_range(
+                7
+            )],
+            spm_lens[$urandom_range(
+                4
+            )],
+            spm_bases[$urandom_range(
+                7
+            )],
+            spm_lens[$urandom_range(
+                4
+            )],
+            spm_bases[$urandom_range(
+                7
+            )],
+            spm_lens[$urandom_range(
+                4)]
+        );
+        // mostly independent operations, to fill every in-flight slot
+        if (spread) begin
+          i = op(opc, 64 * $urandom_range(111), 4, 0, 0, 64 * $urandom_range(111), 2);
+          if ($urandom_range(7) == 0) i[41:29] = 0;
+        end
         // keep ranges inside the scratchpad unless an illegal one is wanted
         if (int'(i[28:16]) + int'(i[41:29]) > 7168) i[41:29] = 0;
         if (int'(i[54:42]) + int'(i[67:55]) > 7168) i[67:55] = 0;
@@ -755,10 +808,13 @@ module tb_cmd;
           i = with_seq(i, np);
           lookups += np;
         end
-        i = with_delay(i, $urandom_range(3) == 0 ? $urandom_range(40) : 0);
+        i = with_delay(i, spread ?
+                       20 + $urandom_range(60) : ($urandom_range(3) == 0 ? $urandom_range(40) : 0));
         if (allow_faults && $urandom_range(60) == 0) i = with_fault(i, 5'($urandom_range(1, 31)));
         if (allow_illegal && $urandom_range(80) == 0) begin
-          case ($urandom_range(3))
+          case ($urandom_range(
+              3
+          ))
             0: i[5:0] = 6'h07;
             1: i[15:14] = 2'b01;
             2: i[93:81] = 13'd7200;
@@ -807,14 +863,34 @@ module tb_cmd;
     run_job("fence_end", 64, 5);
 
     // scratchpad RAW, WAR, WAW
-    prog = '{with_delay(op(BW_OPC_CONV, 0, 0, 0, 0, 100, 16), 60), op(BW_OPC_NORM, 110, 4), fence(1)};
+    prog = '{
+        with_delay(op(BW_OPC_CONV, 0, 0, 0, 0, 100, 16), 60),
+        op(BW_OPC_NORM, 110, 4),
+        fence(1)
+    };
     run_job("spm_raw", 64, 0);
-    prog = '{with_delay(op(BW_OPC_CONV, 100, 16), 60), op(BW_OPC_NORM, 0, 0, 0, 0, 115, 1), fence(1)};
+    checks++;
+    if (stall_cycles == 0) fail("spm_raw: no issue stall counted");
+    prog = '{
+        with_delay(op(BW_OPC_CONV, 100, 16), 60),
+        op(BW_OPC_NORM, 0, 0, 0, 0, 115, 1),
+        fence(1)
+    };
     run_job("spm_war", 64, 0);
-    prog = '{with_delay(op(BW_OPC_CONV, 0, 0, 0, 0, 100, 16), 60), op(BW_OPC_ACT, 0, 0, 0, 0, 90, 11), fence(1)};
+    prog = '{
+        with_delay(op(BW_OPC_CONV, 0, 0, 0, 0, 100, 16), 60),
+        op(BW_OPC_ACT, 0, 0, 0, 0, 90, 11),
+        fence(1)
+    };
     run_job("spm_waw", 64, 0);
-    prog = '{with_delay(op(BW_OPC_CONV, 0, 0, 0, 0, 100, 16), 60), op(BW_OPC_NORM, 116, 4, 0, 0, 200, 4), fence(1)};
+    prog = '{
+        with_delay(op(BW_OPC_CONV, 0, 0, 0, 0, 100, 16), 60),
+        op(BW_OPC_NORM, 116, 4, 0, 0, 200, 4),
+        fence(1)
+    };
     run_job("spm_disjoint", 64, 0);
+    checks++;
+    if (stall_cycles != 0) fail("spm_disjoint: stall counted without a conflict");
     if (overlap_seen == 0) fail("disjoint operations were serialized");
 
     // system-memory RAW, WAR, WAW
@@ -849,8 +925,14 @@ module tb_cmd;
     if (overlap_seen == 0) fail("adjacent system-memory ranges were serialized");
 
     // predicates
-    prog = '{op(BW_OPC_PATH_BEGIN), with_delay(op(BW_OPC_PATH_DECIDE, 6144, 1), 30), op(BW_OPC_NORM, 0, 4, 0, 0, 8, 4),
-             op(BW_OPC_NORM, 0, 4, 0, 0, 16, 4), op(BW_OPC_NORM, 0, 4, 0, 0, 24, 4), fence(1)};
+    prog = '{
+        op(BW_OPC_PATH_BEGIN),
+        with_delay(op(BW_OPC_PATH_DECIDE, 6144, 1), 30),
+        op(BW_OPC_NORM, 0, 4, 0, 0, 8, 4),
+        op(BW_OPC_NORM, 0, 4, 0, 0, 16, 4),
+        op(BW_OPC_NORM, 0, 4, 0, 0, 24, 4),
+        fence(1)
+    };
     prog[1][TB_PATH+:2] = BW_PATH_L1;
     prog[2][8:6] = 3'b001;
     prog[3][8:6] = 3'b010;
@@ -869,26 +951,52 @@ module tb_cmd;
     run_job("set_snapshot", 64, 0);
 
     // lag rule: the last legal and the first illegal batch
-    prog = '{with_seq(op(BW_OPC_BILINEAR), 64), with_seq(op(BW_OPC_REDUCE), 10), with_seq(op(BW_OPC_BILINEAR), 10),
-             fence(1)};
+    prog = '{
+        with_seq(op(BW_OPC_BILINEAR), 64),
+        with_seq(op(BW_OPC_REDUCE), 10),
+        with_seq(op(BW_OPC_BILINEAR), 10),
+        fence(1)
+    };
     run_job("lag_legal", 64, 0);
-    prog = '{with_seq(op(BW_OPC_BILINEAR), 64), with_seq(op(BW_OPC_REDUCE), 10), with_seq(op(BW_OPC_BILINEAR), 11),
-             fence(1)};
+    prog = '{
+        with_seq(op(BW_OPC_BILINEAR), 64),
+        with_seq(op(BW_OPC_REDUCE), 10),
+        with_seq(op(BW_OPC_BILINEAR), 11),
+        fence(1)
+    };
     run_job("lag_illegal", 64, 0);
     prog = '{with_seq(op(BW_OPC_BILINEAR), 9), fence(1)};
     run_job("lag_batch_longer", 8, 0);
-    prog = '{with_seq(op(BW_OPC_BILINEAR), 8), with_seq(op(BW_OPC_REDUCE), 8), fence(0, 1),
-             with_seq(op(BW_OPC_BILINEAR), 8), fence(1)};
+    prog = '{
+        with_seq(op(BW_OPC_BILINEAR), 8),
+        with_seq(op(BW_OPC_REDUCE), 8),
+        fence(0, 1),
+        with_seq(op(BW_OPC_BILINEAR), 8),
+        fence(1)
+    };
     run_job("lag_frame", 8, 0);
 
     // fault precedence, both retire orders
-    prog = '{with_fault(with_delay(op(BW_OPC_CONV, 0, 4), 100), 5'b00110), with_fault(op(BW_OPC_DMA_LOAD, 0, 0, 0, 0, 64, 4), 5'b01000),
-             op(BW_OPC_NORM), fence(1)};
+    prog = '{
+        with_fault(with_delay(op(BW_OPC_CONV, 0, 4), 100), 5'b00110),
+        with_fault(op(BW_OPC_DMA_LOAD, 0, 0, 0, 0, 64, 4), 5'b01000),
+        op(BW_OPC_NORM),
+        fence(1)
+    };
     run_job("fault_older_late", 64, 0);
-    prog = '{with_fault(op(BW_OPC_CONV, 0, 4), 5'b00110), with_fault(with_delay(op(BW_OPC_DMA_LOAD, 0, 0, 0, 0, 64, 4), 100), 5'b01000),
-             op(BW_OPC_NORM), fence(1)};
+    prog = '{
+        with_fault(op(BW_OPC_CONV, 0, 4), 5'b00110),
+        with_fault(with_delay(op(BW_OPC_DMA_LOAD, 0, 0, 0, 0, 64, 4), 100), 5'b01000),
+        op(BW_OPC_NORM),
+        fence(1)
+    };
     run_job("fault_older_early", 64, 0);
-    prog = '{with_delay(op(BW_OPC_CONV, 0, 4), 100), op(BW_OPC_NORM, 7000, 200), op(BW_OPC_GEMM), fence(1)};
+    prog = '{
+        with_delay(op(BW_OPC_CONV, 0, 4), 100),
+        op(BW_OPC_NORM, 7000, 200),
+        op(BW_OPC_GEMM),
+        fence(1)
+    };
     run_job("illegal_range", 64, 0);
 
     // restart after a fault without reset
@@ -900,7 +1008,14 @@ module tb_cmd;
     beat_err[3/2] = BW_RESP_SLVERR;  // entry 3 shares its beat with entry 2, the END
     run_job("fetch_error_reached", 64, 0);
     beat_err[1] = 0;
-    prog = '{op(BW_OPC_CONV), op(BW_OPC_GEMM), op(BW_OPC_ACT), fence(1), op(BW_OPC_NORM), op(BW_OPC_NORM)};
+    prog = '{
+        op(BW_OPC_CONV),
+        op(BW_OPC_GEMM),
+        op(BW_OPC_ACT),
+        fence(1),
+        op(BW_OPC_NORM),
+        op(BW_OPC_NORM)
+    };
     beat_err[4/2] = BW_RESP_DECERR;  // entries 4 and 5, after the END
     run_job("fetch_error_not_reached", 64, 0);
     beat_err[2] = 0;
@@ -943,8 +1058,9 @@ module tb_cmd;
     rst_n <= 0;
     repeat (2) @(posedge clk);
     checks++;
-    if (busy || op_valid != 0 || fetch_req_valid || fetch_rsp_ready) fail("outputs active in reset");
-    rst_n <= 1;
+    if (busy || op_valid != 0 || fetch_req_valid || fetch_rsp_ready)
+      fail("outputs active in reset");
+    rst_n   <= 1;
     job_cfg <= make_cfg(64);
     prog = '{op(BW_OPC_GEMM), fence(1)};
     ring_mem[0] = prog[0];
@@ -960,7 +1076,7 @@ module tb_cmd;
       issued = 0;
       exp_ops.delete();
       exp_ops.push_back('{desc: {128'd0, prog[0]}, unit: 1, seq: 0, skip: 0, ring: 0, prog: 0,
-                          fence_before: -1});
+                        fence_before: -1});
       while (!done && wait_cycles < 5000) begin
         @(posedge clk);
         wait_cycles++;
@@ -983,6 +1099,19 @@ module tb_cmd;
       ring_size = 17'(32 * (1 + $urandom_range(3)));
       random_program(40 + $urandom_range(120), lag, r % 3 == 1, r % 3 == 2);
       run_job($sformatf("random_%0d", r), lag, $urandom_range(ring_size - 1), r % 4 == 3);
+    end
+
+    // independent operations up to the slot limit
+    begin
+      automatic int most = 0;
+      ready_pct = 90;
+      for (int r = 0; r < 4; r++) begin
+        random_program(80, 64, 0, 0, 1);
+        run_job($sformatf("spread_%0d", r), 64, $urandom_range(ring_size - 1));
+        if (max_flight > most) most = max_flight;
+      end
+      checks++;
+      if (most != 8) fail($sformatf("at most %0d operations in flight, never 8", most));
     end
 
     $display("tb_cmd: %0d checks, %0d errors", checks, errors);

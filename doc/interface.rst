@@ -56,7 +56,8 @@ released synchronously to ``clk`` by the SoC.
    * - ``apb_pready``
      - out
      - 1
-     - high outside reset, so every access takes two cycles
+     - high outside reset, so every access takes two cycles; read data is
+       sampled in the setup phase
    * - ``apb_pslverr``
      - out
      - 1
@@ -250,7 +251,8 @@ rewritten for the next job while one runs.
      - ``REC_BASE``, ``TILE_TAB_BASE``, ``PIX_TAB_BASE`` (LO, HI pairs)
      - job
      - 0
-     - 40-bit output addresses, LO bits [5:0] read as zero
+     - 40-bit output addresses: LO holds bits [31:0] (bits [5:0] read as
+       zero) and HI holds bits [39:32] in its bits [7:0]
    * - 0x180 to 0x1BC
      - ``REF_INV_FX``, ``REF_INV_FY``, ``REF_CX``, ``REF_CY``,
        ``REF_ROT0`` to ``REF_ROT8``, ``REF_TRANS0`` to ``REF_TRANS2``
@@ -429,9 +431,10 @@ The opcodes are:
 Any other opcode, a nonzero reserved field, a range outside the scratchpad, a
 class-specific field outside its legal values, or a BILINEAR that breaks the
 lag rule is an illegal instruction. The command processor checks the common
-fields, the opcode and the lag rule at decode. The class-specific fields are
-specified in the sections that follow this one, and the unit that executes the
-class checks them when the operation starts. An operation found illegal there
+fields, the opcode, the lag rule and the DMA class's own fields at decode. The
+class-specific fields are specified in the sections that follow this one, and
+for every other class the unit that executes it checks them when the
+operation starts. An operation found illegal there
 has no effect and retires with the illegal-instruction fault, which is then
 reported like any other fault of that operation.
 

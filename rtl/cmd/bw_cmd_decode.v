@@ -20,6 +20,7 @@ module bw_cmd_decode (
   /* verilator lint_off UNUSEDPARAM */
   `include "bw_defs.vh"
   `include "bw_cmd.vh"
+  `include "bw_dma.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam CNT_W = BW_SEQ_W + 1;
@@ -155,10 +156,35 @@ module bw_cmd_decode (
   wire s1_advance = ~s1_valid | push_ready;
   assign in_ready = ~stopped & s1_advance;
 
+  // DMA ENCODING CHECKS
+  // The DMA engine trusts its descriptor, so its class rules are checked here.
+  wire is_dma_load = opcode == BW_OPC_DMA_LOAD;
+  wire is_dma_store = opcode == BW_OPC_DMA_STORE;
+  wire [BW_DMA_YCNT_W-1:0] dma_ycnt = param[xslot][BW_DMA_YCNT-BW_INSTR_W+:BW_DMA_YCNT_W];
+  wire [4:0] dma_xcnt_low = param[xslot][BW_DMA_XCNT-BW_INSTR_W+:5];
+  wire [BW_DMA_DY_W-1:0] dma_dy = param[xslot][BW_DMA_DY-BW_INSTR_W+:BW_DMA_DY_W];
+  wire dma_table = in_instr[BW_DMA_TABLE];
+  wire dma_block = in_instr[BW_DMA_BLOCK];
+  wire ra_none = in_instr[BW_I_RA_LEN+:13] == 13'd0;
+  wire rb_none = in_instr[BW_I_RB_LEN+:13] == 13'd0;
+  wire w_none = in_instr[BW_I_W_LEN+:13] == 13'd0;
+  wire slot_empty = param[xslot][BW_X_DRAM_BYTES+:32] == 32'd0;
+  wire dma_common_bad = ~xuse | slot_empty | (in_instr[BW_DMA_RSVD+:2] != 2'b00) |
+      (npix != 7'd0) | in_instr[BW_I_SEQF] | ~rb_none;
+  wire dma_load_bad = (~dma_table & w_none) | ~ra_none;
+  wire dma_store_bad = ra_none | ~w_none | dma_table;
+  wire dma_table_bad = dma_table & (dma_block | (dma_ycnt != 0) |
+      (in_instr[BW_DMA_ZCNT+:BW_DMA_ZCNT_W] != 0) | ~w_none |
+      (dma_xcnt_low != 5'h1F));
+  wire dma_block_bad = dma_block & (dma_dy == 0);
+  wire dma_bad = (is_dma_load & (dma_common_bad | dma_load_bad | dma_table_bad | dma_block_bad)) |
+      (is_dma_store & (dma_common_bad | dma_store_bad | dma_block_bad));
+
   wire reserved_bad = in_instr[BW_I_RSVD+:2] != 2'b00;
   wire npix_bad = npix > 7'd64;
   wire range_bad = ra_end[14] | rb_end[14] | w_end[14];
-  wire s1_bad = ~known | (~is_set & reserved_bad) | (~is_set & ~is_fence & (npix_bad | range_bad));
+  wire s1_bad = ~known | (~is_set & reserved_bad) | (~is_set & ~is_fence & (npix_bad | range_bad)) |
+      dma_bad;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

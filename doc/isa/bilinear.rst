@@ -1,0 +1,257 @@
+BILINEAR
+~~~~~~~~
+
+BILINEAR (``OPC`` 0x06) runs on the sampler. For every pixel of a batch and
+every depth hypothesis it projects the pixel into each source view through a
+plane homography and samples that view's feature map bilinearly. In sample
+mode the interpolated features are written out. In cost mode they are
+multiplied with the pixel's own reference features and summed over channels,
+slices and views into a matching score per hypothesis, and the operation
+writes the score volume that the softmax and the depth expectation read.
+
+The sampled maps stay in system memory in the sampling layout and are read
+through the tap cache, a region of the scratchpad that the instruction
+declares. With ``SEQF`` set the batch also goes through the depth cache: each
+pixel's reference slices are hashed, and on a hit the search is narrowed to a
+window of ``D / R`` hypotheses.
+
+Views 1 to ``VIEWS - 1`` are sampled. View 0 is the reference view, whose
+features come from the scratchpad. We write ``NV = VIEWS - 1``, ``S = C / 32``
+and ``D`` for the job's hypothesis count.
+
+Fields
+^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - instr 102
+     - ``MODE``
+     - 0 sample, 1 cost
+   * - instr 103
+     - ``LIST``
+     - 1 takes the pixels from a coordinate list in ``RA``, 0 from a rectangle
+   * - instr 111:104
+     - ``X0``
+     - rectangle left column
+   * - instr 119:112
+     - ``Y0``
+     - rectangle top row
+   * - instr 125:120
+     - ``RW``
+     - rectangle width minus one
+   * - instr 127:126
+     - reserved
+     - must be zero
+   * - ext 39:0
+     - ``MAP_BASE``
+     - address of view 0's map, a multiple of 512
+   * - ext 71:40
+     - length
+     - bytes of system memory that the maps occupy (the declared range)
+   * - ext 95:72
+     - ``VSTR``
+     - view stride in 512-byte units, ``VIEW_STRIDE = 512 VSTR``
+   * - ext 103:96
+     - ``K0``
+     - sample mode: first hypothesis
+   * - ext 111:104
+     - ``KN``
+     - sample mode: hypotheses minus one
+   * - ext 127:112
+     - reserved
+     - must be zero
+
+``NPIX`` is the number of pixels in the batch (1 to 64). ``RA`` holds the
+coordinate list and the reference features, ``RB`` is the tap-cache region
+and ``W`` receives the results.
+
+Pixels
+^^^^^^
+
+With ``LIST`` clear, pixel ``p`` of the batch is ``(X0 + p mod (RW + 1),
+Y0 + floor(p / (RW + 1)))`` and ``CW = 0``. With ``LIST`` set, ``RA`` starts
+with the two coordinate words that PATH.GATHER writes (``CW = 2``). Pixel
+``p`` is the 16-bit field at bits ``16 (p mod 32)`` upward of word
+``RA_BASE + floor(p / 32)``, with x in its low byte and y in its high byte.
+
+The reference features of pixel ``p``, slice ``s``, are the slice word at
+``RA_BASE + CW + S p + s``. They are read in cost mode and whenever ``SEQF``
+is set, and are not read otherwise.
+
+Projection
+^^^^^^^^^^
+
+Every operation below is one FP32 operation with round to nearest even, in
+the order written. ``madd(a, b, c)`` is the unfused ``round(round(a b) +
+c)`` and ``recip`` is the reciprocal of the arithmetic specification.
+``M`` (row major, ``M[i][j]``) and ``b`` are the ``HOMO_M`` and ``HOMO_B``
+registers of view ``v``. ``X`` and ``Y`` are the pixel's integer
+coordinates converted to FP32 (exactly).
+
+For hypothesis ``k`` (an integer, converted exactly):
+
+* ``inv = madd(k, INVD_STEP, INVD_BASE)``
+* ``e_i = (M[i][0] X + M[i][1] Y) + M[i][2]`` for ``i = 0, 1, 2``, as two
+  products, then their sum, then the sum with ``M[i][2]``
+* ``q_i = madd(inv, b_i, e_i)``
+* ``r = recip(q_2)``, ``u = q_0 r``, ``w = q_1 r``
+
+The sample position is ``(u, w)`` in pixels of view ``v``, with pixel
+``(i, j)`` of the map at integer position ``(i, j)``. A program that wants
+pixel-centre sampling folds the half-pixel offsets into ``M`` and ``b``.
+
+Bilinear sample
+^^^^^^^^^^^^^^^
+
+``x0 = floor(u)`` and ``y0 = floor(w)`` are exact integers, and the
+fractions are ``fu = u - x0`` and ``fw = w - y0`` as FP32 subtractions (one
+rounding, so ``fu`` can round up to 1.0 for a tiny negative ``u``). Then
+
+* ``gu = 1 - fu``, ``gw = 1 - fw``
+* ``h00 = gu gw``, ``h10 = fu gw``, ``h01 = gu fw``, ``h11 = fu fw``, each
+  rounded to FP16 (RNE)
+
+Neighbour ``(x0 + dx, y0 + dy)`` for ``dx, dy`` in {0, 1} supplies the FP16
+channel value ``f`` with the same two-digit suffix (``f10`` is ``(x0 + 1,
+y0)``). It is zero when the neighbour lies outside the map (``x0 + dx``
+outside ``[0, W)`` or ``y0 + dy`` outside ``[0, H)``), and all four are zero
+when ``q_2 > 0`` is false (a point behind the camera, or NaN) or ``u`` or
+``w`` is NaN. Each channel sums its two rows separately and then adds them:
+
+* ``r0 = fma32(h10, f10, fma32(h00, f00, +0))``
+* ``r1 = fma32(h11, f11, fma32(h01, f01, +0))``
+* the sample is ``r0 + r1`` (one FP32 addition), rounded to FP16 (RNE)
+
+where ``fma32(h, f, c)`` is the exact FP16 product ``h f`` added to the FP32
+``c`` with one rounding. A zero neighbour is still added, so a ``-0``
+product becomes ``+0``.
+
+Hypothesis set
+^^^^^^^^^^^^^^
+
+In cost mode pixel ``p`` searches every hypothesis ``0 <= k < D`` unless
+``SEQF`` is set and its depth-cache lookup hits. On a hit it searches the
+``D / R`` hypotheses from the window start ``ws``, so ``ws <= k < ws + D /
+R``. Sample mode always samples hypotheses ``K0`` to ``K0 + KN``. It still
+makes its lookups when ``SEQF`` is set, to keep the sequence numbers, and
+ignores the windows.
+
+Cost
+^^^^
+
+For pixel ``p``, hypothesis ``k``, view ``v`` and slice ``s``, the partial
+score is the dot product of the reference slice ``ref`` and the sampled
+slice ``smp`` (both FP16):
+
+* ``t_c = ref_c smp_c``, exact in FP32, for ``c = 0`` to 31
+* five levels of pairwise FP32 sums, where each level adds elements
+  ``2i`` and ``2i + 1`` of the level below, so the first level is
+  ``t_0 + t_1``, ``t_2 + t_3`` and so on, down to one value ``P(p, k, v, s)``
+
+The score starts at ``+0`` and adds ``P`` for ``v`` from 1 to ``NV`` and,
+within each view, ``s`` from 0 to ``S - 1``, one rounded FP32 addition each.
+A hypothesis outside the pixel's set scores ``-inf`` (0xFF800000), which the
+softmax turns into a weight of exactly zero.
+
+Results
+^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Word written
+     - Content
+   * - cost
+     - ``W_BASE + (D / 16) p + floor(k / 16)``
+     - FP32 score of hypothesis ``k`` at byte ``4 (k mod 16)``
+   * - sample
+     - ``W_BASE + S ((KN + 1)(NV p + v - 1) + j) + s``
+     - FP16 sample slice ``s`` of view ``v`` at hypothesis ``K0 + j``
+
+Cost mode writes ``NPIX D / 16`` words and sample mode ``NPIX NV (KN + 1)
+S`` words, every one of them whole.
+
+Tap cache
+^^^^^^^^^
+
+The cache holds 512-byte lines of the sampling layout, one 32-channel slice
+of a 4 by 2 block of quarter pixels each. A miss reads its line from system
+memory in one 16-beat burst. Lines of quarter map ``g`` are placed in
+scratchpad bank group ``g``, so the four neighbours of a tap are read in one
+cycle. Line slot ``i`` of group ``g`` is the eight words from ``RB_BASE + 32 i
++ 8 g``. A hit returns exactly what a fill would return, so the cache changes
+timing only.
+
+Every line is invalidated at job start, when an operation declares a
+different cache region (``RB_BASE``, ``RB_LEN``) or a different map range
+(``MAP_BASE``, length, ``VSTR``), and when the write notice of an issued
+operation overlaps the cache region in the scratchpad or the cached maps in
+system memory. The contents of the cache region are unspecified after a
+BILINEAR, and a program reads nothing from it.
+
+The sampler runs one operation at a time. Taps are generated hypothesis by
+hypothesis, within a hypothesis view by view, then slice by slice, and within
+a slice across the batch in pixel order, skipping pixels whose hypothesis set
+excludes ``k``. Consecutive taps are then neighbours in the source map and
+consecutive hypotheses move them by about a pixel, so most taps hit. Up to
+512 slice taps (64 taps of 8 slices) wait for their lines in order, and
+results leave in tap order.
+
+Faults
+^^^^^^
+
+A reference read outside ``RA``, a result word outside ``W`` or a line
+outside the declared system-memory range is suppressed and reported as a
+range violation. A suppressed line reads as zero. An AXI error on a fill sets
+the matching fault bit, and the data of that line is used as received.
+
+The following are illegal instructions, in addition to the common rules:
+
+* ``XUSE`` clear, a slot length of zero, or ``MAP_BASE`` not a multiple of
+  512;
+* reserved bits nonzero, or ``NPIX`` zero;
+* ``RB_LEN`` not one of 64, 128, 256, 512, 1024, 2048 or 4096, or
+  ``RB_BASE`` not a multiple of 32;
+* ``RB`` overlapping ``RA`` or ``W``;
+* in sample mode, ``K0 + KN >= D``.
+
+A skipped BILINEAR (its predicate false) writes nothing. With ``SEQF`` it
+still takes ``NPIX`` sequence numbers, as null lookups.
+
+Throughput
+^^^^^^^^^^
+
+The sampler interpolates one 32-channel slice per cycle when its lines hit.
+The fill stream reads one line per 16 cycles of a 32-byte AXI channel, so a
+batch of 8 by 8 pixels whose taps move by about one pixel per hypothesis
+stays below half of that bandwidth. With ``SEQF`` set the reference slices
+are hashed before the search starts, which adds ``K S`` cycles per pixel (see
+the depth cache).
+
+We measure the rate at the unit with a fill responder of 200 cycles latency
+that returns one line every 16 cycles, no scratchpad backpressure, and a
+cache region of 4,096 words. The batch is 8 by 8 pixels of a 64 by 64 map,
+with 128 hypotheses, 4 views (3 sampled) and 128 channels, so one operation
+interpolates 98,304 slices. The plane sweep moves each tap by 1.3 to 1.9
+pixels per hypothesis, along the rows or down the columns.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sweep
+     - Cycles
+     - Fills
+     - Slices per cycle
+   * - along rows
+     - 102,549
+     - 520
+     - 0.959
+   * - down columns
+     - 103,244
+     - 832
+     - 0.952

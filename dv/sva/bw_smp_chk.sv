@@ -1,0 +1,100 @@
+// Bound checkers for the sampler: handshakes, fill requests, abort and line pins.
+module bw_smp_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic abort,
+    input logic idle,
+    input logic op_valid,
+    input logic op_ready,
+    input logic ret_valid,
+    input logic [3:0] spm_req_valid,
+    input logic [3:0] spm_req_ready,
+    input logic [3:0] spm_req_write,
+    input logic [51:0] spm_req_addr,
+    input logic [2047:0] spm_req_wdata,
+    input logic fill_req_valid,
+    input logic fill_req_ready,
+    input logic [39:0] fill_req_addr,
+    input logic [12:0] fill_req_spm,
+    input logic dc_slice_valid,
+    input logic dc_slice_ready,
+    input logic [511:0] dc_slice_data,
+    input logic dc_slice_last,
+    input logic [16:0] dc_slice_seq,
+    input logic dc_slice_null,
+    input logic dc_win_ready,
+    input logic [3:0] spm_rsp_valid
+);
+  `include "bw_defs.vh"
+
+  // Read data returns exactly BW_SPM_RD_LAT cycles after the request is taken.
+  logic [3:0] read_taken[0:BW_SPM_RD_LAT-1];
+  integer stage;
+  always @(posedge clk) begin
+    read_taken[0] <= rst_n ? (spm_req_valid & spm_req_ready & ~spm_req_write) : 4'd0;
+    for (stage = 1; stage < BW_SPM_RD_LAT; stage = stage + 1) read_taken[stage] <= rst_n ? read_taken[stage-1] : 4'd0;
+  end
+  logic [BW_SPM_RD_LAT:0] settled = '0;
+  always @(posedge clk) settled <= rst_n ? {settled[BW_SPM_RD_LAT-1:0], 1'b1} : '0;
+  assert property (@(posedge clk) disable iff (!rst_n || !settled[BW_SPM_RD_LAT])
+                   spm_rsp_valid == read_taken[BW_SPM_RD_LAT-1]);
+
+
+  // SCRATCHPAD LANES
+  genvar g;
+  generate
+    for (g = 0; g < 4; g = g + 1) begin : g_lane
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       (spm_req_valid[g] && !spm_req_ready[g]) |=>
+                       spm_req_valid[g] && $stable(spm_req_write[g]) && $stable(spm_req_addr[13*g+:13]));
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       (spm_req_valid[g] && !spm_req_ready[g] && spm_req_write[g]) |=>
+                       $stable(spm_req_wdata[512*g+:512]));
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       spm_req_valid[g] && !spm_req_write[g] |-> spm_req_addr[13*g+3+:2] == g);
+    end
+  endgenerate
+
+  // FILL REQUESTS
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (fill_req_valid && !fill_req_ready) |=>
+                   fill_req_valid && $stable(fill_req_addr) && $stable(fill_req_spm));
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   fill_req_valid |-> fill_req_addr[8:0] == 9'd0 && fill_req_spm[2:0] == 3'd0);
+
+  // DEPTH-CACHE SLICES
+  assert property (@(posedge clk) disable iff (!rst_n || abort)
+                   (dc_slice_valid && !dc_slice_ready) |=>
+                   dc_slice_valid && $stable(dc_slice_data) && $stable(dc_slice_last) &&
+                   $stable(dc_slice_seq) && $stable(dc_slice_null));
+  assert property (@(posedge clk) disable iff (!rst_n) dc_slice_valid && dc_slice_null |-> dc_slice_last);
+
+  // ABORT AND IDLE
+  assert property (@(posedge clk) disable iff (!rst_n) abort |-> !op_ready && !ret_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) idle |-> spm_req_valid == 4'd0 && !fill_req_valid);
+
+  // RESET
+  logic reset_held = 1'b0;
+  always @(posedge clk) begin
+    reset_held <= !rst_n;
+    if (!rst_n && reset_held)
+      assert (spm_req_valid == 4'd0 && !fill_req_valid && !dc_slice_valid && !ret_valid && !op_ready && !dc_win_ready);
+  end
+
+endmodule
+
+module bw_smp_tagset_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic release_valid,
+    input logic [6:0] release_slot,
+    input logic [9:0] line_refs[0:127]
+);
+  // A released line was pinned.
+  always @(posedge clk) begin
+    if (rst_n && release_valid) assert (line_refs[release_slot] != 10'd0) else $error("release of an unpinned line");
+  end
+endmodule
+
+bind bw_smp bw_smp_chk u_bw_smp_chk (.*);
+bind bw_smp_tagset bw_smp_tagset_chk u_bw_smp_tagset_chk (.*);

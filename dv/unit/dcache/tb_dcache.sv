@@ -1,0 +1,262 @@
+
+
+module tb_dcache;
+  `include "bw_defs.vh"
+  `include "bw_job.vh"
+
+  localparam MAXP = 32;
+  localparam MAXN = 8192;
+
+  reg clk = 0;
+  reg rst_n = 0;
+  always #1 clk = ~clk;
+
+  reg [BW_JOB_W-1:0] job_cfg;
+  reg job_start = 0;
+  reg frame_start = 0;
+  reg slice_valid = 0;
+  wire slice_ready;
+  reg [511:0] slice_data;
+  reg slice_last;
+  reg [16:0] slice_seq;
+  reg slice_null;
+  wire win_valid;
+  reg win_ready = 0;
+  wire win_hit;
+  wire [7:0] win_start;
+  reg commit_valid = 0;
+  wire commit_ready;
+  reg [16:0] commit_seq;
+  reg [31:0] commit_depth;
+  reg commit_null;
+  reg hyp_wr_valid = 0;
+  reg [8:0] hyp_wr_addr;
+  reg [255:0] hyp_wr_data;
+  wire perf_lookup;
+  wire perf_hit;
+
+  bw_dcache dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .job_cfg     (job_cfg),
+      .job_start   (job_start),
+      .frame_start (frame_start),
+      .slice_valid (slice_valid),
+      .slice_ready (slice_ready),
+      .slice_data  (slice_data),
+      .slice_last  (slice_last),
+      .slice_seq   (slice_seq),
+      .slice_null  (slice_null),
+      .win_valid   (win_valid),
+      .win_ready   (win_ready),
+      .win_hit     (win_hit),
+      .win_start   (win_start),
+      .commit_valid(commit_valid),
+      .commit_ready(commit_ready),
+      .commit_seq  (commit_seq),
+      .commit_depth(commit_depth),
+      .commit_null (commit_null),
+      .hyp_wr_valid(hyp_wr_valid),
+      .hyp_wr_addr (hyp_wr_addr),
+      .hyp_wr_data (hyp_wr_data),
+      .perf_lookup (perf_lookup),
+      .perf_hit    (perf_hit)
+  );
+
+  // TEST VECTORS
+  integer phases;
+  reg [31:0] cfg_flush[0:MAXP-1], cfg_k[0:MAXP-1], cfg_c[0:MAXP-1], cfg_lag[0:MAXP-1], cfg_ham[0:MAXP-1];
+  reg [31:0] cfg_d[0:MAXP-1], cfg_r[0:MAXP-1], cfg_scale[0:MAXP-1], cfg_offset[0:MAXP-1], cfg_n[0:MAXP-1];
+  integer tables, nslices, ncommits, nexpect;
+  reg [31:0] tab_phase[0:MAXN-1], tab_addr[0:MAXN-1];
+  reg [255:0] tab_data[0:MAXN-1];
+  reg [31:0] sl_phase[0:MAXN-1], sl_null[0:MAXN-1], sl_last[0:MAXN-1], sl_seq[0:MAXN-1];
+  reg [511:0] sl_data[0:MAXN-1];
+  reg [31:0] cm_phase[0:MAXN-1], cm_null[0:MAXN-1], cm_seq[0:MAXN-1], cm_depth[0:MAXN-1];
+  reg [31:0] ex_phase[0:MAXN-1], ex_hit[0:MAXN-1], ex_start[0:MAXN-1];
+
+  integer errors = 0;
+  integer checks = 0;
+  integer seed = 1;
+  integer nocache = 0;
+  integer pressure = 30;
+  integer debug = 0;
+
+  task automatic load(input string dir);
+    integer fd, r;
+    fd = $fopen({dir, "/cfg.txt"}, "r");
+    if (fd == 0) $fatal(1, "missing %s/cfg.txt", dir);
+    phases = 0;
+    while (!$feof(fd)) begin
+      r = $fscanf(fd, "%h %h %h %h %h %h %h %h %h %h\n", cfg_flush[phases], cfg_k[phases], cfg_c[phases],
+                  cfg_lag[phases], cfg_ham[phases], cfg_d[phases], cfg_r[phases], cfg_scale[phases],
+                  cfg_offset[phases], cfg_n[phases]);
+      if (r == 10) phases = phases + 1;
+    end
+    $fclose(fd);
+    fd = $fopen({dir, "/table.txt"}, "r");
+    tables = 0;
+    while (!$feof(fd)) begin
+      r = $fscanf(fd, "%h %h %h\n", tab_phase[tables], tab_addr[tables], tab_data[tables]);
+      if (r == 3) tables = tables + 1;
+    end
+    $fclose(fd);
+    fd = $fopen({dir, "/slices.txt"}, "r");
+    nslices = 0;
+    while (!$feof(fd)) begin
+      r = $fscanf(fd, "%h %h %h %h %h\n", sl_phase[nslices], sl_null[nslices], sl_last[nslices], sl_seq[nslices],
+                  sl_data[nslices]);
+      if (r == 5) nslices = nslices + 1;
+    end
+    $fclose(fd);
+    fd = $fopen({dir, "/commits.txt"}, "r");
+    ncommits = 0;
+    while (!$feof(fd)) begin
+      r = $fscanf(fd, "%h %h %h %h\n", cm_phase[ncommits], cm_null[ncommits], cm_seq[ncommits], cm_depth[ncommits]);
+      if (r == 4) ncommits = ncommits + 1;
+    end
+    $fclose(fd);
+    fd = $fopen({dir, "/expect.txt"}, "r");
+    nexpect = 0;
+    while (!$feof(fd)) begin
+      r = $fscanf(fd, "%h %h %h\n", ex_phase[nexpect], ex_hit[nexpect], ex_start[nexpect]);
+      if (r == 3) nexpect = nexpect + 1;
+    end
+    $fclose(fd);
+  endtask
+
+  function automatic bit chance(input integer percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+  // DRIVERS
+  task automatic drive_slices(input integer ph);
+    integer i;
+    for (i = 0; i < nslices; i = i + 1) begin
+      if (sl_phase[i] == ph) begin
+        while (chance(pressure)) begin
+          slice_valid <= 0;
+          @(posedge clk);
+        end
+        slice_valid <= 1;
+        slice_data <= sl_data[i];
+        slice_last <= sl_last[i][0];
+        slice_null <= sl_null[i][0];
+        slice_seq <= sl_seq[i][16:0];
+        @(negedge clk);
+        while (!slice_ready) @(negedge clk);
+        @(posedge clk);
+        if (debug) $display("%0t tb slice seq %0d", $time, sl_seq[i]);
+      end
+    end
+    slice_valid <= 0;
+  endtask
+
+  task automatic drive_commits(input integer ph);
+    integer i;
+    for (i = 0; i < ncommits; i = i + 1) begin
+      if (cm_phase[i] == ph) begin
+        while (chance(pressure + 20)) begin
+          commit_valid <= 0;
+          @(posedge clk);
+        end
+        commit_valid <= 1;
+        commit_null <= cm_null[i][0];
+        commit_seq <= cm_seq[i][16:0];
+        commit_depth <= cm_depth[i];
+        @(negedge clk);
+        while (!commit_ready) @(negedge clk);
+        @(posedge clk);
+      end
+    end
+    commit_valid <= 0;
+  endtask
+
+  task automatic check_windows(input integer ph);
+    integer i, want_hit, want_start;
+    for (i = 0; i < nexpect; i = i + 1) begin
+      if (ex_phase[i] == ph) begin
+        win_ready <= !chance(pressure);
+        @(negedge clk);
+        while (!(win_valid && win_ready)) begin
+          @(posedge clk);
+          win_ready <= !chance(pressure);
+          @(negedge clk);
+        end
+        want_hit = nocache ? 0 : ex_hit[i];
+        want_start = nocache ? 0 : ex_start[i];
+        checks = checks + 1;
+        if (win_hit !== want_hit[0] || (want_hit != 0 && win_start !== want_start[7:0])) begin
+          errors = errors + 1;
+          if (errors < 20)
+            $display("FAIL phase %0d lookup %0d: got hit %0d start %0d, want hit %0d start %0d", ph, i, win_hit,
+                     win_start, want_hit, want_start);
+        end
+        @(posedge clk);
+      end
+    end
+    win_ready <= 0;
+  endtask
+
+  // PHASES
+  integer ph, t, guard;
+  initial begin
+    string dir;
+    if (!$value$plusargs("dir=%s", dir)) dir = "build/dcache/case1";
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    if ($test$plusargs("nocache")) nocache = 1;
+    if ($test$plusargs("debug")) debug = 1;
+    if (!$value$plusargs("pressure=%d", pressure)) pressure = 30;
+    load(dir);
+    job_cfg = {BW_JOB_W{1'b0}};
+    repeat (5) @(posedge clk);
+    rst_n <= 1;
+    repeat (3) @(posedge clk);
+
+    for (ph = 0; ph < phases; ph = ph + 1) begin
+      job_cfg[BW_JOB_SIG_K+:BW_JOB_SIG_K_W] = cfg_k[ph][5:0];
+      job_cfg[BW_JOB_CHANNELS+:BW_JOB_CHANNELS_W] = cfg_c[ph][8:0];
+      job_cfg[BW_JOB_LAG+:BW_JOB_LAG_W] = cfg_lag[ph][7:0];
+      job_cfg[BW_JOB_HAM_THRESH+:BW_JOB_HAM_THRESH_W] = cfg_ham[ph][5:0];
+      job_cfg[BW_JOB_HYPS+:BW_JOB_HYPS_W] = cfg_d[ph][8:0];
+      job_cfg[BW_JOB_LOG2R+:BW_JOB_LOG2R_W] = cfg_r[ph][1:0];
+      job_cfg[BW_JOB_INVD_SCALE+:32] = cfg_scale[ph];
+      job_cfg[BW_JOB_INVD_OFFSET+:32] = cfg_offset[ph];
+      if (cfg_flush[ph] == 0) job_start <= 1;
+      else frame_start <= 1;
+      @(posedge clk);
+      job_start <= 0;
+      frame_start <= 0;
+      for (t = 0; t < tables; t = t + 1) begin
+        if (tab_phase[t] == ph) begin
+          hyp_wr_valid <= 1;
+          hyp_wr_addr <= tab_addr[t][8:0];
+          hyp_wr_data <= tab_data[t];
+          @(posedge clk);
+        end
+      end
+      hyp_wr_valid <= 0;
+      @(posedge clk);
+      fork
+        drive_slices(ph);
+        drive_commits(ph);
+        check_windows(ph);
+      join
+      repeat (4) @(posedge clk);
+    end
+
+    $display("dcache: %0d checks, %0d mismatches", checks, errors);
+    if (errors != 0 || checks == 0) $fatal(1, "dcache test failed");
+    $finish;
+  end
+
+  initial begin
+    guard = 0;
+    while (guard < 2000000) begin
+      @(posedge clk);
+      guard = guard + 1;
+    end
+    $fatal(1, "timeout");
+  end
+
+endmodule

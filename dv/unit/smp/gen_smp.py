@@ -1,0 +1,263 @@
+"""BILINEAR test cases: ray-cast plane sweeps, expected results from the reference model."""
+
+import argparse
+import os
+import sys
+
+import numpy as np
+from scipy import ndimage
+
+sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "dcache"))
+from smp_model import Job, bilinear, layout_lines, sample_view  # noqa: E402
+
+MAP_BASE = 0x10_0000_0000
+RA_BASE = 0x1000
+W_BASE = 0x1800
+
+
+def f32bits(x):
+    return int(np.array(x, dtype=np.float32).view(np.uint32))
+
+
+def sweep_homographies(rng, views, width, height, step, vertical=False):
+    """Camera pairs with a baseline: p = K R K^-1 x + inv K t, one pixel of motion per hypothesis."""
+    f = 0.9 * width
+    cx, cy = width / 2, height / 2
+    kmat = np.array([[f, 0, cx], [0, f, cy], [0, 0, 1]])
+    ms, bs = np.zeros((4, 3, 3)), np.zeros((4, 3))
+    for v in range(1, views):
+        angle = rng.normal(scale=0.01, size=3)
+        rx = np.array([[1, 0, 0], [0, np.cos(angle[0]), -np.sin(angle[0])], [0, np.sin(angle[0]), np.cos(angle[0])]])
+        ry = np.array([[np.cos(angle[1]), 0, np.sin(angle[1])], [0, 1, 0], [-np.sin(angle[1]), 0, np.cos(angle[1])]])
+        rot = rx @ ry
+        base = (1.0 + 0.3 * v) / (f * step)
+        t = np.array([0.0, base, 0.0]) if vertical else np.array([base * (-1) ** v, 0.1 * base, 0.0])
+        ms[v] = kmat @ rot @ np.linalg.inv(kmat)
+        bs[v] = kmat @ t
+    return ms, bs
+
+
+class Case:
+    def __init__(self, job, maps, rb_base, rb_len):
+        self.job, self.maps = job, maps
+        self.rb_base, self.rb_len = rb_base, rb_len
+        self.spm = {}
+        self.dram = {}
+        self.cmds = []
+        self.slices = []
+        self.windows = []
+        self.seq = 0
+        self.tag = 0
+        self.vstr = 0
+        for v in range(1, job.views):
+            self.dram.update(layout_lines(job, maps[v], v, MAP_BASE, self.view_stride()))
+
+    def view_stride(self):
+        job = self.job
+        qwl, qhl = ((job.width + 1) // 2 + 3) // 4, ((job.height + 1) // 2 + 1) // 2
+        return 512 * 4 * job.slices * qwl * qhl
+
+    def map_bytes(self):
+        return self.view_stride() * self.job.views
+
+    def op(self, mode, npix, xs, ys, ref, list_mode=False, seqf=False, windows=None, k0=0, kn=0, skip=False,
+           w_len=None, rb_len=None, fault=0, rect=None, expect=True, load=True):
+        job = self.job
+        s_count = job.slices
+        cw = 2 if list_mode else 0
+        spm = {}
+        if list_mode:
+            coords = np.zeros(64, dtype=np.uint16)
+            for p in range(npix):
+                coords[p] = xs[p] | (ys[p] << 8)
+            spm[RA_BASE] = coords[:32].astype("<u2").tobytes()
+            spm[RA_BASE + 1] = coords[32:].astype("<u2").tobytes()
+        for p in range(npix):
+            for s in range(s_count):
+                spm[RA_BASE + cw + s_count * p + s] = ref[p, 32 * s:32 * s + 32].astype("<f2").tobytes()
+        if load:
+            self.cmds.append("wait")
+            for addr, data in sorted(spm.items()):
+                self.cmds.append(f"spmw {addr:x} {data[::-1].hex()}")
+        out_words = npix * job.hyps // 16 if mode == 1 else npix * (job.views - 1) * (kn + 1) * s_count
+        ra_len = cw + npix * s_count
+        if w_len is None:
+            w_len = out_words
+        rb_len = self.rb_len if rb_len is None else rb_len
+        x0, y0, rw = rect if rect else (0, 0, 0)
+        instr = 0x06 | (1 << 13) | (RA_BASE << 16) | (ra_len << 29) | (self.rb_base << 42) | (rb_len << 55)
+        instr |= (W_BASE << 68) | (w_len << 81) | (npix << 94) | (int(seqf) << 101) | (mode << 102)
+        instr |= (int(list_mode) << 103) | (x0 << 104) | (y0 << 112) | (rw << 120)
+        ext = MAP_BASE | (self.map_bytes() << 40) | ((self.view_stride() // 512) << 72) | (k0 << 96) | (kn << 104)
+        tag = self.tag
+        self.tag = (self.tag + 1) % 8
+        self.cmds.append(f"op {(ext << 128) | instr:064x} {tag:x} {int(skip)} {self.seq:x}")
+        self.cmds.append(f"ret {tag:x} {fault:x}")
+        if seqf:
+            for p in range(npix):
+                if skip:
+                    self.slices.append((1, 1, self.seq + p, b"\0" * 64))
+                else:
+                    for s in range(s_count):
+                        self.slices.append((0, int(s == s_count - 1), self.seq + p,
+                                            ref[p, 32 * s:32 * s + 32].astype("<f2").tobytes()))
+                self.windows.append(windows[p] if windows else (0, 0))
+            self.seq += npix
+        if skip or fault or not expect:
+            return None
+        op = dict(mode=mode, npix=npix, xs=xs, ys=ys, seqf=seqf, k0=k0, kn=kn)
+        return bilinear(job, self.maps, op, ref, windows if seqf else None)
+
+    def expect(self, words, limit=None):
+        self.cmds.append("wait")
+        for offset, data in sorted(words.items()):
+            if limit is None or offset < limit:
+                self.cmds.append(f"check {W_BASE + offset:x} {data[::-1].hex()}")
+
+    def write(self, out):
+        os.makedirs(out, exist_ok=True)
+        job = self.job
+        with open(os.path.join(out, "cfg.txt"), "w") as f:
+            vals = [job.views, job.width, job.height, job.channels, job.hyps, job.log2r,
+                    f32bits(job.invd_base), f32bits(job.invd_step)]
+            vals += [f32bits(x) for x in job.homo_m.ravel()] + [f32bits(x) for x in job.homo_b.ravel()]
+            f.write(" ".join(f"{v:x}" for v in vals) + "\n")
+        with open(os.path.join(out, "spm.txt"), "w") as f:
+            for addr, data in sorted(self.spm.items()):
+                f.write(f"{addr:x} {data[::-1].hex()}\n")
+        with open(os.path.join(out, "dram.txt"), "w") as f:
+            for addr, data in sorted(self.dram.items()):
+                f.write(f"{addr >> 6:x} {data[::-1].hex()}\n")
+        with open(os.path.join(out, "cmds.txt"), "w") as f:
+            f.write("\n".join(self.cmds) + "\nwait\nend\n")
+        with open(os.path.join(out, "slices.txt"), "w") as f:
+            for null, last, seq, data in self.slices:
+                f.write(f"{null} {last} {seq:x} {data[::-1].hex()}\n")
+        with open(os.path.join(out, "wins.txt"), "w") as f:
+            for hit, start in self.windows:
+                f.write(f"{hit} {start:x}\n")
+
+
+def make_job(rng, views, width, height, channels, hyps, log2r, vertical=False):
+    step = 1.0 / hyps
+    ms, bs = sweep_homographies(rng, views, width, height, step, vertical)
+    return Job(views, width, height, channels, hyps, log2r, 0.05, step, ms.ravel(), bs.ravel())
+
+
+def make_maps(rng, job):
+    maps = [None] * 4
+    for v in range(1, job.views):
+        maps[v] = np.float16(rng.normal(size=(job.height, job.width, job.channels)))
+    return maps
+
+
+def check_sampling(job, maps):
+    """Independent check of the sample positions and zero padding against scipy."""
+    xs = np.arange(job.width)
+    ys = np.full(job.width, job.height // 2)
+    for v in range(1, job.views):
+        for k in [0, job.hyps // 2]:
+            got = sample_view(job, maps, v, xs, ys, k).astype(np.float64)
+            m, b = job.homo_m[v].astype(np.float64), job.homo_b[v].astype(np.float64)
+            inv = 0.05 + k * float(job.invd_step)
+            q = m @ np.stack([xs, ys, np.ones_like(xs)]).astype(np.float64) + inv * b[:, None]
+            u, w = q[0] / q[2], q[1] / q[2]
+            for c in range(0, job.channels, 7):
+                ref = ndimage.map_coordinates(maps[v][:, :, c].astype(np.float64), [w, u], order=1,
+                                              mode="grid-constant", cval=0.0)
+                err = np.max(np.abs(ref - got[:, c]))
+                assert err < 0.02, f"sampling differs from scipy by {err}"
+
+
+def functional(seed, out):
+    rng = np.random.default_rng(seed)
+    job = make_job(rng, 3, 20, 14, 64, 32, 2)
+    maps = make_maps(rng, job)
+    check_sampling(job, maps)
+    case = Case(job, maps, 0x0000, 512)
+
+    # Cost over a rectangle, part of it projecting off the map.
+    npix = 12
+    xs = np.array([14 + p % 4 for p in range(npix)])
+    ys = np.array([3 + p // 4 for p in range(npix)])
+    ref = np.float16(rng.normal(size=(npix, job.channels)))
+    case.expect(case.op(1, npix, xs, ys, ref, rect=(14, 3, 3)))
+
+    # Cost over a gathered list with depth-cache windows.
+    npix = 20
+    xs = rng.integers(0, job.width, size=npix)
+    ys = rng.integers(0, job.height, size=npix)
+    ref = np.float16(rng.normal(size=(npix, job.channels)))
+    nw = job.hyps >> job.log2r
+    wins = [(int(rng.random() < 0.6), int(rng.integers(0, job.hyps - nw + 1))) for _ in range(npix)]
+    case.expect(case.op(1, npix, xs, ys, ref, list_mode=True, seqf=True, windows=wins))
+
+    # Sample mode over a few hypotheses, issued back to back with a cost op.
+    npix = 6
+    xs = np.array([2 + p for p in range(npix)])
+    ys = np.array([9] * npix)
+    ref = np.float16(rng.normal(size=(npix, job.channels)))
+    words = case.op(0, npix, xs, ys, ref, rect=(2, 9, 63), k0=5, kn=3)
+    case.expect(words)
+
+    # Skipped ops, with and without lookups, then an illegal cache region and a short W range.
+    case.op(1, 4, xs[:4], ys[:4], ref[:4], seqf=True, skip=True)
+    case.op(1, 4, xs[:4], ys[:4], ref[:4], skip=True, load=False)
+    case.op(1, 4, xs[:4], ys[:4], ref[:4], rb_len=100, fault=1, load=False)
+    short = case.op(1, 4, xs[:4], ys[:4], ref[:4], rect=(2, 9, 63), w_len=5, fault=2, expect=False, load=False)
+    case.cmds.append("wait")
+    del short
+
+    # Tap cache returns overwritten data: the region is overwritten and the map changed between ops.
+    npix = 8
+    xs = np.array([4 + p % 4 for p in range(npix)])
+    ys = np.array([5 + p // 4 for p in range(npix)])
+    ref = np.float16(rng.normal(size=(npix, job.channels)))
+    first = case.op(1, npix, xs, ys, ref, rect=(4, 5, 3))
+    case.expect(first)
+    for word in range(0, 512, 3):
+        case.cmds.append(f"spmw {word:x} {'5a' * 64}")
+    case.cmds.append(f"wnote 0 200 0 0")
+    case.expect(case.op(1, npix, xs, ys, ref, rect=(4, 5, 3)))
+    maps[1] = np.float16(rng.normal(size=maps[1].shape))
+    new_lines = layout_lines(job, maps[1], 1, MAP_BASE, case.view_stride())
+    for addr, data in sorted(new_lines.items()):
+        case.cmds.append(f"dramw {addr >> 6:x} {data[::-1].hex()}")
+    case.cmds.append(f"wnote 0 0 {MAP_BASE + case.view_stride():x} 40")
+    case.expect(case.op(1, npix, xs, ys, ref, rect=(4, 5, 3)))
+
+    # Abort in mid-operation, then a reset in mid-operation with an issue in the first cycle after it.
+    case.op(1, npix, xs, ys, ref, rect=(4, 5, 3), expect=False)
+    case.cmds.append("abort 12c")
+    case.expect(case.op(1, npix, xs, ys, ref, rect=(4, 5, 3)))
+    case.op(1, npix, xs, ys, ref, rect=(4, 5, 3), expect=False)
+    case.cmds.append("reset 96")
+    case.tag = 0
+    words = case.op(1, npix, xs, ys, ref, rect=(4, 5, 3), load=False)
+    case.expect(words)
+    case.write(out)
+
+
+def throughput(seed, out, vertical):
+    rng = np.random.default_rng(seed)
+    job = make_job(rng, 4, 64, 64, 128, 128, 2, vertical=vertical)
+    maps = make_maps(rng, job)
+    case = Case(job, maps, 0x0000, 4096)
+    npix = 64
+    xs = np.array([28 + p % 8 for p in range(npix)])
+    ys = np.array([20 + p // 8 for p in range(npix)])
+    ref = np.float16(rng.normal(size=(npix, job.channels)))
+    case.expect(case.op(1, npix, xs, ys, ref, rect=(28, 20, 7)))
+    case.write(out)
+
+
+if __name__ == "__main__":
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--kind", choices=["functional", "throughput", "vertical"], default="functional")
+    args = parser.parse_args()
+    if args.kind == "functional":
+        functional(args.seed, args.out)
+    else:
+        throughput(args.seed, args.out, args.kind == "vertical")

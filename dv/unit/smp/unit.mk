@@ -1,0 +1,38 @@
+UNIT_TESTS += test-smp
+
+SMP_BUILD := $(BUILD)/smp
+SMP_SOURCES := $(shell cat rtl/common/common.f rtl/smp/smp.f) dv/sva/bw_smp_chk.sv dv/unit/smp/tb_smp.sv
+SMP_TB := $(SMP_BUILD)/obj/tb_smp
+
+$(SMP_TB): $(SMP_SOURCES) rtl/include/bw_smp.vh
+	@mkdir -p $(SMP_BUILD)
+	verilator $(VL_FLAGS) -j 4 -Wno-lint -Wno-style --top-module tb_smp -Mdir $(SMP_BUILD)/obj $(SMP_SOURCES) \
+	  -o tb_smp > $(SMP_BUILD)/build.log 2>&1 || (tail -30 $(SMP_BUILD)/build.log; exit 1)
+
+# Functional cases on three seeds, with lane, fill and stream backpressure of 20, 0 and 50 percent, and one
+# run in the team simulator from a random two-state start
+.PHONY: test-smp
+test-smp: $(PY) $(SMP_TB)
+	@pass=0; fail=0; \
+	for run in "1 20 40" "2 0 5" "3 50 120"; do set -- $$run; \
+	  $(PY) dv/unit/smp/gen_smp.py --seed $$1 --out $(SMP_BUILD)/case$$1 || exit 1; \
+	  if $(SMP_TB) $(VL_RUN_FLAGS) +dir=$(SMP_BUILD)/case$$1 +seed=$$1 +pressure=$$2 +latency=$$3 > $(SMP_BUILD)/run$$1.log 2>&1 \
+	     && grep -q " 0 mismatches" $(SMP_BUILD)/run$$1.log; then pass=$$((pass+1)); \
+	  else fail=$$((fail+1)); echo "seed $$1 failed, see $(SMP_BUILD)/run$$1.log"; grep -m5 -E "FAIL|Error|Fatal" $(SMP_BUILD)/run$$1.log; fi; \
+	done; \
+	if $(call sim_run_rand,-Irtl/include $(SMP_SOURCES) +dir=$(SMP_BUILD)/case2 +seed=2 +pressure=20,tb_smp,2,bw_smp) \
+	     > $(SMP_BUILD)/run_sim.log 2>&1 && grep -q " 0 mismatches" $(SMP_BUILD)/run_sim.log; then pass=$$((pass+1)); \
+	else fail=$$((fail+1)); echo "simulator run failed, see $(SMP_BUILD)/run_sim.log"; fi; \
+	echo "smp: $$pass passed, $$fail failed"; test $$fail -eq 0
+
+# Throughput through the tap cache: 64 pixels, 128 hypotheses, 4 views, 128 channels, fills at 200 cycles
+.PHONY: perf-smp
+perf-smp: $(PY) $(SMP_TB)
+	@pass=0; fail=0; \
+	for kind in throughput vertical; do \
+	  $(PY) dv/unit/smp/gen_smp.py --kind $$kind --seed 5 --out $(SMP_BUILD)/$$kind || exit 1; \
+	  if $(SMP_TB) $(VL_RUN_FLAGS) +dir=$(SMP_BUILD)/$$kind +seed=5 +perf +pressure=0 +latency=200 +jitter=0 \
+	     > $(SMP_BUILD)/$$kind.log 2>&1 && grep -q " 0 mismatches" $(SMP_BUILD)/$$kind.log; then pass=$$((pass+1)); \
+	  else fail=$$((fail+1)); grep -m5 -E "FAIL|Error|Fatal" $(SMP_BUILD)/$$kind.log; fi; \
+	  grep "throughput" $(SMP_BUILD)/$$kind.log | sed "s/^/$$kind: /"; \
+	done; echo "perf-smp: $$pass passed, $$fail failed"; test $$fail -eq 0

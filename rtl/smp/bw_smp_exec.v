@@ -1,0 +1,414 @@
+// Bilinear interpolation, matching score accumulation and result writes.
+module bw_smp_exec #(
+    parameter INFO_W = 92
+) (
+    input               clk,
+    input               rst_n,
+    input               abort,
+    // operation parameters
+    input               cost_mode,
+    input  [       6:0] npix,
+    input  [       1:0] views,
+    input  [       3:0] slices,
+    input  [       8:0] hyps,
+    input  [       1:0] log2r,
+    input  [       7:0] k_first,
+    input  [       7:0] k_count_m1,
+    input  [      12:0] w_base,
+    input  [      12:0] w_len,
+    input  [      63:0] pixel_hit,
+    input  [     511:0] pixel_start,
+    // taps
+    input               info_valid,
+    output              info_ready,
+    input  [INFO_W-1:0] info_data,
+    input  [       3:0] ret_valid,
+    input  [    2047:0] ret_data,
+    output [       3:0] ret_pop,
+    // reference slices
+    output              ref_rd_en,
+    output [       8:0] ref_rd_addr,
+    input  [     511:0] ref_rd_data,
+    // results
+    output              wr_valid,
+    input               wr_ready,
+    output [      12:0] wr_addr,
+    output [     511:0] wr_data,
+    output              fault_range,
+    output              perf_slice,
+    output              busy
+);
+  `include "bw_defs.vh"
+  `include "bw_fp.vh"
+  `include "bw_smp.vh"
+
+  localparam L_MAC = BW_FP16_MAC_LAT;
+  localparam L_ADD = BW_FP32_ADD_LAT;
+  localparam T_SMP = 2 * L_MAC + L_ADD + 1;
+  localparam T_DOT = T_SMP + L_MAC + 5 * L_ADD;
+  localparam T_ACC = T_DOT + L_ADD;
+  localparam TAG_W = 22;
+  localparam OUT_DEPTH = 16;
+
+  // INFO FIELDS
+  wire [3:0] use_lane = info_data[3:0];
+  wire [63:0] weights = info_data[67:4];
+  wire x_odd = info_data[68];
+  wire y_odd = info_data[69];
+  wire [TAG_W-1:0] tag = info_data[91:70];
+  wire tag_marker = tag[21];
+  wire tag_last = tag[20];
+  wire [5:0] tag_pixel = tag[15:10];
+
+  // COMBINE
+  reg drain_pending;
+  reg [4:0] sample_flight;
+  wire [4:0] out_count;
+  reg [L_ADD-1:0] recent_valid;
+  reg [6*L_ADD-1:0] recent_pixel;
+
+  reg hazard;
+  integer r;
+  always @(*) begin
+    hazard = 1'b0;
+    for (r = 0; r < L_ADD - 1; r = r + 1)
+    if (recent_valid[r] & (recent_pixel[6*r+:6] == tag_pixel)) hazard = 1'b1;
+  end
+
+  wire lanes_ready = ((~use_lane | ret_valid) == 4'hF);
+  wire gate = drain_pending & (tag_marker | tag_last);
+  wire room = cost_mode | (({1'b0, sample_flight} + {1'b0, out_count}) < OUT_DEPTH);
+  wire combine = info_valid & lanes_ready & ~(cost_mode & ~tag_marker & hazard) & ~(cost_mode & gate)
+      & room & ~abort;
+  assign info_ready = combine;
+  assign ret_pop = combine ? use_lane : 4'd0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) recent_valid <= {L_ADD{1'b0}};
+    else recent_valid <= {recent_valid[L_ADD-2:0], combine & ~tag_marker};
+  end
+
+  always @(posedge clk) recent_pixel <= {recent_pixel[6*L_ADD-7:0], tag_pixel};
+
+  // NEIGHBOURS
+  wire [511:0] lane_word[0:3];
+  genvar g;
+  generate
+    for (g = 0; g < 4; g = g + 1) begin : g_word
+      assign lane_word[g] = use_lane[g] ? ret_data[512*g+:512] : 512'd0;
+    end
+  endgenerate
+
+  reg [511:0] f00;
+  reg [511:0] f10;
+  reg [511:0] f01;
+  reg [511:0] f11;
+  reg [ 63:0] h;
+  always @(posedge clk) begin
+    f00 <= lane_word[{y_odd, x_odd}];
+    f10 <= lane_word[{y_odd, ~x_odd}];
+    f01 <= lane_word[{~y_odd, x_odd}];
+    f11 <= lane_word[{~y_odd, ~x_odd}];
+    h   <= weights;
+  end
+
+  // TAG PIPE
+  reg [T_ACC:0] pipe_valid;
+  reg [TAG_W-1:0] pipe_tag[0:T_ACC];
+  integer stage;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pipe_valid <= {(T_ACC + 1) {1'b0}};
+    else if (abort) pipe_valid <= {(T_ACC + 1) {1'b0}};
+    else pipe_valid <= {pipe_valid[T_ACC-1:0], combine};
+  end
+
+  always @(posedge clk) begin
+    pipe_tag[0] <= tag;
+    for (stage = 1; stage <= T_ACC; stage = stage + 1) pipe_tag[stage] <= pipe_tag[stage-1];
+  end
+
+  // INTERPOLATION
+  wire [511:0] sample;
+  wire [511:0] f10_aligned;
+  wire [511:0] f11_aligned;
+  wire [ 31:0] h_rest_aligned;
+
+  bw_smp_delay #(
+      .W(1024 + 32),
+      .N(L_MAC)
+  ) u_second_delay (
+      .clk(clk),
+      .in ({h[63:48], h[31:16], f11, f10}),
+      .out({h_rest_aligned, f11_aligned, f10_aligned})
+  );
+
+  generate
+    for (g = 0; g < 32; g = g + 1) begin : g_channel
+      wire [31:0] row0_first;
+      wire [31:0] row1_first;
+      wire [31:0] row0;
+      wire [31:0] row1;
+      wire [31:0] total;
+      wire [15:0] total_half;
+      reg  [15:0] sample_q;
+
+      bw_fp16_mac u_mac00 (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .en       (1'b1),
+          .in_valid (1'b1),
+          .a        (h[15:0]),
+          .b        (f00[16*g+:16]),
+          .c        (32'h0000_0000),
+          .out_valid(),
+          .y        (row0_first)
+      );
+
+      bw_fp16_mac u_mac01 (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .en       (1'b1),
+          .in_valid (1'b1),
+          .a        (h[47:32]),
+          .b        (f01[16*g+:16]),
+          .c        (32'h0000_0000),
+          .out_valid(),
+          .y        (row1_first)
+      );
+
+      bw_fp16_mac u_mac10 (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .en       (1'b1),
+          .in_valid (1'b1),
+          .a        (h_rest_aligned[15:0]),
+          .b        (f10_aligned[16*g+:16]),
+          .c        (row0_first),
+          .out_valid(),
+          .y        (row0)
+      );
+
+      bw_fp16_mac u_mac11 (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .en       (1'b1),
+          .in_valid (1'b1),
+          .a        (h_rest_aligned[31:16]),
+          .b        (f11_aligned[16*g+:16]),
+          .c        (row1_first),
+          .out_valid(),
+          .y        (row1)
+      );
+
+      bw_fp32_add u_rows (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .en       (1'b1),
+          .in_valid (1'b1),
+          .a        (row0),
+          .b        (row1),
+          .out_valid(),
+          .y        (total)
+      );
+
+      bw_fp32_to_fp16 u_half (
+          .a(total),
+          .y(total_half)
+      );
+
+      always @(posedge clk) sample_q <= total_half;
+      assign sample[16*g+:16] = sample_q;
+    end
+  endgenerate
+
+  // Index i of the tag pipe is i + 1 cycles after the combine cycle. Each stage reads only the
+  // tag fields it needs.
+  wire smp_valid = pipe_valid[T_SMP];
+  // verilator lint_off UNUSEDSIGNAL
+  wire [TAG_W-1:0] smp_tag = pipe_tag[T_SMP];
+  // verilator lint_on UNUSEDSIGNAL
+  wire smp_marker = smp_tag[21];
+  // verilator lint_off UNUSEDSIGNAL
+  wire [TAG_W-1:0] pre_tag = pipe_tag[T_SMP-1];
+  // verilator lint_on UNUSEDSIGNAL
+
+  // REFERENCE READ
+  assign ref_rd_en   = pipe_valid[T_SMP-1] & cost_mode;
+  assign ref_rd_addr = {pre_tag[15:10], pre_tag[18:16]};
+
+  // MATCHING SCORE
+  wire [31:0] partial;
+  bw_smp_dot u_dot (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .en       (1'b1),
+      .in_valid (1'b1),
+      .a        (ref_rd_data),
+      .b        (sample),
+      .out_valid(),
+      .y        (partial)
+  );
+
+  wire dot_valid = pipe_valid[T_DOT];
+  // verilator lint_off UNUSEDSIGNAL
+  wire [TAG_W-1:0] dot_tag = pipe_tag[T_DOT];
+  // verilator lint_on UNUSEDSIGNAL
+  reg [31:0] accum[0:63];
+  wire [31:0] accum_in = dot_tag[19] ? 32'h0000_0000 : accum[dot_tag[15:10]];
+  wire [31:0] accum_sum;
+
+  bw_fp32_add u_accum (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .en       (1'b1),
+      .in_valid (dot_valid),
+      .a        (accum_in),
+      .b        (partial),
+      .out_valid(),
+      .y        (accum_sum)
+  );
+
+  wire acc_valid = pipe_valid[T_ACC];
+  // verilator lint_off UNUSEDSIGNAL
+  wire [TAG_W-1:0] acc_tag = pipe_tag[T_ACC];
+  // verilator lint_on UNUSEDSIGNAL
+  wire acc_item = acc_valid & ~acc_tag[21] & cost_mode;
+  wire acc_final = acc_item & acc_tag[20];
+  wire acc_marker = acc_valid & acc_tag[21] & cost_mode;
+
+  always @(posedge clk) begin
+    if (acc_item) accum[acc_tag[15:10]] <= accum_sum;
+  end
+
+  // STAGING
+  wire [511:0] staged;
+  reg [5:0] drain_pixel;
+  wire drain_read;
+  generate
+    for (g = 0; g < 16; g = g + 1) begin : g_stage
+      bw_ram_1r1w #(
+          .DEPTH(64),
+          .WIDTH(32)
+      ) u_bank (
+          .clk    (clk),
+          .wr_en  (acc_final & (acc_tag[3:0] == g)),
+          .wr_addr(acc_tag[15:10]),
+          .wr_data(accum_sum),
+          .rd_en  (drain_read),
+          .rd_addr(drain_pixel),
+          .rd_data(staged[32*g+:32])
+      );
+    end
+  endgenerate
+
+  // DRAIN
+  localparam [1:0] DR_IDLE = 2'd0;
+  localparam [1:0] DR_READ = 2'd1;
+  localparam [1:0] DR_WRITE = 2'd2;
+
+  reg [1:0] drain_state;
+  reg [3:0] drain_block;
+  // verilator lint_off UNUSEDSIGNAL
+  wire [8:0] window_full = hyps >> log2r;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [7:0] window_len = window_full[7:0];  // at most 128, since R is 2 or more
+  wire [4:0] words_per_pixel = hyps[8:4];
+  wire [10:0] drain_offset = drain_pixel * words_per_pixel + {7'd0, drain_block};
+  wire drain_inside = {2'd0, drain_offset} < w_len;
+  wire [12:0] drain_addr = w_base + {2'd0, drain_offset};
+
+  reg [511:0] drain_word;
+  integer lane;
+  always @(*) begin
+    for (lane = 0; lane < 16; lane = lane + 1) begin
+      if (!pixel_hit[drain_pixel] ||
+          (({drain_block, lane[3:0]} - pixel_start[8*drain_pixel+:8]) < window_len))
+        drain_word[32*lane+:32] = staged[32*lane+:32];
+      else drain_word[32*lane+:32] = BW_SMP_MINUS_INF;
+    end
+  end
+
+  assign drain_read = drain_state == DR_READ;
+  wire drain_write = (drain_state == DR_WRITE) & drain_inside;
+  wire drain_step = (drain_state == DR_WRITE) & (~drain_inside | wr_ready);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_state   <= DR_IDLE;
+      drain_pending <= 1'b0;
+    end else if (abort) begin
+      drain_state   <= DR_IDLE;
+      drain_pending <= 1'b0;
+    end else begin
+      if (combine & tag_marker & cost_mode) drain_pending <= 1'b1;
+      case (drain_state)
+        DR_IDLE: begin
+          if (acc_marker) begin
+            drain_state <= DR_READ;
+            drain_pixel <= 6'd0;
+            drain_block <= acc_tag[7:4];
+          end
+        end
+        DR_READ: drain_state <= DR_WRITE;
+        DR_WRITE: begin
+          if (drain_step) begin
+            if ({1'b0, drain_pixel} == npix - 7'd1) begin
+              drain_state   <= DR_IDLE;
+              drain_pending <= 1'b0;
+            end else begin
+              drain_pixel <= drain_pixel + 6'd1;
+              drain_state <= DR_READ;
+            end
+          end
+        end
+        default: drain_state <= DR_IDLE;
+      endcase
+    end
+  end
+
+  // SAMPLE RESULTS
+  wire [7:0] sample_index = smp_tag[7:0] - k_first;
+  wire [7:0] view_row = smp_tag[15:10] * views + {6'd0, smp_tag[9:8]} - 8'd1;
+  wire [16:0] plane_count = {9'd0, k_count_m1} + 17'd1;
+  wire [16:0] plane_index = {9'd0, view_row} * plane_count + {9'd0, sample_index};
+  wire [20:0] sample_offset = plane_index * slices + {18'd0, smp_tag[18:16]};
+  wire sample_inside = sample_offset < {8'd0, w_len};
+  wire [12:0] sample_addr = w_base + sample_offset[12:0];
+  wire sample_push = smp_valid & ~smp_marker & ~cost_mode;
+
+  wire out_valid;
+  wire [525:0] out_head;
+  bw_smp_queue #(
+      .W    (526),
+      .DEPTH(OUT_DEPTH)
+  ) u_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (abort),
+      .in_valid (sample_push),
+      .in_ready (),
+      .in_data  ({sample_inside, sample_addr, sample}),
+      .out_valid(out_valid),
+      .out_ready(~out_head[525] | wr_ready),
+      .out_data (out_head),
+      .count    (out_count)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sample_flight <= 5'd0;
+    else if (abort) sample_flight <= 5'd0;
+    else
+      sample_flight <= sample_flight + {4'd0, combine & ~cost_mode} - {4'd0, smp_valid & ~cost_mode};
+  end
+
+  // WRITE PORT
+  assign wr_valid = cost_mode ? drain_write : (out_valid & out_head[525]);
+  assign wr_addr = cost_mode ? drain_addr : out_head[524:512];
+  assign wr_data = cost_mode ? drain_word : out_head[511:0];
+
+  assign fault_range = ((drain_state == DR_WRITE) & ~drain_inside & cost_mode)
+      | (out_valid & ~out_head[525] & ~cost_mode);
+  assign perf_slice = smp_valid & ~smp_marker;
+  assign busy = (pipe_valid != {(T_ACC + 1) {1'b0}}) | (drain_state != DR_IDLE) | drain_pending | out_valid;
+
+endmodule

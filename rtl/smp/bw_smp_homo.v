@@ -1,0 +1,429 @@
+// Plane homography, tap position and bilinear weights, one tap per cycle.
+module bw_smp_homo #(
+    parameter TAG_W = 24
+) (
+    input              clk,
+    input              rst_n,
+    input  [   1151:0] homo_m,
+    input  [    383:0] homo_b,
+    input  [     31:0] invd_base,
+    input  [     31:0] invd_step,
+    input              in_valid,
+    input  [     15:0] in_x,
+    input  [     15:0] in_y,
+    input  [      7:0] in_k,
+    input  [      1:0] in_view,
+    input  [TAG_W-1:0] in_tag,
+    output             out_valid,
+    output [TAG_W-1:0] out_tag,
+    output [     16:0] out_x0,
+    output [     16:0] out_y0,
+    output             out_zero,
+    output [     63:0] out_weights
+);
+  `include "bw_fp.vh"
+
+  localparam L_MUL = BW_FP32_MUL_LAT;
+  localparam L_ADD = BW_FP32_ADD_LAT;
+  localparam L_MADD = BW_FP32_MADD_LAT;
+  localparam L_RECIP = BW_FP32_RECIP_LAT;
+
+  // STAGE TIMES
+  localparam T_E = L_MUL + 2 * L_ADD;
+  localparam T_Q0 = (T_E > L_MADD) ? T_E : L_MADD;
+  localparam T_R = T_Q0 + L_MADD + L_RECIP;
+  localparam T_U = T_R + L_MUL;
+  localparam T_F = T_U + 1;
+  localparam T_G = T_F + 2 * L_ADD;
+  localparam T_OUT = T_G + L_MUL + 1;
+
+  localparam [31:0] FP_ONE = 32'h3F80_0000;
+
+  // INPUT OPERANDS
+  wire [287:0] matrix = homo_m[288*in_view+:288];
+  wire [ 95:0] offset = homo_b[96*in_view+:96];
+  wire [ 31:0] x_fp;
+  wire [ 31:0] y_fp;
+  wire [ 31:0] k_fp;
+
+  bw_int32_to_fp32 u_x (
+      .a({16'd0, in_x}),
+      .y(x_fp)
+  );
+
+  bw_int32_to_fp32 u_y (
+      .a({16'd0, in_y}),
+      .y(y_fp)
+  );
+
+  bw_int32_to_fp32 u_k (
+      .a({24'd0, in_k}),
+      .y(k_fp)
+  );
+
+  // INVERSE DEPTH
+  wire [31:0] inv_raw;
+  wire [31:0] inv_aligned;
+  bw_fp32_madd u_inv (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .en       (1'b1),
+      .in_valid (in_valid),
+      .a        (k_fp),
+      .b        (invd_step),
+      .c        (invd_base),
+      .out_valid(),
+      .y        (inv_raw)
+  );
+
+  bw_smp_delay #(
+      .W(32),
+      .N(T_Q0 - L_MADD)
+  ) u_inv_delay (
+      .clk(clk),
+      .in (inv_raw),
+      .out(inv_aligned)
+  );
+
+  // PROJECTED ROWS
+  wire [95:0] q_value;
+  genvar row;
+  generate
+    for (row = 0; row < 3; row = row + 1) begin : g_row
+      wire [31:0] prod_x;
+      wire [31:0] prod_y;
+      wire [31:0] sum_xy;
+      wire [31:0] m2_aligned;
+      wire [31:0] e_raw;
+      wire [31:0] e_aligned;
+      wire [31:0] b_aligned;
+
+      bw_fp32_mul u_mul_x (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .en       (1'b1),
+          .in_valid (in_valid),
+          .a        (matrix[96*row+:32]),
+          .b        (x_fp),
+          .out_valid(),
+          .y        (prod_x)
+      );
+
+      bw_fp32_mul u_mul_y (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .en       (1'b1),
+          .in_valid (in_valid),
+          .a        (matrix[96*row+32+:32]),
+          .b        (y_fp),
+          .out_valid(),
+          .y        (prod_y)
+      );
+
+      bw_fp32_add u_add_xy (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .en       (1'b1),
+          .in_valid (1'b1),
+          .a        (prod_x),
+          .b        (prod_y),
+          .out_valid(),
+          .y        (sum_xy)
+      );
+
+      bw_smp_delay #(
+          .W(32),
+          .N(L_MUL + L_ADD)
+      ) u_m2_delay (
+          .clk(clk),
+          .in (matrix[96*row+64+:32]),
+          .out(m2_aligned)
+      );
+
+      bw_fp32_add u_add_m2 (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .en       (1'b1),
+          .in_valid (1'b1),
+          .a        (sum_xy),
+          .b        (m2_aligned),
+          .out_valid(),
+          .y        (e_raw)
+      );
+
+      bw_smp_delay #(
+          .W(32),
+          .N(T_Q0 - T_E)
+      ) u_e_delay (
+          .clk(clk),
+          .in (e_raw),
+          .out(e_aligned)
+      );
+
+      bw_smp_delay #(
+          .W(32),
+          .N(T_Q0)
+      ) u_b_delay (
+          .clk(clk),
+          .in (offset[32*row+:32]),
+          .out(b_aligned)
+      );
+
+      bw_fp32_madd u_q (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .en       (1'b1),
+          .in_valid (1'b1),
+          .a        (inv_aligned),
+          .b        (b_aligned),
+          .c        (e_aligned),
+          .out_valid(),
+          .y        (q_value[32*row+:32])
+      );
+    end
+  endgenerate
+
+  // PERSPECTIVE DIVIDE
+  wire [31:0] depth_recip;
+  wire [63:0] q_aligned;
+  wire [31:0] q2 = q_value[95:64];
+  wire q2_positive = ~q2[31] & (q2[30:0] != 31'd0) & ~((q2[30:23] == 8'hFF) & (q2[22:0] != 23'd0));
+  wire front_aligned;
+
+  bw_fp32_recip u_recip (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .en       (1'b1),
+      .in_valid (1'b1),
+      .a        (q2),
+      .out_valid(),
+      .y        (depth_recip)
+  );
+
+  bw_smp_delay #(
+      .W(65),
+      .N(L_RECIP)
+  ) u_q_delay (
+      .clk(clk),
+      .in ({q2_positive, q_value[63:0]}),
+      .out({front_aligned, q_aligned})
+  );
+
+  wire [31:0] pos_u;
+  wire [31:0] pos_w;
+  wire front_u;
+
+  bw_fp32_mul u_mul_u (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .en       (1'b1),
+      .in_valid (1'b1),
+      .a        (q_aligned[31:0]),
+      .b        (depth_recip),
+      .out_valid(),
+      .y        (pos_u)
+  );
+
+  bw_fp32_mul u_mul_w (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .en       (1'b1),
+      .in_valid (1'b1),
+      .a        (q_aligned[63:32]),
+      .b        (depth_recip),
+      .out_valid(),
+      .y        (pos_w)
+  );
+
+  bw_smp_delay #(
+      .W(1),
+      .N(L_MUL)
+  ) u_front_delay (
+      .clk(clk),
+      .in (front_aligned),
+      .out(front_u)
+  );
+
+  // TAP AND FRACTIONS
+  wire [16:0] floor_u;
+  wire [16:0] floor_w;
+  wire far_u;
+  wire far_w;
+  wire nan_u = (pos_u[30:23] == 8'hFF) & (pos_u[22:0] != 23'd0);
+  wire nan_w = (pos_w[30:23] == 8'hFF) & (pos_w[22:0] != 23'd0);
+
+  bw_smp_floor u_floor_u (
+      .value (pos_u),
+      .result(floor_u),
+      .far   (far_u)
+  );
+
+  bw_smp_floor u_floor_w (
+      .value (pos_w),
+      .result(floor_w),
+      .far   (far_w)
+  );
+
+  wire [31:0] floor_u_fp;
+  wire [31:0] floor_w_fp;
+
+  bw_int32_to_fp32 u_floor_u_fp (
+      .a({{15{floor_u[16]}}, floor_u}),
+      .y(floor_u_fp)
+  );
+
+  bw_int32_to_fp32 u_floor_w_fp (
+      .a({{15{floor_w[16]}}, floor_w}),
+      .y(floor_w_fp)
+  );
+
+  reg [31:0] tap_u;
+  reg [31:0] tap_w;
+  reg [31:0] neg_floor_u;
+  reg [31:0] neg_floor_w;
+  reg [16:0] tap_x0;
+  reg [16:0] tap_y0;
+  reg tap_zero;
+
+  always @(posedge clk) begin
+    tap_u <= pos_u;
+    tap_w <= pos_w;
+    neg_floor_u <= {~floor_u_fp[31], floor_u_fp[30:0]};
+    neg_floor_w <= {~floor_w_fp[31], floor_w_fp[30:0]};
+    tap_x0 <= floor_u;
+    tap_y0 <= floor_w;
+    tap_zero <= ~front_u | nan_u | nan_w | far_u | far_w;
+  end
+
+  wire [31:0] frac_u;
+  wire [31:0] frac_w;
+
+  bw_fp32_add u_frac_u (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .en       (1'b1),
+      .in_valid (1'b1),
+      .a        (tap_u),
+      .b        (neg_floor_u),
+      .out_valid(),
+      .y        (frac_u)
+  );
+
+  bw_fp32_add u_frac_w (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .en       (1'b1),
+      .in_valid (1'b1),
+      .a        (tap_w),
+      .b        (neg_floor_w),
+      .out_valid(),
+      .y        (frac_w)
+  );
+
+  wire [31:0] comp_u;
+  wire [31:0] comp_w;
+
+  bw_fp32_add u_comp_u (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .en       (1'b1),
+      .in_valid (1'b1),
+      .a        (FP_ONE),
+      .b        ({~frac_u[31], frac_u[30:0]}),
+      .out_valid(),
+      .y        (comp_u)
+  );
+
+  bw_fp32_add u_comp_w (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .en       (1'b1),
+      .in_valid (1'b1),
+      .a        (FP_ONE),
+      .b        ({~frac_w[31], frac_w[30:0]}),
+      .out_valid(),
+      .y        (comp_w)
+  );
+
+  wire [31:0] frac_u_aligned;
+  wire [31:0] frac_w_aligned;
+
+  bw_smp_delay #(
+      .W(64),
+      .N(L_ADD)
+  ) u_frac_delay (
+      .clk(clk),
+      .in ({frac_w, frac_u}),
+      .out({frac_w_aligned, frac_u_aligned})
+  );
+
+  // WEIGHTS
+  wire [127:0] weight_fp32;
+  wire [31:0] weight_a[0:3];
+  wire [31:0] weight_b[0:3];
+  assign weight_a[0] = comp_u;
+  assign weight_b[0] = comp_w;
+  assign weight_a[1] = frac_u_aligned;
+  assign weight_b[1] = comp_w;
+  assign weight_a[2] = comp_u;
+  assign weight_b[2] = frac_w_aligned;
+  assign weight_a[3] = frac_u_aligned;
+  assign weight_b[3] = frac_w_aligned;
+
+  reg [63:0] weight_half;
+  genvar corner;
+  generate
+    for (corner = 0; corner < 4; corner = corner + 1) begin : g_weight
+      wire [15:0] half;
+      bw_fp32_mul u_mul (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .en       (1'b1),
+          .in_valid (1'b1),
+          .a        (weight_a[corner]),
+          .b        (weight_b[corner]),
+          .out_valid(),
+          .y        (weight_fp32[32*corner+:32])
+      );
+      bw_fp32_to_fp16 u_half (
+          .a(weight_fp32[32*corner+:32]),
+          .y(half)
+      );
+      always @(posedge clk) weight_half[16*corner+:16] <= half;
+    end
+  endgenerate
+
+  // TAP ALIGNMENT
+  wire [34:0] tap_aligned;
+  bw_smp_delay #(
+      .W(35),
+      .N(T_OUT - T_F)
+  ) u_tap_delay (
+      .clk(clk),
+      .in ({tap_zero, tap_y0, tap_x0}),
+      .out(tap_aligned)
+  );
+
+  // TAG AND VALID
+  reg [T_OUT-1:0] valid_pipe;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) valid_pipe <= {T_OUT{1'b0}};
+    else valid_pipe <= {valid_pipe[T_OUT-2:0], in_valid};
+  end
+
+  bw_smp_delay #(
+      .W(TAG_W),
+      .N(T_OUT)
+  ) u_tag_delay (
+      .clk(clk),
+      .in (in_tag),
+      .out(out_tag)
+  );
+
+  assign out_valid = valid_pipe[T_OUT-1];
+  assign out_x0 = tap_aligned[16:0];
+  assign out_y0 = tap_aligned[33:17];
+  assign out_zero = tap_aligned[34];
+  assign out_weights = weight_half;
+
+endmodule

@@ -1,0 +1,101 @@
+// Tap-cache tags of one bank group: two ways, line pins and fill state.
+module bw_smp_tagset (
+    input         clk,
+    input         rst_n,
+    input         invalidate,
+    input         clear_pins,
+    input  [ 5:0] set_mask,
+    // lookup
+    input  [ 5:0] look_set,
+    input  [15:0] look_key,
+    output        look_hit,
+    output [ 6:0] look_hit_slot,
+    output        look_hit_zero,
+    output        look_victim_ok,
+    output [ 6:0] look_victim_slot,
+    // updates
+    input         acquire,           // pin the hit line
+    input         allocate,          // take the victim for a new line
+    input         allocate_zero,
+    input         release_valid,
+    input  [ 6:0] release_slot,
+    input         fill_done,
+    input  [ 6:0] fill_slot,
+    // head of the tap queue
+    input  [ 6:0] query_slot,
+    output        query_pending,
+    output        busy
+);
+  localparam SLOTS = 128;
+  localparam REF_W = 10;
+
+  reg [SLOTS-1:0] line_valid;
+  reg [SLOTS-1:0] line_zero;
+  reg [SLOTS-1:0] line_pending;
+  reg [15:0] line_key[0:SLOTS-1];
+  reg [REF_W-1:0] line_refs[0:SLOTS-1];
+  reg [63:0] set_lru;  // way that was used least recently
+
+  // LOOKUP
+  wire [5:0] set = look_set & set_mask;
+  wire [6:0] slot0 = {set, 1'b0};
+  wire [6:0] slot1 = {set, 1'b1};
+  wire hit0 = line_valid[slot0] & (line_key[slot0] == look_key);
+  wire hit1 = line_valid[slot1] & (line_key[slot1] == look_key);
+  wire free0 = ~line_valid[slot0] | (~line_pending[slot0] & (line_refs[slot0] == {REF_W{1'b0}}));
+  wire free1 = ~line_valid[slot1] | (~line_pending[slot1] & (line_refs[slot1] == {REF_W{1'b0}}));
+  wire lru_way = set_lru[set];
+
+  reg victim_way;
+  always @(*) begin
+    if (~line_valid[slot0]) victim_way = 1'b0;
+    else if (~line_valid[slot1]) victim_way = 1'b1;
+    else if (lru_way ? free1 : free0) victim_way = lru_way;
+    else victim_way = ~lru_way;
+  end
+
+  assign look_hit = hit0 | hit1;
+  assign look_hit_slot = hit1 ? slot1 : slot0;
+  assign look_hit_zero = hit1 ? line_zero[slot1] : line_zero[slot0];
+  assign look_victim_ok = free0 | free1;
+  assign look_victim_slot = {set, victim_way};
+
+  wire use_valid = acquire | allocate;
+  wire [6:0] use_slot = allocate ? look_victim_slot : look_hit_slot;
+  wire pin = (acquire & ~look_hit_zero) | (allocate & ~allocate_zero);
+
+  // SLOT STATE
+  integer i;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_valid   <= {SLOTS{1'b0}};
+      line_pending <= {SLOTS{1'b0}};
+      for (i = 0; i < SLOTS; i = i + 1) line_refs[i] <= {REF_W{1'b0}};
+    end else begin
+      if (invalidate) line_valid <= {SLOTS{1'b0}};
+      else if (allocate) line_valid[use_slot] <= 1'b1;
+
+      for (i = 0; i < SLOTS; i = i + 1) begin
+        if (clear_pins) line_refs[i] <= {REF_W{1'b0}};
+        else
+          line_refs[i] <= line_refs[i] + {{(REF_W - 1) {1'b0}}, pin & (use_slot == i[6:0])}
+            - {{(REF_W - 1) {1'b0}}, release_valid & (release_slot == i[6:0])};
+      end
+
+      if (allocate) line_pending[use_slot] <= ~allocate_zero;
+      if (fill_done) line_pending[fill_slot] <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (allocate) begin
+      line_key[use_slot]  <= look_key;
+      line_zero[use_slot] <= allocate_zero;
+    end
+    if (use_valid) set_lru[set] <= ~use_slot[0];
+  end
+
+  assign query_pending = line_pending[query_slot];
+  assign busy = (line_pending != {SLOTS{1'b0}});
+
+endmodule

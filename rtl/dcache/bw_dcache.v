@@ -1,36 +1,62 @@
 // Depth-reuse cache: signature hash, 64-entry CAM and lagged commits.
 module bw_dcache (
-    input                 clk,
-    input                 rst_n,
-    // verilator lint_off UNUSEDSIGNAL
-    // The cache reads only its own fields of the job bus.
-    input  [BW_JOB_W-1:0] job_cfg,
-    // verilator lint_on UNUSEDSIGNAL
-    input                 job_start,
-    input                 frame_start,
-    input                 slice_valid,
-    output                slice_ready,
-    input  [       511:0] slice_data,
-    input                 slice_last,
-    input  [        16:0] slice_seq,
-    input                 slice_null,
-    output                win_valid,
-    input                 win_ready,
-    output                win_hit,
-    output [         7:0] win_start,
-    input                 commit_valid,
-    output                commit_ready,
-    input  [        16:0] commit_seq,
-    input  [        31:0] commit_depth,
-    input                 commit_null,
-    input                 hyp_wr_valid,
-    input  [         8:0] hyp_wr_addr,
-    input  [       255:0] hyp_wr_data,
-    output                perf_lookup,
-    output                perf_hit
+    clk,
+    rst_n,
+    job_cfg,
+    job_start,
+    frame_start,
+    slice_valid,
+    slice_ready,
+    slice_data,
+    slice_last,
+    slice_seq,
+    slice_null,
+    win_valid,
+    win_ready,
+    win_hit,
+    win_start,
+    commit_valid,
+    commit_ready,
+    commit_seq,
+    commit_depth,
+    commit_null,
+    hyp_wr_valid,
+    hyp_wr_addr,
+    hyp_wr_data,
+    perf_lookup,
+    perf_hit
 );
   `include "bw_defs.vh"
   `include "bw_job.vh"
+
+  input clk;
+  input rst_n;
+  // verilator lint_off UNUSEDSIGNAL
+  // The cache reads only its own fields of the job bus.
+  input [BW_JOB_W-1:0] job_cfg;
+  // verilator lint_on UNUSEDSIGNAL
+  input job_start;
+  input frame_start;
+  input slice_valid;
+  output slice_ready;
+  input [511:0] slice_data;
+  input slice_last;
+  input [16:0] slice_seq;
+  input slice_null;
+  output win_valid;
+  input win_ready;
+  output win_hit;
+  output [7:0] win_start;
+  input commit_valid;
+  output commit_ready;
+  input [16:0] commit_seq;
+  input [31:0] commit_depth;
+  input commit_null;
+  input hyp_wr_valid;
+  input [8:0] hyp_wr_addr;
+  input [255:0] hyp_wr_data;
+  output perf_lookup;
+  output perf_hit;
 
   // JOB FIELDS
   wire [5:0] sig_k = job_cfg[BW_JOB_SIG_K+:BW_JOB_SIG_K_W];

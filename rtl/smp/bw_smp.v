@@ -1,59 +1,105 @@
 // Bilinear sampler: homography, tap cache, interpolation and matching cost.
 module bw_smp (
-    input                 clk,
-    input                 rst_n,
-    // verilator lint_off UNUSEDSIGNAL
-    // The sampler reads only its own fields of the job bus.
-    input  [BW_JOB_W-1:0] job_cfg,
-    // verilator lint_on UNUSEDSIGNAL
-    input                 job_start,
-    // verilator lint_off SYMRSVDWORD
-    input                 abort,
-    // verilator lint_on SYMRSVDWORD
-    output                idle,
-    input                 op_valid,
-    output                op_ready,
-    input  [       255:0] op_desc,
-    input  [         2:0] op_tag,
-    input                 op_skip,
-    input  [        16:0] op_seq,
-    output                ret_valid,
-    output [         2:0] ret_tag,
-    output [         4:0] ret_fault,
-    output [         3:0] spm_req_valid,
-    input  [         3:0] spm_req_ready,
-    output [         3:0] spm_req_write,
-    output [        51:0] spm_req_addr,
-    output [      2047:0] spm_req_wdata,
-    output [       255:0] spm_req_wstrb,
-    input  [         3:0] spm_rsp_valid,
-    input  [      2047:0] spm_rsp_data,
-    output                fill_req_valid,
-    input                 fill_req_ready,
-    output [        39:0] fill_req_addr,
-    output [        12:0] fill_req_spm,
-    input                 fill_done_valid,
-    input  [         1:0] fill_done_resp,
-    output                dc_slice_valid,
-    input                 dc_slice_ready,
-    output [       511:0] dc_slice_data,
-    output                dc_slice_last,
-    output [        16:0] dc_slice_seq,
-    output                dc_slice_null,
-    input                 dc_win_valid,
-    output                dc_win_ready,
-    input                 dc_win_hit,
-    input  [         7:0] dc_win_start,
-    input                 wnote_valid,
-    input  [        12:0] wnote_spm_base,
-    input  [        12:0] wnote_spm_len,
-    input  [        39:0] wnote_dram_base,
-    input  [        31:0] wnote_dram_bytes,
-    output                perf_slice
+    clk,
+    rst_n,
+    job_cfg,
+    job_start,
+    abort,
+    idle,
+    op_valid,
+    op_ready,
+    op_desc,
+    op_tag,
+    op_skip,
+    op_seq,
+    ret_valid,
+    ret_tag,
+    ret_fault,
+    spm_req_valid,
+    spm_req_ready,
+    spm_req_write,
+    spm_req_addr,
+    spm_req_wdata,
+    spm_req_wstrb,
+    spm_rsp_valid,
+    spm_rsp_data,
+    fill_req_valid,
+    fill_req_ready,
+    fill_req_addr,
+    fill_req_spm,
+    fill_done_valid,
+    fill_done_resp,
+    dc_slice_valid,
+    dc_slice_ready,
+    dc_slice_data,
+    dc_slice_last,
+    dc_slice_seq,
+    dc_slice_null,
+    dc_win_valid,
+    dc_win_ready,
+    dc_win_hit,
+    dc_win_start,
+    wnote_valid,
+    wnote_spm_base,
+    wnote_spm_len,
+    wnote_dram_base,
+    wnote_dram_bytes,
+    perf_slice
 );
   `include "bw_defs.vh"
   `include "bw_job.vh"
   `include "bw_fp.vh"
+
+  input clk;
+  input rst_n;
+  // verilator lint_off UNUSEDSIGNAL
+  // The sampler reads only its own fields of the job bus.
+  input [BW_JOB_W-1:0] job_cfg;
+  // verilator lint_on UNUSEDSIGNAL
+  input job_start;
+  // verilator lint_off SYMRSVDWORD
+  input abort;
+  // verilator lint_on SYMRSVDWORD
+  output idle;
+  input op_valid;
+  output op_ready;
+  input [255:0] op_desc;
+  input [2:0] op_tag;
+  input op_skip;
+  input [16:0] op_seq;
+  output ret_valid;
+  output [2:0] ret_tag;
+  output [4:0] ret_fault;
+  output [3:0] spm_req_valid;
+  input [3:0] spm_req_ready;
+  output [3:0] spm_req_write;
+  output [51:0] spm_req_addr;
+  output [2047:0] spm_req_wdata;
+  output [255:0] spm_req_wstrb;
+  input [3:0] spm_rsp_valid;
+  input [2047:0] spm_rsp_data;
+  output fill_req_valid;
+  input fill_req_ready;
+  output [39:0] fill_req_addr;
+  output [12:0] fill_req_spm;
+  input fill_done_valid;
+  input [1:0] fill_done_resp;
+  output dc_slice_valid;
+  input dc_slice_ready;
+  output [511:0] dc_slice_data;
+  output dc_slice_last;
+  output [16:0] dc_slice_seq;
+  output dc_slice_null;
+  input dc_win_valid;
+  output dc_win_ready;
+  input dc_win_hit;
+  input [7:0] dc_win_start;
+  input wnote_valid;
+  input [12:0] wnote_spm_base;
+  input [12:0] wnote_spm_len;
+  input [39:0] wnote_dram_base;
+  input [31:0] wnote_dram_bytes;
+  output perf_slice;
 
   localparam TAG_W = 22;
   localparam ENTRY_W = 172;

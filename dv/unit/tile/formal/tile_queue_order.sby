@@ -11,8 +11,8 @@ t8: depth 112
 abc bmc3
 
 [script]
-t4: read_slang -D FORMAL -G LOG2T=2 tile_queue_order.sv bw_tile_queue.v --top tile_queue_order
-t8: read_slang -D FORMAL -G LOG2T=3 tile_queue_order.sv bw_tile_queue.v --top tile_queue_order
+t4: read_slang -G LOG2T=2 tile_queue_order.sv bw_tile_queue.v --top tile_queue_order
+t8: read_slang -G LOG2T=3 tile_queue_order.sv bw_tile_queue.v --top tile_queue_order
 prep -flatten -top tile_queue_order
 
 [files]

@@ -1,11 +1,10 @@
-// Pixel queue of one tile: every pixel exactly once, the probe set first.
+// Pixel queue of one tile: every pixel exactly once, the probe set first, taken without stalls.
 module tile_queue_order #(
     parameter LOG2T = 3
 ) (
     input wire       clk,
     input wire [5:0] width,
-    input wire [5:0] height,
-    input wire       next
+    input wire [5:0] height
 );
 
   localparam T = 1 << LOG2T;
@@ -32,6 +31,7 @@ module tile_queue_order #(
   wire [4:0] pixel_y;
   wire       pixel_beyond;
   wire       running;
+  wire       next = 1'b1;  // stalls are covered by tile_queue_stall
 
   always @(posedge clk) begin
     case (step)
@@ -129,12 +129,11 @@ module tile_queue_order #(
 
   // ISSUED PIXELS
   wire              take = running && next && pixel_valid;
-  wire [      11:0] area = width * height;
-  wire [      10:0] raster = pixel_y * width + pixel_x;
   wire [LOG2T*2-1:0] slot = {pixel_y[LOG2T-1:0], pixel_x[LOG2T-1:0]};
   reg  [PIXELS-1:0] seen;
-  reg  [      11:0] issued;
-  reg  [      10:0] last_raster;
+  reg  [       3:0] issued;  // saturates past the probes
+  reg  [       4:0] last_x;
+  reg  [       4:0] last_y;
   reg               any_raster;
   reg               is_probe;
   reg  [       5:0] waited;
@@ -153,13 +152,14 @@ module tile_queue_order #(
 
     if (!rst_n) begin
       seen <= '0;
-      issued <= 12'd0;
+      issued <= 4'd0;
       any_raster <= 1'b0;
     end else if (take) begin
-      issued <= issued + 12'd1;
+      if (issued != 4'd15) issued <= issued + 4'd1;
       if (!pixel_beyond) seen[slot] <= 1'b1;
       if (!pixel_beyond && !is_probe) begin
-        last_raster <= raster;
+        last_x <= pixel_x;
+        last_y <= pixel_y;
         any_raster <= 1'b1;
       end
     end
@@ -168,19 +168,18 @@ module tile_queue_order #(
   // PROPERTIES
   always @(*) begin
     if (take) begin
-      assert (pixel_beyond == (issued >= area));
+      assert (pixel_beyond == (seen == tile_mask));
       if (!pixel_beyond) begin
         assert ({1'b0, pixel_x} < width && {1'b0, pixel_y} < height);
         assert (!seen[slot]);
-        if (issued < {8'd0, probe_count}) begin
-          assert (pixel_x == probe_x[issued[3:0]] && pixel_y == probe_y[issued[3:0]]);
+        if (issued < probe_count) begin
+          assert (pixel_x == probe_x[issued] && pixel_y == probe_y[issued]);
         end else begin
           assert (!is_probe);
-          if (any_raster) assert (raster > last_raster);
+          if (any_raster) assert (pixel_y > last_y || (pixel_y == last_y && pixel_x > last_x));
         end
       end
     end
-    if (take && pixel_beyond) assert (seen == tile_mask);
     if (step == STEP_RUN) assert (waited <= START_BOUND);
   end
 

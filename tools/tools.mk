@@ -11,3 +11,57 @@ sim_run_rand = $(SIM_BIN) sim $(1) --top $(2) --seed $(3) --two-state=random:$(3
 
 # $(call elab_run,FILELIST,TOP): design read with latch, loop and driver checks
 elab_run = $(SYN_BIN) lint --top $(2) --rules chip --no-latches -f $(1)
+
+# SYNTHESIS ON ASAP7
+# Slow corner, RVT cells. The macro library goes last because the first file sets the time unit.
+ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
+ASAP7_LEF_DIR ?= $(FLOW_HOME)/platforms/asap7/lef
+SYN_LIBS := $(addprefix $(ASAP7_LIB_DIR)/,\
+	asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+	asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+	asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+	asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+	asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+	fakeram7_256x256.lib)
+SYN_LEFS := $(ASAP7_LEF_DIR)/asap7_tech_1x_201209.lef \
+	$(ASAP7_LEF_DIR)/asap7sc7p5t_28_R_1x_220121a.lef \
+	$(ASAP7_LEF_DIR)/fakeram7_256x256.lef
+SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYN_THREADS ?= 8
+SYN_EFFORT ?= medium
+
+# Arrays that bypass the RAM wrapper are built from flops. Two of them are over the default
+# limit of 4,096 bits: the activation buffer of bw_mx (DIM read ports, 131,072 bits at full
+# size) and the result queue of bw_ggu (4,424 bits). The limit is raised to let both through.
+SYN_MEM_MAX_BITS ?= 131072
+SYN_KEEP ?=
+
+# $(call synth_run,FILELIST,TOP,PARAMS,OUTDIR,SDC[,EXTRA]): netlist and reports in OUTDIR
+# EXTRA takes further key=value words of tools/synth.tcl, such as stages=DIR.
+synth_run = mkdir -p $(4) && $(SYN_BIN) tools/synth.tcl top=$(2) "flist=$(1)" out=$(4) sdc=$(5) \
+	"params=$(3)" defines=BW_USE_MACROS "libs=$(SYN_LIBS)" "lefs=$(SYN_LEFS)" "dont_use=$(SYN_DONT_USE)" \
+	"tie_low=TIELOx1_ASAP7_75t_R L" "tie_high=TIEHIx1_ASAP7_75t_R H" \
+	threads=$(SYN_THREADS) effort=$(SYN_EFFORT) mem_max_bits=$(SYN_MEM_MAX_BITS) "keep=$(SYN_KEEP)" $(6) 2>&1 | tee $(4)/synth.log; \
+	test $${PIPESTATUS[0]} -eq 0
+
+# $(call synth_top,FILELIST,PARAMS,OUTDIR,SDC[,EXTRA]): bw_top at low effort, with the repeated
+# processing elements built once for all their places, to save time and memory at full size
+SYN_TOP_KEEP := bw_mx_pe bw_ggu_pipe
+synth_top = $(call synth_run,$(1),bw_top,$(2),$(3),$(4),"keep=$(SYN_TOP_KEEP)" effort=low $(5))
+
+# $(call synth_unit,UNIT,OUTDIR,SDC): one unit at its default size, with the common library
+synth_unit = $(call synth_run,rtl/common/common.f rtl/$(1)/$(1).f,bw_$(1),,$(2),$(3),include=rtl/include)
+
+# PLACE AND ROUTE
+# The router runs the stock OpenROAD-flow-scripts in place of openroad, from the netlist of synth_run.
+PNR_BIN ?= $(shell command -v laypnr)
+PNR_THREADS ?= 8
+PNR_TARGET ?= finish
+
+# $(call pnr_run,FILELIST,TOP,PARAMS,OUTDIR,SDC,CONFIG): synthesis, layout and equivalence of the routed netlist
+pnr_run = $(call synth_run,$(1),$(2),$(3),$(4)/synth,$(5),stages=$(4)/synth/stages "keep=$(SYN_TOP_KEEP)") && \
+	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(6)) WORK_HOME=$(abspath $(4)/flow) \
+	OPENROAD_EXE=$(PNR_BIN) SYNTH_NETLIST_FILES=$(abspath $(4)/synth/$(2).v) NUM_CORES=$(PNR_THREADS) \
+	$(PNR_TARGET) 2>&1 | tee $(4)/flow.log; test $${PIPESTATUS[0]} -eq 0 && \
+	tools/equiv.sh $(4)/equiv $(4)/flow/results/asap7/$(2)/base/6_final.v $(4)/synth/stages \
+	$(1) $(2) "$(3)" $(SYN_LIBS) 2>&1 | tee $(4)/equiv.log; test $${PIPESTATUS[0]} -eq 0

@@ -8,10 +8,12 @@ include tools/tools.mk
 
 UNIT_TESTS :=
 TOP_TESTS :=
+FORMAL_TESTS := formal-cmd formal-spm formal-dcache
 include $(wildcard dv/unit/*/unit.mk)
 include $(wildcard dv/top/*.mk)
+include $(wildcard dv/unit/*/formal.mk)
 
-.PHONY: all venv test lint elab
+.PHONY: all venv test lint elab formal
 all: lint test elab
 
 venv: $(PY)
@@ -21,6 +23,9 @@ $(PY): dv/requirements.txt
 	touch $(PY)
 
 test: $(UNIT_TESTS) $(TOP_TESTS)
+
+# FORMAL: bounded and unbounded proofs at small sizes
+formal: $(FORMAL_TESTS)
 
 # LINT: Verilator and slang on each shipped build
 lint: lint-default lint-minimal
@@ -40,3 +45,12 @@ mutants-ci: venv
 	python3 dv/mutants/run.py --units dv/mutants/ci_units.txt
 mutants: venv
 	python3 dv/mutants/run.py --all
+
+# SYNTHESIS AND LAYOUT (outside CI)
+.PHONY: synth pnr
+synth:
+	$(call synth_top,rtl/bw_default.f,MX_DIM=32 GGU_PIPES=32,$(BUILD)/syn,syn/bw_top.sdc)
+pnr:
+	$(call pnr_run,rtl/bw_default.f,bw_top,MX_DIM=8 GGU_PIPES=8,$(BUILD)/pnr,syn/bw_top.sdc,syn/config.mk)
+synth-%:
+	$(call synth_unit,$*,$(BUILD)/syn/$*,syn/bw_top.sdc)

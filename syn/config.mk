@@ -1,0 +1,25 @@
+export PLATFORM = asap7
+export DESIGN_NAME ?= bw_top
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+
+export SYN_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
+export SDC_FILE = $(SYN_DIR)bw_top.sdc
+export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
+
+# MACROS
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.55

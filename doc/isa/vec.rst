@@ -190,7 +190,8 @@ probabilities written by softmax at ``RA_BASE + i (CW + 1)`` and computes
 the depth cache for ``i`` from 0 to ``NPIX - 1`` in that order. A skipped
 REDUCE with ``SEQF`` writes nothing and sends ``NPIX`` null commits with the
 same sequence numbers. The operation retires after its last commit has been
-accepted.
+accepted. A commit that has been offered stays valid until the depth cache
+accepts it, also during abort, and the unit reports idle only after that.
 
 Tile statistics
 ^^^^^^^^^^^^^^^

@@ -12,6 +12,7 @@ module bw_mx_chk (
     input logic        spmb_req_ready,
     input logic        spmb_req_write,
     input logic [12:0] spmb_req_addr,
+    input logic [511:0] spmb_req_wdata,
     input logic [63:0] spmb_req_wstrb,
     input logic        spmb_rsp_valid,
     input logic        a_wr_valid,
@@ -38,6 +39,8 @@ module bw_mx_chk (
       spmb_req_addr
   ) && $stable(
       spmb_req_write
+  ) && $stable(
+      spmb_req_wdata
   ) && $stable(
       spmb_req_wstrb
   ));
@@ -89,6 +92,7 @@ bind bw_mx bw_mx_chk u_chk (
     .spmb_req_ready(spmb_req_ready),
     .spmb_req_write(spmb_req_write),
     .spmb_req_addr(spmb_req_addr),
+    .spmb_req_wdata(spmb_req_wdata),
     .spmb_req_wstrb(spmb_req_wstrb),
     .spmb_rsp_valid(spmb_rsp_valid),
     .a_wr_valid(a_wr_valid),

@@ -31,7 +31,7 @@ module bw_vec_chk (
 
   // COMMITS
   a_commit_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || abort)
+  assert property (@(posedge clk) disable iff (!rst_n)
     commit_valid && !commit_ready |=> commit_valid && $stable(
       commit_seq
   ) && $stable(

@@ -35,10 +35,8 @@ module bw_mx #(
     perf_active
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "bw_defs.vh"
   `include "bw_mx.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam BLOCK_SHIFT = $clog2(4 * DIM);
   localparam integer BLOCK_ROUND = 4 * DIM - 1;

@@ -15,9 +15,7 @@ module bw_mx_abuf #(
     rd_vec
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "bw_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam ROWS = 4 * DIM;
 

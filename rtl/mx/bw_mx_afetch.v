@@ -28,10 +28,8 @@ module bw_mx_afetch #(
     busy
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "bw_defs.vh"
   `include "bw_mx.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam ENTRIES = 4 * DIM;  // words per input group
   localparam EW = $clog2(ENTRIES);

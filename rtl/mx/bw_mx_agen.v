@@ -22,9 +22,7 @@ module bw_mx_agen #(
     busy
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "bw_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
   input wire rst_n;

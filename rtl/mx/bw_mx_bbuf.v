@@ -13,9 +13,7 @@ module bw_mx_bbuf #(
     rd_vec
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "bw_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
   input wire wr_valid;

@@ -36,10 +36,8 @@ module bw_mx_bfetch #(
     busy
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "bw_defs.vh"
   `include "bw_mx.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam TAGW = 1 + 1 + 2 + 5 + 2;  // last, half, kind, idx, part
   localparam DEPTH = 8;
@@ -271,7 +269,9 @@ module bw_mx_bfetch #(
   assign spmb_req_valid = lane_write || lane_read;
   assign spmb_req_write = lane_write;
   assign spmb_req_addr = lane_write ? wq_addr : q_out_data[TAGW+:BW_SPM_AW];
-  assign spmb_req_wdata = wq_data;
+  // Reads carry zero data, because a write entering the output queue must not move the data
+  // field of a read that is waiting for the lane.
+  assign spmb_req_wdata = lane_write ? wq_data : {BW_SPM_DW{1'b0}};
   assign spmb_req_wstrb = lane_write ? wq_strb : {BW_SPM_SW{1'b0}};
 
   // READ LATENCY LINE

@@ -31,10 +31,8 @@ module bw_mx_drain #(
     busy
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "bw_defs.vh"
   `include "bw_mx.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam ENTRIES = 4 * DIM;
   localparam EW = $clog2(ENTRIES);

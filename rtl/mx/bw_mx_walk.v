@@ -20,9 +20,7 @@ module bw_mx_walk #(
     done
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "bw_mx.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam NH = 32 / DIM;
 

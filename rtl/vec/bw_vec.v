@@ -31,12 +31,10 @@ module bw_vec (
     commit_null
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "bw_defs.vh"
   `include "bw_job.vh"
   `include "bw_fp.vh"
   `include "bw_vec.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
   input wire rst_n;
@@ -600,10 +598,10 @@ module bw_vec (
       end
       if (commit_pending && commit_ready) commit_pending <= 1'b0;
 
-      // A request already raised completes first, so no lane sees a withdrawn valid.
+      // A request or commit already raised completes first, so neither the lane nor the depth
+      // cache sees a withdrawn valid. The depth cache accepts commits during abort.
       if (abort && !(req_valid && !spm_req_ready)) begin
         state <= ST_ABORT;
-        commit_pending <= 1'b0;
       end else begin
         case (state)
           ST_IDLE: begin
@@ -888,7 +886,7 @@ module bw_vec (
           end
 
           default: begin
-            if (!read_pending && !req_valid) state <= ST_IDLE;
+            if (!read_pending && !req_valid && (!commit_pending || commit_ready)) state <= ST_IDLE;
           end
         endcase
       end

@@ -4,9 +4,7 @@ module bw_vec_prog (
     output reg  [33:0] word
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "bw_vec.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   always @(*) begin
     case (pc)

@@ -5,7 +5,8 @@ VEC_SOURCES := $(shell cat rtl/common/common.f rtl/vec/vec.f) dv/sva/bw_vec_chk.
 VEC_BUILD := $(BUILD)/vec
 # seed : kind : operations : scratchpad stall percent : issue gap percent : commit stall percent : abort cycle
 VEC_RUNS := 1:mixed:8:0:0:0:-1 2:mixed:8:30:20:30:-1 3:norm:5:50:0:0:-1 4:act:6:20:10:0:-1 \
-	5:reduce:8:30:0:60:-1 6:fault:9:20:20:20:-1 7:fault:9:40:0:40:-1 8:mixed:4:10:0:10:300
+	5:reduce:8:30:0:60:-1 6:fault:9:20:20:20:-1 7:fault:9:40:0:40:-1 8:mixed:4:10:0:10:300 \
+	9:reduce:4:20:0:80:120 10:reduce:4:20:0:80:400
 
 .PHONY: test-vec
 $(VEC_BUILD)/tb_vec: $(VEC_SOURCES)

@@ -65,3 +65,7 @@ pnr_run = $(call synth_run,$(1),$(2),$(3),$(4)/synth,$(5),stages=$(4)/synth/stag
 	$(PNR_TARGET) 2>&1 | tee $(4)/flow.log; test $${PIPESTATUS[0]} -eq 0 && \
 	tools/equiv.sh $(4)/equiv $(4)/flow/results/asap7/$(2)/base/6_final.v $(4)/synth/stages \
 	$(1) $(2) "$(3)" $(SYN_LIBS) 2>&1 | tee $(4)/equiv.log; test $${PIPESTATUS[0]} -eq 0
+
+# $(call sim_launcher,SOURCES,TOP,DUT,SCRIPT): write SCRIPT, which compiles SOURCES in the team
+# simulator from a random two-state start in DUT and runs TOP with the plusargs it is given
+sim_launcher = printf '%s\n' '\#!/usr/bin/env bash' 'exec $(SIM_BIN) sim $(1) --timescale 1ns/1ps "$$@" --top $(2) --seed 3 --two-state=random:3 --two-state-module $(3)' > $(4) && chmod +x $(4)

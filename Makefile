@@ -12,6 +12,7 @@ FORMAL_TESTS := formal-cmd formal-spm formal-dcache
 include $(wildcard dv/unit/*/unit.mk)
 include $(wildcard dv/top/*.mk)
 include $(wildcard dv/unit/*/formal.mk)
+include dv/cov/cov.mk
 
 .PHONY: all venv test lint elab formal
 all: lint test elab

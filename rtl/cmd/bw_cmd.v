@@ -46,11 +46,9 @@ module bw_cmd (
     perf_stall
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "bw_defs.vh"
   `include "bw_job.vh"
   `include "bw_cmd.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam NU = BW_CMD_UNITS;
 

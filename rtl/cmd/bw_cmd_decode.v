@@ -17,11 +17,9 @@ module bw_cmd_decode (
     stopped
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "bw_defs.vh"
   `include "bw_cmd.vh"
   `include "bw_dma.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam CNT_W = BW_SEQ_W + 1;
   localparam [13:0] SPM_LIMIT = BW_SPM_WORDS;

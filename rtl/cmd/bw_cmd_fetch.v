@@ -26,10 +26,8 @@ module bw_cmd_fetch (
     idle
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "bw_defs.vh"
   `include "bw_cmd.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam LIN_W = 7;  // buffer position with a wrap bit
   localparam ENTRY_W = BW_INSTR_W + 2;

@@ -34,10 +34,8 @@ module bw_cmd_issue (
     stall
 );
 
-  /* verilator lint_off UNUSEDPARAM */
   `include "bw_defs.vh"
   `include "bw_cmd.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam NS = BW_CMD_SLOTS;
   localparam NU = BW_CMD_UNITS;

@@ -5,9 +5,7 @@ module bw_fp16_to_fp32 (
 );
 
   // Each module uses only some of the shared FP constants.
-  /* verilator lint_off UNUSEDPARAM */
   `include "bw_fp.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   wire [3:0] lead_zeros;
   wire [9:0] norm_frac = a[9:0] << (lead_zeros + 4'd1);

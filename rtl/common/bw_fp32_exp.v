@@ -10,9 +10,7 @@ module bw_fp32_exp (
 );
 
   // Each module uses only some of the shared FP constants.
-  /* verilator lint_off UNUSEDPARAM */
   `include "bw_fp.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam [33:0] LOG2E = 34'h2_E2A8_ECA5;  // log2(e) * 2^33
   localparam [31:0] LN2 = 32'hB172_17F8;  // ln(2) * 2^32

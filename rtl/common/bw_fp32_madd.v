@@ -12,9 +12,7 @@ module bw_fp32_madd (
 );
 
   // Each module uses only some of the shared FP constants.
-  /* verilator lint_off UNUSEDPARAM */
   `include "bw_fp.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   wire           product_valid;
   wire    [31:0] product;

@@ -11,9 +11,7 @@ module bw_fp32_mul (
 );
 
   // Each module uses only some of the shared FP constants.
-  /* verilator lint_off UNUSEDPARAM */
   `include "bw_fp.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   // OPERAND CLASSES
   wire               a_max_exp = &a[30:23];

@@ -10,9 +10,7 @@ module bw_fp32_recip (
 );
 
   // Each module uses only some of the shared FP constants.
-  /* verilator lint_off UNUSEDPARAM */
   `include "bw_fp.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam SPECIAL_NONE = 2'd0;
   localparam SPECIAL_NAN = 2'd1;

@@ -5,9 +5,7 @@ module bw_fp32_to_fp16 (
 );
 
   // Each module uses only some of the shared FP constants.
-  /* verilator lint_off UNUSEDPARAM */
   `include "bw_fp.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   // TARGET EXPONENT
   wire               max_exp = &a[30:23];

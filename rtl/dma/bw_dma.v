@@ -98,10 +98,8 @@ module bw_dma (
 );
 
   // The shared include files define more names than this unit uses.
-  /* verilator lint_off UNUSEDPARAM */
   `include "bw_defs.vh"
   `include "bw_dma.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam OPS = 8;
   localparam STREAMS = 4;

@@ -37,10 +37,8 @@ module bw_dma_ld (
 );
 
   // The shared include files define more names than this unit uses.
-  /* verilator lint_off UNUSEDPARAM */
   `include "bw_defs.vh"
   `include "bw_dma.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   // ROW WALKER
   wire walk_valid;

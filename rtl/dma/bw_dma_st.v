@@ -35,10 +35,8 @@ module bw_dma_st (
 );
 
   // The shared include files define more names than this unit uses.
-  /* verilator lint_off UNUSEDPARAM */
   `include "bw_defs.vh"
   `include "bw_dma.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam WORDS = 8;
 

@@ -29,9 +29,7 @@ module bw_dma_walk (
 );
 
   // The shared include files define more names than this unit uses.
-  /* verilator lint_off UNUSEDPARAM */
   `include "bw_dma.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam ROOM_W = 36;  // signed, the range length is 32 bits
 

@@ -16,9 +16,7 @@ module bw_dma_wgen (
 );
 
   // The shared include files define more names than this unit uses.
-  /* verilator lint_off UNUSEDPARAM */
   `include "bw_dma.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   wire [23:0] load_spm = run_desc[BW_RUN_SPM+:24];
   wire [17:0] load_len = run_desc[BW_RUN_LEN+:18];

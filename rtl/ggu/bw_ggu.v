@@ -29,9 +29,7 @@ module bw_ggu #(
 );
 
   // Only some of the shared definitions are used here.
-  /* verilator lint_off UNUSEDPARAM */
   `include "bw_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam ITEM_W = 1091;
   localparam META_W = 67;  // {pix, depth, y, x}

@@ -21,9 +21,7 @@ module bw_ggu_core #(
 );
 
   // Only some of the shared definitions are used here.
-  /* verilator lint_off UNUSEDPARAM */
   `include "bw_job.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer PAIR_TOTAL = PIPES / 2;
   localparam [4:0] PAIRS = PAIR_TOTAL[4:0];

@@ -1,4 +1,6 @@
 // Command processor fields: decoded operation record and resource block.
+// Every module includes the whole file and reads only some of its fields.
+// verilator lint_off UNUSEDPARAM
 
 // CLASS-SPECIFIC BITS SEEN BY THE SCOREBOARD
 localparam BW_I_DMA_TABLE = 102;  // DMA load into the hyperplane table
@@ -53,3 +55,4 @@ localparam BW_DOP_KIND = 292;  // 2 bits
 localparam BW_DOP_CODE = 294;  // 5 bits, one-hot fault for BW_KIND_FAULT
 localparam BW_DOP_RES = 299;
 localparam BW_DOP_W = BW_DOP_RES + BW_RES_W;
+// verilator lint_on UNUSEDPARAM

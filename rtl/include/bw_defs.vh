@@ -1,4 +1,6 @@
 // Block-wide widths, opcodes and instruction fields.
+// Every module includes the whole file and reads only some of its fields.
+// verilator lint_off UNUSEDPARAM
 
 // DATA WIDTHS
 localparam BW_AXI_AW = 40;  // system address
@@ -152,3 +154,4 @@ localparam BW_HAS_SH23 = 0;
 `else
 localparam BW_HAS_SH23 = 1;
 `endif
+// verilator lint_on UNUSEDPARAM

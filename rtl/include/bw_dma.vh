@@ -1,4 +1,6 @@
 // DMA instruction fields and AXI identifiers.
+// Every module includes the whole file and reads only some of its fields.
+// verilator lint_off UNUSEDPARAM
 
 // INSTRUCTION FIELDS (bit positions in op_desc)
 localparam BW_DMA_TABLE = 102;
@@ -53,3 +55,4 @@ localparam BW_RUN_ADDR = 136;  // 42 bits
 localparam BW_RUN_LAST = 178;  // last run of the operation
 localparam BW_RUN_TAG = 179;  // 3 bits
 localparam BW_RUN_W = 182;
+// verilator lint_on UNUSEDPARAM

@@ -1,4 +1,6 @@
 // Floating-point pipeline latencies, in cycles from in_valid to out_valid.
+// Every module includes the whole file and reads only some of its fields.
+// verilator lint_off UNUSEDPARAM
 
 localparam BW_FP32_ADD_LAT = 2;
 localparam BW_FP32_MUL_LAT = 2;
@@ -11,3 +13,4 @@ localparam BW_FP32_EXP_LAT = 6;
 // CANONICAL VALUES
 localparam [31:0] BW_FP32_QNAN = 32'h7FC0_0000;
 localparam [15:0] BW_FP16_QNAN = 16'h7E00;
+// verilator lint_on UNUSEDPARAM

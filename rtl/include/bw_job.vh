@@ -1,4 +1,6 @@
 // Job parameter bus, shadowed by bw_reg at job start (LSB offsets and widths).
+// Every module includes the whole file and reads only some of its fields.
+// verilator lint_off UNUSEDPARAM
 
 localparam BW_JOB_VIEWS = 0;  // 2 to 4
 localparam BW_JOB_VIEWS_W = 3;
@@ -67,3 +69,4 @@ localparam BW_JOB_TILE_TAB_BASE_W = 40;
 localparam BW_JOB_PIX_TAB_BASE = 2546;
 localparam BW_JOB_PIX_TAB_BASE_W = 40;
 localparam BW_JOB_W = 2586;
+// verilator lint_on UNUSEDPARAM

@@ -1,4 +1,6 @@
 // MAC array fields: CONV and GEMM instruction bits and the decoded operation bus.
+// Every module includes the whole file and reads only some of its fields.
+// verilator lint_off UNUSEDPARAM
 
 // CONV INSTRUCTION
 localparam BW_MX_C_MODE = 102;  // 2 bits: 0 FP16, 1 INT8
@@ -66,3 +68,4 @@ localparam [15:0] BW_MX_ACT_BUBBLE = 16'h0000;  // +0
 localparam [15:0] BW_MX_WGT_BUBBLE = 16'h8000;  // -0, so a bubble adds -0 and leaves any sum unchanged
 localparam [31:0] BW_MX_ONE = 32'h3F80_0000;
 localparam [31:0] BW_MX_NEG_ZERO = 32'h8000_0000;
+// verilator lint_on UNUSEDPARAM

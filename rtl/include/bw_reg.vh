@@ -1,4 +1,6 @@
 // Register word addresses (byte offset / 4) and identification values.
+// Every module includes the whole file and reads only some of its fields.
+// verilator lint_off UNUSEDPARAM
 
 localparam [9:0] BW_REG_ID = 10'h000;
 localparam [9:0] BW_REG_VERSION = 10'h001;
@@ -19,3 +21,4 @@ localparam [9:0] BW_REG_JOB = 10'h040;  // first job register
 localparam [31:0] BW_REG_ID_VALUE = 32'h4257_3347;
 localparam [31:0] BW_REG_VERSION_VALUE = 32'h0001_0000;
 localparam BW_REG_JOB_WORDS = 91;  // job registers in the shadow bank
+// verilator lint_on UNUSEDPARAM

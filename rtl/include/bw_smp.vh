@@ -1,4 +1,6 @@
 // Sampler fields and constants.
+// Every module includes the whole file and reads only some of its fields.
+// verilator lint_off UNUSEDPARAM
 
 // BILINEAR INSTRUCTION FIELDS
 localparam BW_I_BL_MODE = 102;  // 1 cost, 0 sample
@@ -18,3 +20,4 @@ localparam BW_SMP_LIST_WORDS = 2;
 
 // OUTPUT
 localparam [31:0] BW_SMP_MINUS_INF = 32'hFF80_0000;
+// verilator lint_on UNUSEDPARAM

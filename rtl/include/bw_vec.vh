@@ -1,4 +1,6 @@
 // Vector unit fields: NORM, ACTIVATION and REDUCE bits and the micro-program encoding.
+// Every module includes the whole file and reads only some of its fields.
+// verilator lint_off UNUSEDPARAM
 
 // INSTRUCTION
 localparam BW_VEC_N_MODE = 102;
@@ -101,3 +103,4 @@ localparam BW_VEC_MI_W = 34;
 localparam [31:0] BW_VEC_GELU_SCALE = 32'h3FD9_DB23;  // 1.702
 localparam [31:0] BW_VEC_ONE = 32'h3F80_0000;
 localparam [31:0] BW_VEC_NEG_INF = 32'hFF80_0000;
+// verilator lint_on UNUSEDPARAM

@@ -13,9 +13,7 @@ module bw_spm (
 );
 
   // The shared definitions hold far more than the scratchpad uses.
-  /* verilator lint_off UNUSEDPARAM */
   `include "bw_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam LANES = BW_SPM_LANES;
   localparam AW = BW_SPM_AW;

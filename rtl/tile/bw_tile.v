@@ -51,10 +51,8 @@ module bw_tile (
 );
 
   // Only some of the shared definitions are used here.
-  /* verilator lint_off UNUSEDPARAM */
   `include "bw_defs.vh"
   `include "bw_job.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam [3:0] ST_IDLE = 4'd0;
   localparam [3:0] ST_BEGIN = 4'd1;

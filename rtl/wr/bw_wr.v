@@ -29,10 +29,8 @@ module bw_wr (
 );
 
   // The shared include files define more names than this unit uses.
-  /* verilator lint_off UNUSEDPARAM */
   `include "bw_defs.vh"
   `include "bw_job.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   input clk;
   input rst_n;

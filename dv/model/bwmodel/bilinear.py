@@ -122,7 +122,8 @@ def bilinear_samples(machine, op, view_map, u, w, q2):
     usable = (q2 > 0) & ~np.isnan(u) & ~np.isnan(w)
     # An infinite u or w is not singled out: its neighbours fall outside the
     # map, and the NaN fractions make the sample NaN, as the steps give.
-    acc = np.zeros((n, slices, 32), dtype=np.float32)
+    # each row of two neighbours is summed from +0, then the two rows are added
+    rows = [np.zeros((n, slices, 32), dtype=np.float32) for _ in range(2)]
     for (a, b), h in zip([(0, 0), (1, 0), (0, 1), (1, 1)], weights):
         xs = x0 + a
         ys = y0 + b
@@ -133,8 +134,8 @@ def bilinear_samples(machine, op, view_map, u, w, q2):
             yi = ys[inside].astype(np.int64)
             view_map.use(xi, yi)
             values[inside] = view_map.values[yi, xi].astype(np.float32)
-        acc = acc + h.astype(np.float32)[:, None, None] * values
-    return fp.to_f16(acc)
+        rows[b] = rows[b] + h.astype(np.float32)[:, None, None] * values
+    return fp.to_f16(rows[0] + rows[1])
 
 
 def _run(machine, op):

@@ -1,0 +1,56 @@
+COV_BUILD := $(BUILD)/cov
+COV_UNITS := $(patsubst dv/unit/%/unit.mk,%,$(wildcard dv/unit/*/unit.mk))
+COV_TOP ?= top
+COV_TOP_TESTS = $(filter test-top-%,$(TOP_TESTS))
+COV_VL_FLAGS := $(VL_FLAGS) --coverage-line --coverage-user
+COV_REPORT := python3 dv/cov/report.py --exclusions dv/cov/exclusions.txt
+
+# Every run names its own data file when it starts. Verilator writes coverage.dat in the working
+# directory by default, so runs of one test target would overwrite each other.
+cov_run_flags = $(VL_RUN_FLAGS) +verilator+coverage+file+$$$$(mktemp -p $(COV_BUILD)/dat/$(1) --suffix=.dat run.XXXXXX)
+
+.PHONY: coverage coverage-report coverage-run-top
+
+# UNIT TESTS WITH COVERAGE
+# The unit's own test target runs unchanged with the build folder moved under build/cov. A failing
+# test does not stop the flow, and its closing line goes into the report.
+coverage-run-%: $(PY)
+	@rm -rf $(COV_BUILD)/dat/$* && mkdir -p $(COV_BUILD)/dat/$* $(COV_BUILD)/log
+	@echo "coverage: running test-$* with coverage, log in $(COV_BUILD)/log/$*.log"
+	@$(MAKE) --no-print-directory test-$* BUILD=$(COV_BUILD) PY=$(PY) \
+	  'VL_FLAGS=$(COV_VL_FLAGS)' 'VL_RUN_FLAGS=$(call cov_run_flags,$*)' > $(COV_BUILD)/log/$*.log 2>&1 || true
+	@grep -E "^(test-)?$*: [0-9]+ passed, [0-9]+ failed" $(COV_BUILD)/log/$*.log | tail -1 > $(COV_BUILD)/dat/$*/status.txt; \
+	  [ -s $(COV_BUILD)/dat/$*/status.txt ] || echo "test-$* did not finish" > $(COV_BUILD)/dat/$*/status.txt
+	@$(call cov_merge,$(COV_BUILD)/$*.dat,$(COV_BUILD)/dat/$*/*.dat)
+
+# TOP-LEVEL TESTS WITH COVERAGE
+# Only the top-level build folder moves, so the generated cases under build/cases are shared.
+coverage-run-top: $(PY)
+	@rm -rf $(COV_BUILD)/dat/top && mkdir -p $(COV_BUILD)/dat/top $(COV_BUILD)/log
+	@echo "coverage: running $(COV_TOP_TESTS) with coverage, log in $(COV_BUILD)/log/top.log"
+	@status=""; for t in $(COV_TOP_TESTS); do \
+	  $(MAKE) --no-print-directory $$t TOP_BUILD=$(COV_BUILD)/top PY=$(PY) \
+	    'VL_FLAGS=$(COV_VL_FLAGS)' 'VL_RUN_FLAGS=$(call cov_run_flags,top)' >> $(COV_BUILD)/log/top.log 2>&1; \
+	  line=$$(grep -E "^$$t: [0-9]+ passed, [0-9]+ failed" $(COV_BUILD)/log/top.log | tail -1); \
+	  status="$$status$${status:+; }$${line:-$$t did not finish}"; \
+	done; echo "$$status" > $(COV_BUILD)/dat/top/status.txt
+	@$(call cov_merge,$(COV_BUILD)/top.dat,$(COV_BUILD)/dat/top/*.dat)
+
+# $(call cov_merge,OUT,INPUTS): merged data file, left out when no run wrote data
+cov_merge = rm -f $(1); files=$$(ls $(2) 2>/dev/null); \
+	if [ -n "$$files" ]; then verilator_coverage --write $(1) $$files; fi
+
+# REPORTS
+# A unit's own figure counts its rtl/<unit> files over its own tests only.
+coverage-%: coverage-run-%
+	@$(COV_REPORT) --units $* --status-dir $(COV_BUILD)/dat $(COV_BUILD)/$*.dat
+
+cov_report_all = $(call cov_merge,$(COV_BUILD)/all.dat,$(COV_BUILD)/dat/*/*.dat); \
+	$(COV_REPORT) --status-dir $(COV_BUILD)/dat --own-dir $(COV_BUILD) --detail 5 $(COV_BUILD)/all.dat
+
+coverage: $(addprefix coverage-run-,$(COV_UNITS) $(COV_TOP))
+	@$(cov_report_all)
+
+# Report over the data already in build/cov, without running the tests again
+coverage-report:
+	@$(cov_report_all)

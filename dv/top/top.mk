@@ -1,0 +1,116 @@
+TOP_BUILD := $(BUILD)/tb
+TOP_TB := dv/tb/bw_tb_if.sv dv/tb/bw_tb_pkg.sv dv/tb/bw_tb_axi_mem.sv dv/tb/bw_tb.sv
+TOP_SVA := $(wildcard dv/sva/*.sv)
+TOP_DEPS := $(TOP_TB) $(wildcard dv/tb/*.svh) $(TOP_SVA) rtl/bw_default.f rtl/bw_minimal.f \
+  $(wildcard rtl/*/*.v rtl/*/*.f rtl/include/*.vh)
+TOP_VL := verilator $(VL_FLAGS) -j 2 -Wno-lint -Wno-style --timescale 1ns/1ps -Idv/tb --top-module bw_tb
+
+# The regression runs at the layout size, whose results must equal the full size's.
+TOP_SIZE := -GMX_DIM=8 -GGGU_PIPES=8
+# TOP_ENGINE=sim runs the regression in the team simulator, which compiles the top in seconds;
+# TOP_ENGINE=vl builds it with Verilator, which takes far longer but measures coverage.
+TOP_ENGINE ?= sim
+TOP_DEFAULT := $(TOP_BUILD)/$(TOP_ENGINE)_default/bw_tb
+TOP_MINIMAL := $(TOP_BUILD)/$(TOP_ENGINE)_minimal/bw_tb
+TOP_FULL := $(TOP_BUILD)/$(TOP_ENGINE)_full/bw_tb
+TOP_SIM_SRC := -Irtl/include -Idv/tb
+
+TOP_KNOWN := dv/top/known_failures.txt
+TOP_SHORT_CASES := fence_only ring_wrap dma_roundtrip store_then_load illegal_opcode bad_params \
+  bad_params_lag lag_violation fetch_error_decoded fetch_error_after_end dma_read_decerr \
+  dma_read_slverr dma_write_decerr dma_write_slverr dma_range_fault dma_spm_range_fault \
+  bilinear_range quat_zero quat_zero_thresh0 quat_nan emit_write_error hazard_mix_1 compute_mix \
+  decide_paths decide_paths_minimal gaussian_directed minimal_rejects_sh2 e2e_small \
+  e2e_small_minimal
+TOP_SHORT_RUNS := 60:2 400:3
+TOP_SWEEP_RUNS := $(foreach latency,60 200 400,$(foreach seed,1 2 3,$(latency):$(seed)))
+TOP_CASES ?=
+TOP_RESET_CASE := dma_roundtrip
+TOP_SHADOW_CASE := decide_paths
+TOP_FULL_CASE := e2e_small
+TOP_EXPLAIN := env PYTHONPATH=dv/model $(abspath $(PY)) -m bwmodel.explain
+
+TOP_TESTS += test-top-regs test-top-jobs test-top-reset test-top-cases
+
+.PHONY: test-top-regs test-top-jobs test-top-reset test-top-cases test-top-sweep test-top-full
+
+ifeq ($(TOP_ENGINE),vl)
+$(TOP_DEFAULT): $(TOP_DEPS)
+	@mkdir -p $(@D)
+	$(TOP_VL) $(TOP_SIZE) -Mdir $(@D) -o bw_tb -f rtl/bw_default.f $(TOP_SVA) $(TOP_TB) \
+	  > $(@D)/build.log 2>&1 || (grep -m20 -A3 "%Error" $(@D)/build.log; exit 1)
+
+$(TOP_MINIMAL): $(TOP_DEPS)
+	@mkdir -p $(@D)
+	$(TOP_VL) $(TOP_SIZE) -Mdir $(@D) -o bw_tb -f rtl/bw_minimal.f $(TOP_SVA) $(TOP_TB) \
+	  > $(@D)/build.log 2>&1 || (grep -m20 -A3 "%Error" $(@D)/build.log; exit 1)
+
+$(TOP_FULL): $(TOP_DEPS)
+	@mkdir -p $(@D)
+	$(TOP_VL) -Mdir $(@D) -o bw_tb -f rtl/bw_default.f $(TOP_SVA) $(TOP_TB) \
+	  > $(@D)/build.log 2>&1 || (grep -m20 -A3 "%Error" $(@D)/build.log; exit 1)
+else
+$(TOP_DEFAULT): $(TOP_DEPS)
+	@mkdir -p $(@D)
+	@$(call sim_launcher,$(TOP_SIM_SRC) $(TOP_SIZE) -f rtl/bw_default.f $(TOP_SVA) $(TOP_TB),bw_tb,bw_top,$@)
+
+$(TOP_MINIMAL): $(TOP_DEPS)
+	@mkdir -p $(@D)
+	@$(call sim_launcher,$(TOP_SIM_SRC) $(TOP_SIZE) -f rtl/bw_minimal.f $(TOP_SVA) $(TOP_TB),bw_tb,bw_top,$@)
+
+$(TOP_FULL): $(TOP_DEPS)
+	@mkdir -p $(@D)
+	@$(call sim_launcher,$(TOP_SIM_SRC) -f rtl/bw_default.f $(TOP_SVA) $(TOP_TB),bw_tb,bw_top,$@)
+endif
+
+# Shell function run NAME COMMAND..., which counts a run as passed when it exits 0 and
+# reports no failed check. A failing run listed in the known failures counts as a known issue.
+define top_run_def
+pass=0; fail=0; known=0; \
+run() { name=$$1; shift; log=$(TOP_BUILD)/$$name.log; \
+  if "$$@" > $$log 2>&1 && grep -q "checks, 0 failed" $$log; then pass=$$((pass+1)); \
+    if grep -q "^$$name\b" $(TOP_KNOWN); then echo "$$name: listed as a known issue but passes"; fi; \
+  elif grep -q "^$$name\b" $(TOP_KNOWN); then known=$$((known+1)); \
+    echo "$$name: known issue, see $$log"; grep -m3 -E "FAIL|Error|Assertion" $$log; \
+  else fail=$$((fail+1)); echo "$$name failed, see $$log"; grep -m8 -E "FAIL|Error|Assertion" $$log; fi; }; \
+summary() { if [ $$known -gt 0 ]; then echo "$$1: $$pass passed, $$fail failed, $$known known issues"; \
+  else echo "$$1: $$pass passed, $$fail failed"; fi; test $$fail -eq 0; }
+endef
+
+test-top-regs: $(TOP_DEFAULT) $(TOP_MINIMAL)
+	@$(top_run_def); \
+	run regs_default $(TOP_DEFAULT) $(VL_RUN_FLAGS) +verilator+seed+1 +test=regs +seed=1; \
+	run regs_minimal $(TOP_MINIMAL) $(VL_RUN_FLAGS) +verilator+seed+2 +test=regs +seed=2; \
+	run regs_sim $(call sim_run_rand,-Irtl/include -Idv/tb $(TOP_SIZE) dv/tb/bw_tb_timescale.sv -f rtl/bw_default.f $(TOP_SVA) $(TOP_TB) +test=regs +seed=3,bw_tb,3,bw_top); \
+	summary test-top-regs
+
+test-top-jobs: $(TOP_DEFAULT) $(TOP_MINIMAL) cases
+	@$(top_run_def); \
+	run jobs_default $(TOP_DEFAULT) $(VL_RUN_FLAGS) +verilator+seed+1 +test=jobs +seed=1 +latency=60; \
+	run jobs_slow $(TOP_DEFAULT) $(VL_RUN_FLAGS) +verilator+seed+2 +test=jobs +seed=2 +latency=400; \
+	run jobs_minimal $(TOP_MINIMAL) $(VL_RUN_FLAGS) +verilator+seed+3 +test=jobs +seed=3 +latency=200; \
+	run shadow $(TOP_DEFAULT) $(VL_RUN_FLAGS) +verilator+seed+4 +test=case +seed=4 +latency=200 \
+	  +case=$(BUILD)/cases/$(TOP_SHADOW_CASE) +scribble=1; \
+	summary test-top-jobs
+
+test-top-reset: $(TOP_DEFAULT) cases
+	@$(top_run_def); \
+	run reset_fetch $(TOP_DEFAULT) $(VL_RUN_FLAGS) +verilator+seed+1 +test=reset +seed=1 +latency=400; \
+	run reset_writes $(TOP_DEFAULT) $(VL_RUN_FLAGS) +verilator+seed+2 +test=reset +seed=2 \
+	  +rd_latency=200 +wr_latency=400 +case=$(BUILD)/cases/$(TOP_RESET_CASE); \
+	summary test-top-reset
+
+TOP_CASE_RUN = EXPLAIN="$(TOP_EXPLAIN)" RUN_FLAGS="$(VL_RUN_FLAGS)" KNOWN=$(TOP_KNOWN) \
+  dv/tb/run_cases.sh
+
+test-top-cases: $(TOP_DEFAULT) $(TOP_MINIMAL) cases
+	@$(TOP_CASE_RUN) test-top-cases $(TOP_DEFAULT) $(TOP_MINIMAL) $(BUILD)/cases \
+	  $(TOP_BUILD)/cases "$(TOP_SHORT_RUNS)" $(or $(TOP_CASES),$(TOP_SHORT_CASES))
+
+test-top-sweep: $(TOP_DEFAULT) $(TOP_MINIMAL) cases
+	@$(TOP_CASE_RUN) test-top-sweep $(TOP_DEFAULT) $(TOP_MINIMAL) $(BUILD)/cases \
+	  $(TOP_BUILD)/sweep "$(TOP_SWEEP_RUNS)" $(TOP_CASES)
+
+test-top-full: $(TOP_FULL) cases
+	@$(TOP_CASE_RUN) test-top-full $(TOP_FULL) $(TOP_FULL) $(BUILD)/cases $(TOP_BUILD)/full \
+	  200:2 $(TOP_FULL_CASE)

@@ -36,7 +36,7 @@ def copy_tree(dest):
 
 
 def run_one(row, work, timeout):
-    dest = work / row["id"]
+    dest = (work / row["id"]).resolve()
     copy_tree(dest)
     path = dest / row["file"]
     lines = path.read_text().splitlines()
@@ -45,13 +45,15 @@ def run_one(row, work, timeout):
         return row, "line-gone", ""
     lines[number - 1] = lines[number - 1].replace(row["old"], row["new"], 1)
     path.write_text("\n".join(lines) + "\n")
-    unit_list = dest / "rtl" / row["unit"] / f"{row['unit']}.f"
+    lists = ["-f", "rtl/common/common.f"]
+    if row["unit"] != "common":
+        lists += ["-f", f"rtl/{row['unit']}/{row['unit']}.f"]
     lint = subprocess.run(
-        ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Irtl/include", "-f", str(unit_list)],
+        ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-MULTITOP", "-Irtl/include"] + lists,
         cwd=dest, capture_output=True, text=True,
     )
-    if lint.returncode != 0 and "%Error" in lint.stdout + lint.stderr and "Cannot find" not in lint.stderr:
-        return row, "no-build", lint.stderr[-400:]
+    if lint.returncode != 0:
+        return row, "no-build", (lint.stdout + lint.stderr)[-400:]
     try:
         test = subprocess.run(["make", row["test"]], cwd=dest, capture_output=True, text=True, timeout=timeout)
     except subprocess.TimeoutExpired:

@@ -23,27 +23,27 @@ run that covers each case, or says plainly that none does yet.
      - high
      - The scoreboard tracks system-memory ranges, and a store stays in flight
        until its last write response.
-     - @F1@
+     - ``make test-cmd`` (store then load with the store held in flight) and the top-level case ``store_then_load`` at 60 and 400 cycles (``make test-top-cases``)
    * - 2
      - Three 64x64x128 target maps need 3 MiB against a 256 KB feature
        region, so maps up to 256x256x256 cannot be sampled.
      - high
      - Sampled maps stay in system memory in the parity-split layout and are
        read through a tap cache in the feature region.
-     - @F2@
+     - case ``big_map`` in ``make test-top-sweep`` (written, not run in this release); the sampler measurement ``make perf-smp`` goes through the tap cache
    * - 3
      - T = 32 at 128 channels needs about 660 KB of scratchpad at once.
      - high
      - Every per-pixel operation runs on batches of at most 64 pixels, and the
        tile scheduler keeps its state across a tile's batches.
-     - @F3@
+     - case ``t32_c256_d256`` in ``make test-top-sweep`` (written, not run in this release); ``make test-tile`` covers batches of T = 32
    * - 4
      - A camera 2.5 m from the origin and a surface 5 cm from it: unfused
        FP32 back-projection misses 2^-18 relative error on about 4% of points.
      - high
      - The position chain runs in an extended format with exact products and
        one rounding to FP32.
-     - @F4@
+     - near-origin directed cases in ``make test-ggu`` and ``make accuracy``
    * - 5
      - q = (1.312, -0.446, -1.087, 0.9707) with band-3 coefficients near 1.7:
        FP32 rotation and Wigner-D put output m = +1 off by 9.3 FP16 ulp.
@@ -51,46 +51,46 @@ run that covers each case, or says plainly that none does yet.
      - R and the Wigner-D entries are held in fixed point with about 44
        fraction bits, FP16 products are exact and summed wide, and the sum is
        rounded once.
-     - @F5@
+     - this quaternion and coefficient set as a directed case in ``make test-ggu``
    * - 6
      - With 8-bit saturating ages, entries idle for 300 and 2,000 events tie,
        and the tie evicts an entry that is not the least recently used.
      - medium
      - Exact LRU with a 6-bit rank per entry forming a permutation.
-     - @F6@
+     - eviction-order case in ``make test-dcache`` and the rank checker; ``make formal-dcache``
    * - 7
      - D = 16, R = 8, cached position 5.3: a window from round(x) - 1 gives
        {4, 5} where the nearest hypotheses are {5, 6}.
      - high
      - The cache stores a continuous hypothesis position, and the window
        starts at floor(x) + 1 - D/(2R), clamped to the range.
-     - @F7@
+     - fractional, integer and near-end windows in ``make test-dcache``
    * - 8
      - A range violation in one operation and a DECERR in the next one: the
        reported fault and index change with memory latency.
      - high
      - Faults are precise in program order and only the oldest is reported.
-     - @F8@
+     - two faulting operations retiring in either order in ``make test-cmd``; not yet run at two memory latencies at the top level
    * - 9
      - Threshold 0 and q = (0, 0, 0, 0): a squared norm of 0 is not below 0,
        so NaN records are written with no error.
      - medium
      - Degenerate when the squared norm is at or below the threshold or a
        component is not finite, and the threshold resets to a positive value.
-     - @F9@
+     - zero, NaN and infinite quaternions at thresholds 2^-24 and 0 in ``make test-ggu``, and cases ``quat_zero``, ``quat_zero_thresh0`` and ``quat_nan`` in ``make test-top-cases``
    * - 10
      - Eight writes of 512 B cover 32 B per cycle only up to about 110 cycles
        of latency, and one-line record bursts give 1.3 B per cycle.
      - medium
      - Records and tables are coalesced into aligned 512-byte bursts and the
        parity split is done on the scratchpad side.
-     - @F10@
+     - full 512-byte bursts counted in ``make test-wr``; the record rate at 60, 200 and 400 cycles against the stated bound is not measured yet
    * - 11
      - A round-robin dispatcher taking one Gaussian per cycle caps the
        Gaussian unit at 1.0 per cycle.
      - medium
      - Two-wide dispatcher and collector.
-     - @F11@
+     - ``make perf-ggu`` (two Gaussians a cycle in, no output backpressure)
    * - 12
      - A BILINEAR fills the tap cache and retires, a later operation
        overwrites the cache region, and a second BILINEAR on the same region
@@ -99,25 +99,25 @@ run that covers each case, or says plainly that none does yet.
      - Every tag is invalidated at job start, when the declared cache region
        or map changes, and on the write notice of any issued operation that
        overlaps the region or the cached maps.
-     - @F12@
+     - overwritten cache region and changed map between identical operations in ``make test-smp``
    * - 13
      - With a vertical camera offset each hypothesis moves the tap down one
        row, so one-row cache lines give about 0.03 slices per cycle.
      - high
      - Cache lines are 4x2 blocks of quarter pixels, and the sampler sweeps
        one hypothesis at a time across the whole batch.
-     - @F13@
+     - column sweep in ``make perf-smp``
    * - 14
      - A reset in mid-traffic leaves reads and a cut write burst in the
        fabric, which then corrupt the next job.
      - high
      - The specification requires the fabric to complete cut write bursts and
        drop old responses before reset is released.
-     - @F14@
+     - ``make test-top-reset`` (the memory model completes cut bursts and drops old responses)
    * - 15
      - One EMIT with an SLVERR on its first burst and a zero quaternion in
        row 50 reports a different fault at 60 and at 400 cycles of latency.
      - medium
      - An operation collects every fault of its own before it retires, and
        the lowest fault code is reported.
-     - @F15@
+     - one EMIT with a range violation and an SLVERR in ``make test-tile``; the same EMIT at 60 and 400 cycles is not run yet

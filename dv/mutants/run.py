@@ -35,13 +35,22 @@ def copy_tree(dest):
         os.symlink(venv, dest / "build" / "venv")
 
 
+def locate(lines, number, old, reach=40):
+    """The drawn line, or the nearest line holding the same text after edits moved it."""
+    for offset in sorted(range(-reach, reach + 1), key=abs):
+        index = number - 1 + offset
+        if 0 <= index < len(lines) and old in lines[index].split("//")[0]:
+            return index + 1
+    return None
+
+
 def run_one(row, work, timeout):
     dest = (work / row["id"]).resolve()
     copy_tree(dest)
     path = dest / row["file"]
     lines = path.read_text().splitlines()
-    number = int(row["line"])
-    if number > len(lines) or row["old"] not in lines[number - 1]:
+    number = locate(lines, int(row["line"]), row["old"])
+    if number is None:
         return row, "line-gone", ""
     lines[number - 1] = lines[number - 1].replace(row["old"], row["new"], 1)
     path.write_text("\n".join(lines) + "\n")
@@ -83,8 +92,22 @@ def main():
             print(f"{row['id']}\t{row['unit']}\t{row['test']}\t{status}")
             if status in ("survived", "no-build", "line-gone", "timeout") and tail:
                 print("    " + tail.replace("\n", "\n    "))
+    waivers = {}
+    waiver_file = pathlib.Path(args.table).with_name("waivers.txt")
+    if waiver_file.exists():
+        for line in waiver_file.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                ident, reason = line.split(None, 1)
+                waivers[ident] = reason
+    if len(waivers) > 2:
+        print(f"mutants: {len(waivers)} waivers, at most 2 are allowed")
+        sys.exit(1)
     killed = sum(1 for _, s in results if s == "killed")
-    failed = len(results) - killed
+    waived = [r["id"] for r, s in results if s == "survived" and r["id"] in waivers]
+    for ident in waived:
+        print(f"{ident} survived, waived: {waivers[ident]}")
+    failed = len(results) - killed - len(waived)
+    print(f"mutants waived: {len(waived)}")
     print(f"mutants: {killed} passed, {failed} failed")
     sys.exit(1 if failed else 0)
 

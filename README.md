@@ -163,4 +163,6 @@ with its reason. Failing top-level cases stay in the suite and are listed in
 - The review cases that need top-level runs at two memory latencies (two
   faults in adjacent operations, two faults in one EMIT) and the record-rate
   measurement against the write bound are not run yet.
-@TOPFAIL@
+- Top-level case `hazard_mix_1` fails on a bound checker of the DMA reorder
+  buffer (read client 2), although every byte it writes matches the model.
+  It is not yet known whether the checker or the RTL is wrong.

@@ -30,7 +30,7 @@ run that covers each case, or says plainly that none does yet.
      - high
      - Sampled maps stay in system memory in the parity-split layout and are
        read through a tap cache in the feature region.
-     - case ``big_map`` in ``make test-top-sweep`` (written, not run in this release); the sampler measurement ``make perf-smp`` goes through the tap cache
+     - case ``big_map`` in ``make test-top-sweep``, which fails on the cycle watchdog (listed as a known issue); the sampler measurement ``make perf-smp`` goes through the tap cache
    * - 3
      - T = 32 at 128 channels needs about 660 KB of scratchpad at once.
      - high

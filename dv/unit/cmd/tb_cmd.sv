@@ -262,6 +262,22 @@ module tb_cmd;
     endcase
   endfunction
 
+  // DMA encoding rules, from the DMA section of the interface specification
+  function automatic bit dma_illegal(bit [127:0] in, bit [127:0] ext);
+    bit load = in[5:0] == BW_OPC_DMA_LOAD;
+    bit table_load = in[102];
+    bit block = in[105];
+    bit ra = in[41:29] != 0, rb = in[67:55] != 0, w = in[93:81] != 0;
+    if (!in[13] || ext[71:40] == 0) return 1;
+    if (in[127:126] != 0 || in[100:94] != 0 || in[101] || rb) return 1;
+    if (load && ((!table_load && !w) || ra)) return 1;
+    if (!load && (!ra || w || table_load)) return 1;
+    if (table_load && (block || ext[93:86] != 0 || in[108:106] != 0 || w || ext[76:72] != 5'h1F))
+      return 1;
+    if (block && ext[105:94] == 0) return 1;
+    return 0;
+  endfunction
+
   function automatic bit [4:0] lowest(bit [4:0] f);
     for (int i = 0; i < 5; i++) if (f[i]) return 5'(1 << i);
     return 0;
@@ -308,6 +324,8 @@ module tb_cmd;
         if (in[93:81] != 0 && int'(in[80:68]) + int'(in[93:81]) > 7168) illegal = 1;
         if (opc == BW_OPC_BILINEAR && in[101] && npix > 0 && lookups + npix - 1 - lag >= commits)
           illegal = 1;
+        if (opc == BW_OPC_DMA_LOAD || opc == BW_OPC_DMA_STORE)
+          if (dma_illegal(in, in[13] ? slots[in[12:9]] : 128'd0)) illegal = 1;
       end
       if (illegal) begin
         exp_fault = 1;
@@ -764,7 +782,11 @@ module tb_cmd;
         end
       end else begin
         bit [5:0] opc = classes[$urandom_range(classes.size()-1)];
-        bit [127:0] i = op(
+        bit [127:0] i;
+        // a legal DMA operation needs a system-memory range, and the few shared ranges would
+        // serialise the spread programs, which must reach 8 in flight
+        if (spread && (opc == BW_OPC_DMA_LOAD || opc == BW_OPC_DMA_STORE)) opc = BW_OPC_GEMM;
+        i = op(
             opc,
             spm_bases[$urandom_range(
                 7
@@ -796,7 +818,21 @@ module tb_cmd;
         if ($urandom_range(1)) i = with_slot(i, $urandom_range(15));
         if ($urandom_range(4) == 0) i[8:6] = 3'($urandom_range(1, 7));
         if (opc == BW_OPC_PATH_DECIDE) i[TB_PATH+:2] = 2'($urandom_range(2));
-        if (opc == BW_OPC_DMA_LOAD && $urandom_range(5) == 0) i[102] = 1;
+        if ((opc == BW_OPC_DMA_LOAD || opc == BW_OPC_DMA_STORE) && !spread && $urandom_range(7) != 0) begin
+          // a legal transfer: slot used, one scratchpad side, nothing else set
+          i = with_slot(i, $urandom_range(15));
+          i[67:55] = 0;
+          i[127:94] = 0;
+          if (opc == BW_OPC_DMA_LOAD) begin
+            i[41:29] = 0;
+            if (i[93:81] == 0) i[93:81] = 13'd4;
+            if (int'(i[80:68]) + int'(i[93:81]) > 7168) i[80:68] = 0;
+          end else begin
+            i[93:81] = 0;
+            if (i[41:29] == 0) i[41:29] = 13'd4;
+            if (int'(i[28:16]) + int'(i[41:29]) > 7168) i[28:16] = 0;
+          end
+        end
         if (opc == BW_OPC_REDUCE && $urandom_range(1)) begin
           int np = $urandom_range(64);
           i = with_seq(i, np);
@@ -979,14 +1015,14 @@ module tb_cmd;
     // fault precedence, both retire orders
     prog = '{
         with_fault(with_delay(op(BW_OPC_CONV, 0, 4), 100), 5'b00110),
-        with_fault(op(BW_OPC_DMA_LOAD, 0, 0, 0, 0, 64, 4), 5'b01000),
+        with_fault(op(BW_OPC_BILINEAR, 0, 0, 0, 0, 64, 4), 5'b01000),
         op(BW_OPC_NORM),
         fence(1)
     };
     run_job("fault_older_late", 64, 0);
     prog = '{
         with_fault(op(BW_OPC_CONV, 0, 4), 5'b00110),
-        with_fault(with_delay(op(BW_OPC_DMA_LOAD, 0, 0, 0, 0, 64, 4), 100), 5'b01000),
+        with_fault(with_delay(op(BW_OPC_BILINEAR, 0, 0, 0, 0, 64, 4), 100), 5'b01000),
         op(BW_OPC_NORM),
         fence(1)
     };

@@ -166,3 +166,7 @@ with its reason. Failing top-level cases stay in the suite and are listed in
 - Top-level case `hazard_mix_1` fails on a bound checker of the DMA reorder
   buffer (read client 2), although every byte it writes matches the model.
   It is not yet known whether the checker or the RTL is wrong.
+- Top-level case `big_map` (a sampled map three times the feature region)
+  reaches the 5,000,000-cycle watchdog without the done interrupt, with the
+  same checker firing. `e2e_medium`, `t32_c256_d256` and the full sweep
+  (`make test-top-sweep`) were not run.

@@ -5,6 +5,7 @@ import concurrent.futures
 import os
 import pathlib
 import shutil
+import signal
 import subprocess
 import sys
 
@@ -63,12 +64,17 @@ def run_one(row, work, timeout):
     )
     if lint.returncode != 0:
         return row, "no-build", (lint.stdout + lint.stderr)[-400:]
+    # the test runs in its own process group, so a time-out stops every simulator it started
+    test = subprocess.Popen(["make", row["test"]], cwd=dest, stdout=subprocess.PIPE,
+                            stderr=subprocess.STDOUT, text=True, start_new_session=True)
     try:
-        test = subprocess.run(["make", row["test"]], cwd=dest, capture_output=True, text=True, timeout=timeout)
+        output, _ = test.communicate(timeout=timeout)
     except subprocess.TimeoutExpired:
+        os.killpg(test.pid, signal.SIGKILL)
+        test.communicate()
         return row, "timeout", ""
     status = "killed" if test.returncode != 0 else "survived"
-    return row, status, (test.stdout + test.stderr)[-300:]
+    return row, status, output[-300:]
 
 
 def main():
@@ -77,7 +83,7 @@ def main():
     parser.add_argument("--units", default=str(ROOT / "dv/mutants/ci_units.txt"))
     parser.add_argument("--work", default=str(ROOT / "build/mutants"))
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--timeout", type=int, default=600)
     parser.add_argument("--all", action="store_true")
     args = parser.parse_args()
 
@@ -89,7 +95,7 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, status, tail in pool.map(lambda r: run_one(r, work, args.timeout), rows):
             results.append((row, status))
-            print(f"{row['id']}\t{row['unit']}\t{row['test']}\t{status}")
+            print(f"{row['id']}\t{row['unit']}\t{row['test']}\t{status}", flush=True)
             if status in ("survived", "no-build", "line-gone", "timeout") and tail:
                 print("    " + tail.replace("\n", "\n    "))
     waivers = {}

@@ -159,6 +159,11 @@ with its reason. Failing top-level cases stay in the suite and are listed in
   flight), the DMA proof about four delivered beats, the depth-cache lag-order
   proof 30 cycles, and the T = 8 tile-order proof needs over 20 minutes, so
   it runs on its own target (`make formal-tile-t8`).
+- `make mutants-ci` runs the 16 rows of common, spm, reg, dma, wr, smp and
+  dcache, all killed. The 14 rows of cmd, mx, vec, tile and ggu have not
+  finished a run: in the first attempt a mutated `bw_cmd` kept its testbench
+  running past the runner's time-out, so those units stay out of
+  `dv/mutants/ci_units.txt` until their rows have been run.
 - Two FRAME fences in a row pulse `frame_start` on two consecutive cycles.
 - The review cases that need top-level runs at two memory latencies (two
   faults in adjacent operations, two faults in one EMIT) and the record-rate

@@ -56,10 +56,30 @@ Two internal formats are used.
   unbounded exponent: zero or +-m 2^e with 2^47 <= m < 2^48. rnd48(v) is the
   E48 value nearest to the exact real v, ties to even m. A zero result is +0.
   Every finite FP32 value, subnormals included, is exact in E48.
-* Q44 is a 48-bit two's complement fixed-point value with 44 fraction bits,
-  so it covers [-8, 8) in steps of 2^-44. rnd44(v) rounds the exact real v to
-  the nearest multiple of 2^-44, ties away from zero, and then saturates to
-  [-8, 8 - 2^-44].
+* Qk is a (k + 2)-bit two's complement fixed-point value with k fraction
+  bits, so it covers [-2, 2) in steps of 2^-k. rndk(v) rounds the exact real v
+  to the nearest multiple of 2^-k, ties away from zero, and then saturates to
+  [-2, 2 - 2^-k]. trunck(v) is the largest multiple of 2^-k not above v.
+
+The rotation and the Wigner-D matrices use these widths, with f = 36:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Format
+   * - B, G, R (so also D^1) and the recurrence constants K
+     - Q39 (f + 3)
+   * - D^2
+     - Q38 (f + 2)
+   * - D^3
+     - Q37 (f + 1)
+   * - recurrence sums U, V', W'
+     - truncated to 41 fraction bits (f + 5)
+
+f is the smallest value for which the error bound in the arithmetic
+specification (section "Rotated SH coefficients") holds 4 FP16 ulp for
+coefficient magnitudes up to 2^8.
 
 rnd32 and rnd16 are IEEE round to nearest even into FP32 and FP16 from the
 exact value, with subnormals, overflow to infinity, and +0 for an exact zero.
@@ -104,8 +124,8 @@ Quaternion and rotation
 
 The quaternion q = (w, x, y, z) is taken as exact FP16 values. Its squared
 norm n = w^2 + x^2 + y^2 + z^2 is exact. The quaternion is degenerate when a
-component is not finite or rnd32(n) <= ``QUAT_THRESH`` (an IEEE comparison,
-so a NaN threshold never matches). A degenerate quaternion sets
+component is not finite, when n = 0, or when rnd32(n) <= ``QUAT_THRESH`` (an
+IEEE comparison, so a NaN threshold never matches). A degenerate quaternion sets
 ``gout_fault`` and its record is computed with the identity in place of
 R(q), so the result stays deterministic. ``QUAT_THRESH`` resets to 2^-24 and
 zero is allowed, where a zero quaternion is still degenerate.
@@ -132,13 +152,34 @@ The normalised rotation is R(q) = Q / n with the exact quadratic forms
      - 2 (yz + wx)
      - w^2 - x^2 - y^2 + z^2
 
-Dividing the quadratic forms by n applies the normalisation by the reciprocal
-square root of n twice in one exact step. An FP32 normalisation would leave
-R about 2^-23 from orthogonal, which is too far for the SH target below.
+The forms are divided by n through one reciprocal. With n and Q_ij taken as
+integers in units of 2^-48 and s = floor(log2 n):
 
-* B_ij = rnd44(Q_ij / n), the exactly rounded quotient;
-* G_ij = rnd44(A_ij), where a NaN entry gives 0 and an infinity saturates;
-* R_ij = rnd44(G_i0 B_0j + G_i1 B_1j + G_i2 B_2j).
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Value
+   * - 1
+     - N = floor(n 2^(47 - s)), so 2^47 <= N < 2^48
+   * - 2
+     - y = FP32 reciprocal (arithmetic specification, "Reciprocal") of the
+       FP32 value floor(N / 2^24) 2^-23, and Y = y 2^24 (at most 2^24)
+   * - 3
+     - E = floor((2^72 - N Y) / 2^24)
+   * - 4
+     - rho = floor(Y E / 2^24)
+   * - 5
+     - Qs_ij = floor(Q_ij 2^(47 - s))
+   * - 6
+     - B_ij = rnd39(Qs_ij rho 2^-94)
+
+Step 4 is one Newton step from the FP32 reciprocal, so rho 2^-47 is within
+about 2^-44 (relative) of 2^47 / N. An FP32 normalisation would leave R about
+2^-23 from orthogonal, which is too far for the SH target below.
+
+* G_ij = rnd39(A_ij), where a NaN entry gives 0 and an infinity saturates;
+* R_ij = rnd39(G_i0 B_0j + G_i1 B_1j + G_i2 B_2j).
 
 R is the Gaussian's world rotation. It is used by both the covariance and the
 SH rotation.
@@ -177,7 +218,7 @@ The rotated coefficients c' satisfy
 
 for every direction r and every colour.
 
-The recurrence matrices D^l are built in Q44 from band 1 upward. Band 1 is
+The recurrence matrices D^l are built from band 1 upward. Band 1 is
 R in the order (y, z, x):
 
   D^1[m][n] = R[p(m)][p(n)], p(-1) = 1, p(0) = 2, p(1) = 0
@@ -228,13 +269,14 @@ The terms are
 
 and the entry is
 
-  D^l[m][n] = rnd44(K_u U + K_v V' + K_w W')
+  D^l[m][n] = rnd(K_u trunc41(U) + K_v trunc41(V') + K_w trunc41(W'))
 
-where V' and W' are V and W without the sqrt(2) factor, K_u = rnd44(u),
-K_v = rnd44(sqrt(2) v) for |m| = 1 and rnd44(v) otherwise, and
-K_w = rnd44(w). A term whose coefficient is exactly zero is left out. A P
-entry whose index falls outside band l - 1 only ever appears with a zero
-coefficient. Every product is exact, and each entry is rounded once.
+rounded to the format of band l (Q38 for l = 2, Q37 for l = 3). V' and W' are
+V and W without the sqrt(2) factor, K_u = rnd39(u), K_v = rnd39(sqrt(2) v)
+for |m| = 1 and rnd39(v) otherwise, and K_w = rnd39(w). A term whose
+coefficient is exactly zero is left out. A P entry whose index falls outside
+band l - 1 only ever appears with a zero coefficient. U, V' and W' are exact
+sums of exact products before their truncation, and the entry is rounded once.
 
 The rotated coefficient of band l, row m and colour c is
 
@@ -258,5 +300,6 @@ has the same latency. A two-wide dispatcher hands the pipelines new Gaussians
 round-robin, and a two-wide collector drains them in the same order, so
 results leave in input order. At degree 3 the unit sustains two Gaussians a
 cycle at its core when the input is fed two a cycle and the output never
-stalls. Behind its one scratchpad lane it takes at most one Gaussian every two
-cycles, because each raw row is two scratchpad reads.
+stalls. Behind its one scratchpad lane it takes one Gaussian every three
+cycles, because each raw row is two scratchpad reads and the next work item
+is accepted only after the second read.

@@ -43,6 +43,18 @@ module bw_ggu_chk (
   assert property (outstanding <= 4'd4)
   else $error("more row reads outstanding than the lane latency allows");
 
+  // PHASE BUDGET
+  // The pipelines share one reciprocal between the norm seed (phase 1) and the
+  // sigmoid, and both results must be back by phase 14.
+  `include "bw_fp.vh"
+
+  initial begin
+    if (1 + BW_FP32_RECIP_LAT + 3 > 14) $error("norm reciprocal does not fit its stage");
+    if (BW_FP32_EXP_LAT + BW_FP32_ADD_LAT == 1) $error("sigmoid and norm seed share a phase");
+    if (BW_FP32_EXP_LAT + BW_FP32_ADD_LAT + BW_FP32_RECIP_LAT > 14)
+      $error("sigmoid does not fit its stage");
+  end
+
   // ABORT AND IDLE
   assert property (abort |-> !gin_ready)
   else $error("work item accepted during abort");

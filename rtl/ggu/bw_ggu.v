@@ -196,6 +196,9 @@ module bw_ggu #(
     else perf_gauss <= gout_valid && gout_ready;
   end
 
-  assign idle = !fetch_busy && (outstanding == 4'd0) && !meta_valid && !feed_valid && !core_busy && !gout_valid;
+  // An entry is held in a queue for a cycle before it shows as valid, so idle
+  // looks at the counts.
+  assign idle = !fetch_busy && (outstanding == 4'd0) && (meta_count == 3'd0) && (feed_count == 3'd0) &&
+      !core_busy && (result_count == 3'd0);
 
 endmodule

@@ -37,7 +37,7 @@ module bw_ggu_core #(
   wire [ 64:0] cx_e;
   wire [ 64:0] cy_e;
   wire [194:0] trans_e;
-  wire [431:0] view_q;
+  wire [368:0] view_q;
   wire [ 15:0] camera_nonfinite;
 
   bw_ggu_to_e u_cx (
@@ -69,9 +69,11 @@ module bw_ggu_core #(
       assign camera_nonfinite[13+k] = (t[30:23] == 8'hFF);
     end
     for (k = 0; k < 9; k = k + 1) begin : g_view
-      bw_ggu_f32_q44 u_view (
+      bw_ggu_f32_fix #(
+          .FRAC(39)
+      ) u_view (
           .a(cfg_rot[32*k+:32]),
-          .y(view_q[48*k+:48])
+          .y(view_q[41*k+:41])
       );
 
       assign camera_nonfinite[4+k] = (cfg_rot[32*k+30-:8] == 8'hFF);
@@ -90,7 +92,7 @@ module bw_ggu_core #(
   reg [287:0] rot;
   reg [194:0] trans;
   reg         cam_nan;
-  reg [431:0] view;
+  reg [368:0] view;
   reg [ 31:0] thresh;
   reg [  1:0] degree;
 

@@ -3,38 +3,32 @@ module bw_ggu_cov (
     input  wire         clk,
     input  wire         en,
     input  wire [  3:0] phase,
-    input  wire [431:0] world,  // R, Q44 row major
+    input  wire [368:0] world,  // R, Q39 row major
     input  wire [ 47:0] scale,  // FP16 s_x, s_y, s_z
     output reg  [191:0] cov     // s00 s01 s02 s11 s12 s22
 );
 
   localparam [31:0] FP32_QNAN = 32'h7FC0_0000;
 
-  // SCALES
-  wire signed [41:0] s_fix  [0:2];
-  wire        [ 2:0] finite;
+  // SQUARED SCALES
+  wire [21:0] square [0:2];  // significand squared
+  wire [ 5:0] twice  [0:2];  // exponent shift, doubled
+  wire [ 2:0] finite;
 
   genvar k;
   generate
     for (k = 0; k < 3; k = k + 1) begin : g_scale
-      bw_ggu_f16_fix u_fix (
-          .h     (scale[16*k+:16]),
-          .value (s_fix[k]),
-          .finite(finite[k])
-      );
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [15:0] h = scale[16*k+:16];  // the sign drops out of the square
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [10:0] significand = {(h[14:10] != 5'd0), h[9:0]};
+      wire [ 4:0] shift = (h[14:10] == 5'd0) ? 5'd0 : h[14:10] - 5'd1;
+
+      assign square[k] = significand * significand;
+      assign twice[k]  = {shift, 1'b0};
+      assign finite[k] = (h[14:10] != 5'h1F);
     end
   endgenerate
-
-  // M = R S, one row a cycle
-  reg [269:0] m_row[0:2];
-  wire [1:0] m_index = phase[1:0];
-  wire signed [89:0] m0 = $signed(world[48*(3*m_index+0)+:48]) * s_fix[0];
-  wire signed [89:0] m1 = $signed(world[48*(3*m_index+1)+:48]) * s_fix[1];
-  wire signed [89:0] m2 = $signed(world[48*(3*m_index+2)+:48]) * s_fix[2];
-
-  always @(posedge clk) begin
-    if (en && phase < 4'd3) m_row[m_index] <= {m2, m1, m0};
-  end
 
   // SIGMA ENTRIES
   reg [1:0] row_i;
@@ -73,32 +67,32 @@ module bw_ggu_cov (
     endcase
   end
 
-  wire [269:0] left = m_row[row_i];
-  wire [269:0] right = m_row[row_j];
-  wire signed [181:0] total = $signed(
-      left[0+:90]
-  ) * $signed(
-      right[0+:90]
-  ) + $signed(
-      left[90+:90]
-  ) * $signed(
-      right[90+:90]
-  ) + $signed(
-      left[180+:90]
-  ) * $signed(
-      right[180+:90]
-  );
-  wire [181:0] magnitude = total[181] ? -total : total;
+  // R_ik R_jk s_k^2 in units of 2^-126
+  wire signed [165:0] term[0:2];
+
+  generate
+    for (k = 0; k < 3; k = k + 1) begin : g_term
+      wire signed [ 40:0] left = world[41*(3*row_i+k)+:41];
+      wire signed [ 40:0] right = world[41*(3*row_j+k)+:41];
+      wire signed [ 81:0] pair = left * right;
+      wire signed [104:0] scaled = pair * $signed({1'b0, square[k]});
+
+      assign term[k] = {{61{scaled[104]}}, scaled} <<< twice[k];
+    end
+  endgenerate
+
+  wire signed [165:0] total = term[0] + term[1] + term[2];
+  wire [165:0] magnitude = total[165] ? -total : total;
   wire [31:0] entry;
 
   bw_ggu_round_fp #(
-      .W   (182),
+      .W   (166),
       .MANW(23),
       .EXPW(8)
   ) u_round (
-      .sign     (total[181]),
+      .sign     (total[165]),
       .magnitude(magnitude),
-      .lsb_exp  (-16'sd136),
+      .lsb_exp  (-16'sd126),
       .y        (entry)
   );
 

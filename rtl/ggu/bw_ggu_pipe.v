@@ -16,7 +16,7 @@ module bw_ggu_pipe #(
     input  wire [ 287:0] rot,
     input  wire [ 194:0] trans,
     input  wire          cam_nan,
-    input  wire [ 431:0] view,
+    input  wire [ 368:0] view,
     input  wire [  31:0] thresh,
     input  wire [   1:0] degree,
     output reg           out_valid,
@@ -25,6 +25,13 @@ module bw_ggu_pipe #(
     output reg           out_fault,
     output wire          busy
 );
+
+  // Each module uses only some of the shared FP constants.
+  `include "bw_fp.vh"
+
+  // The reciprocal takes the norm seed in phase 1 and the sigmoid sum once the
+  // exponential and the add are done. Both results must arrive by phase 14.
+  localparam [3:0] SIGMOID_DONE = BW_FP32_EXP_LAT + BW_FP32_ADD_LAT + BW_FP32_RECIP_LAT;
 
   wire          shift = en && (phase == 4'd15);
 
@@ -43,6 +50,9 @@ module bw_ggu_pipe #(
   wire [ 773:0] s1_forms;
   wire [  83:0] s1_norm;
   wire          s1_degenerate;
+  wire [  31:0] s1_seed_a;
+  wire [   6:0] s1_lead;
+  wire [  47:0] s1_rho;
   wire          s1_depth_nan = (s1_depth[30:23] == 8'hFF);
 
   bw_ggu_backproj u_backproj (
@@ -80,6 +90,19 @@ module bw_ggu_pipe #(
   wire        sig_valid;
   reg  [31:0] s1_opacity;
 
+  wire        seed_issue = (phase == 4'd1);
+
+  bw_ggu_norm u_norm (
+      .clk   (clk),
+      .en    (en),
+      .phase (phase),
+      .norm  (s1_norm),
+      .seed_a(s1_seed_a),
+      .seed_y(sig_y),
+      .lead  (s1_lead),
+      .rho   (s1_rho)
+  );
+
   bw_fp16_to_fp32 u_widen (
       .a(s1_row[127:112]),
       .y(logit)
@@ -110,14 +133,14 @@ module bw_ggu_pipe #(
       .clk      (clk),
       .rst_n    (rst_n),
       .en       (en),
-      .in_valid (sum_valid),
-      .a        (sum_y),
+      .in_valid (sum_valid | seed_issue),
+      .a        (seed_issue ? s1_seed_a : sum_y),
       .out_valid(sig_valid),
       .y        (sig_y)
   );
 
   always @(posedge clk) begin
-    if (en && sig_valid) s1_opacity <= sig_y;
+    if (en && sig_valid && phase == SIGMOID_DONE) s1_opacity <= sig_y;
   end
 
   // STAGE 2: EXTRINSICS, DIVISION
@@ -127,14 +150,15 @@ module bw_ggu_pipe #(
   reg  [194:0] s2_partial;
   reg          s2_nan;
   reg  [773:0] s2_forms;
-  reg  [ 83:0] s2_norm;
+  reg  [  6:0] s2_lead;
+  reg  [ 47:0] s2_rho;
   reg          s2_degenerate;
   reg  [ 31:0] s2_opacity;
   reg  [ 47:0] s2_scale;
   reg  [767:0] s2_sh;
   reg  [ 16:0] s2_pix;
   wire [ 95:0] s2_position;
-  wire [431:0] s2_quotient;
+  wire [368:0] s2_quotient;
 
   bw_ggu_extrinsic u_extrinsic (
       .clk     (clk),
@@ -148,29 +172,30 @@ module bw_ggu_pipe #(
       .position(s2_position)
   );
 
-  bw_ggu_div u_div (
-      .clk     (clk),
-      .en      (en),
-      .phase   (phase),
-      .forms   (s2_forms),
-      .norm    (s2_norm),
-      .quotient(s2_quotient)
+  bw_ggu_local u_local (
+      .clk      (clk),
+      .en       (en),
+      .phase    (phase),
+      .forms    (s2_forms),
+      .lead     (s2_lead),
+      .rho      (s2_rho),
+      .local_rot(s2_quotient)
   );
 
-  localparam [431:0] IDENTITY = {
-    48'h1000_0000_0000, 144'd0, 48'h1000_0000_0000, 144'd0, 48'h1000_0000_0000
+  localparam [368:0] IDENTITY = {
+    41'h080_0000_0000, 123'd0, 41'h080_0000_0000, 123'd0, 41'h080_0000_0000
   };
 
   // STAGE 3: WORLD ROTATION
   reg          s3_valid;
   reg  [ 95:0] s3_position;
-  reg  [431:0] s3_local;
+  reg  [368:0] s3_local;
   reg          s3_degenerate;
   reg  [ 31:0] s3_opacity;
   reg  [ 47:0] s3_scale;
   reg  [767:0] s3_sh;
   reg  [ 16:0] s3_pix;
-  wire [431:0] s3_world;
+  wire [368:0] s3_world;
 
   bw_ggu_rot u_rot (
       .clk      (clk),
@@ -182,17 +207,17 @@ module bw_ggu_pipe #(
   );
 
   // STAGE 4: COVARIANCE, BAND 2
-  reg           s4_valid;
-  reg  [  95:0] s4_position;
-  reg  [ 431:0] s4_world;
-  reg           s4_degenerate;
-  reg  [  31:0] s4_opacity;
-  reg  [  47:0] s4_scale;
-  reg  [ 767:0] s4_sh;
-  reg  [  16:0] s4_pix;
-  wire [ 191:0] s4_cov;
-  wire [ 431:0] s4_d1;
-  wire [1199:0] s4_d2;
+  reg          s4_valid;
+  reg  [ 95:0] s4_position;
+  reg  [368:0] s4_world;
+  reg          s4_degenerate;
+  reg  [ 31:0] s4_opacity;
+  reg  [ 47:0] s4_scale;
+  reg  [767:0] s4_sh;
+  reg  [ 16:0] s4_pix;
+  wire [191:0] s4_cov;
+  wire [368:0] s4_d1;
+  wire [999:0] s4_d2;
 
   // band 1 is R in the order (y, z, x)
   localparam [11:0] PERM = {4'd0, 4'd2, 4'd1};
@@ -202,7 +227,7 @@ module bw_ggu_pipe #(
     for (i = 0; i < 3; i = i + 1) begin : g_d1_row
       for (j = 0; j < 3; j = j + 1) begin : g_d1_col
         localparam integer SOURCE = 3 * {28'd0, PERM[4*i+:4]} + {28'd0, PERM[4*j+:4]};
-        assign s4_d1[48*(3*i+j)+:48] = s4_world[48*SOURCE+:48];
+        assign s4_d1[41*(3*i+j)+:41] = s4_world[41*SOURCE+:41];
       end
     end
   endgenerate
@@ -220,42 +245,47 @@ module bw_ggu_pipe #(
   reg           s5_valid;
   reg  [  95:0] s5_position;
   reg  [ 191:0] s5_cov;
-  reg  [ 431:0] s5_d1;
-  reg  [1199:0] s5_d2;
+  reg  [ 368:0] s5_d1;
+  reg  [ 999:0] s5_d2;
   reg           s5_degenerate;
   reg  [  31:0] s5_opacity;
   reg  [ 767:0] s5_sh;
   reg  [  16:0] s5_pix;
-  wire [2351:0] s5_d3;
+  wire [1910:0] s5_d3;
 
   generate
     if (HAS_SH23 != 0) begin : g_sh23
+      wire [1024:0] s5_d2_wide;
+
+      // band 3 reads D^2 in 41-bit slots, sign extended
+      for (i = 0; i < 25; i = i + 1) begin : g_d2_wide
+        assign s5_d2_wide[41*i+:41] = {s5_d2[40*i+39], s5_d2[40*i+:40]};
+      end
+
       bw_ggu_wigner #(
-          .BAND (2),
-          .LANES(2)
+          .BAND(2)
       ) u_band2 (
           .clk   (clk),
           .en    (en),
           .phase (phase),
           .r1    (s4_d1),
-          .prev  ({768'd0, s4_d1}),
+          .prev  ({656'd0, s4_d1}),
           .matrix(s4_d2)
       );
 
       bw_ggu_wigner #(
-          .BAND (3),
-          .LANES(4)
+          .BAND(3)
       ) u_band3 (
           .clk   (clk),
           .en    (en),
           .phase (phase),
           .r1    (s5_d1),
-          .prev  (s5_d2),
+          .prev  (s5_d2_wide),
           .matrix(s5_d3)
       );
     end else begin : g_no_sh23
-      assign s4_d2 = 1200'd0;
-      assign s5_d3 = 2352'd0;
+      assign s4_d2 = 1000'd0;
+      assign s5_d3 = 1911'd0;
     end
   endgenerate
 
@@ -263,9 +293,9 @@ module bw_ggu_pipe #(
   reg           s6_valid;
   reg  [  95:0] s6_position;
   reg  [ 191:0] s6_cov;
-  reg  [ 431:0] s6_d1;
-  reg  [1199:0] s6_d2;
-  reg  [2351:0] s6_d3;
+  reg  [ 368:0] s6_d1;
+  reg  [ 999:0] s6_d2;
+  reg  [1910:0] s6_d3;
   reg           s6_degenerate;
   reg  [  31:0] s6_opacity;
   reg  [ 767:0] s6_sh;
@@ -331,7 +361,8 @@ module bw_ggu_pipe #(
       s2_partial    <= s1_partial;
       s2_nan        <= cam_nan | s1_depth_nan;
       s2_forms      <= s1_forms;
-      s2_norm       <= s1_norm;
+      s2_lead       <= s1_lead;
+      s2_rho        <= s1_rho;
       s2_degenerate <= s1_degenerate;
       s2_opacity    <= s1_opacity;
       s2_scale      <= s1_row[111:64];

@@ -7,47 +7,44 @@ module bw_ggu_quat (
     output wire         degenerate
 );
 
-  wire signed [41:0] w;
-  wire signed [41:0] x;
-  wire signed [41:0] y;
-  wire signed [41:0] z;
-  wire [3:0] finite;
+  wire [15:0] w = quat[15:0];
+  wire [15:0] x = quat[31:16];
+  wire [15:0] y = quat[47:32];
+  wire [15:0] z = quat[63:48];
+  wire [3:0] finite = {
+    (z[14:10] != 5'h1F), (y[14:10] != 5'h1F), (x[14:10] != 5'h1F), (w[14:10] != 5'h1F)
+  };
 
-  bw_ggu_f16_fix u_w (
-      .h     (quat[15:0]),
-      .value (w),
-      .finite(finite[0])
-  );
-
-  bw_ggu_f16_fix u_x (
-      .h     (quat[31:16]),
-      .value (x),
-      .finite(finite[1])
-  );
-
-  bw_ggu_f16_fix u_y (
-      .h     (quat[47:32]),
-      .value (y),
-      .finite(finite[2])
-  );
-
-  bw_ggu_f16_fix u_z (
-      .h     (quat[63:48]),
-      .value (z),
-      .finite(finite[3])
-  );
+  // Exact product of two FP16 values in units of 2^-48, from the 11-bit significands.
+  function signed [85:0] product;
+    input [15:0] a;
+    input [15:0] b;
+    reg [10:0] sig_a;
+    reg [10:0] sig_b;
+    reg [21:0] sig_product;
+    reg [ 5:0] shift;
+    reg [85:0] magnitude;
+    begin
+      sig_a = {(a[14:10] != 5'd0), a[9:0]};
+      sig_b = {(b[14:10] != 5'd0), b[9:0]};
+      shift = ((a[14:10] == 5'd0) ? 6'd0 : {1'b0, a[14:10]} - 6'd1) + ((b[14:10] == 5'd0) ? 6'd0 : {1'b0, b[14:10]} - 6'd1);
+      sig_product = sig_a * sig_b;
+      magnitude = {64'd0, sig_product} << shift;
+      product = (a[15] ^ b[15]) ? -magnitude : magnitude;
+    end
+  endfunction
 
   // PRODUCTS
-  wire signed [85:0] ww = w * w;
-  wire signed [85:0] xx = x * x;
-  wire signed [85:0] yy = y * y;
-  wire signed [85:0] zz = z * z;
-  wire signed [85:0] xy = x * y;
-  wire signed [85:0] xz = x * z;
-  wire signed [85:0] yz = y * z;
-  wire signed [85:0] wx = w * x;
-  wire signed [85:0] wy = w * y;
-  wire signed [85:0] wz = w * z;
+  wire signed [85:0] ww = product(w, w);
+  wire signed [85:0] xx = product(x, x);
+  wire signed [85:0] yy = product(y, y);
+  wire signed [85:0] zz = product(z, z);
+  wire signed [85:0] xy = product(x, y);
+  wire signed [85:0] xz = product(x, z);
+  wire signed [85:0] yz = product(y, z);
+  wire signed [85:0] wx = product(w, x);
+  wire signed [85:0] wy = product(w, y);
+  wire signed [85:0] wz = product(w, z);
 
   assign forms[0*86+:86] = ww + xx - yy - zz;
   assign forms[1*86+:86] = (xy - wz) <<< 1;
@@ -80,6 +77,6 @@ module bw_ggu_quat (
   wire thresh_nan = (thresh[30:23] == 8'hFF) && (thresh[22:0] != 23'd0);
   wire below = thresh[31] ? ((norm_f32 == 32'd0) && (thresh[30:0] == 31'd0)) : (norm_f32[30:0] <= thresh[30:0]);
 
-  assign degenerate = ~&finite | (!thresh_nan && below);
+  assign degenerate = ~&finite | (norm == 84'd0) | (!thresh_nan && below);
 
 endmodule

@@ -7,9 +7,9 @@ module bw_ggu_shrot #(
     input  wire [   3:0] phase,
     input  wire [   1:0] degree,
     input  wire [ 767:0] sh_in,   // FP16, j = 3 k + colour
-    input  wire [ 431:0] d1,      // Q44 (m, n) order
-    input  wire [1199:0] d2,
-    input  wire [2351:0] d3,
+    input  wire [ 368:0] d1,      // Q39, (m, n) order
+    input  wire [ 999:0] d2,      // Q38
+    input  wire [1910:0] d3,      // Q37
     output wire [ 767:0] sh_out
 );
 
@@ -36,7 +36,9 @@ module bw_ggu_shrot #(
   wire [3:0] base = {2'b00, band} * {2'b00, band} + {2'b00, band};  // l^2 + l
   wire [6:0] row_first = 7'd3 * ({3'd0, base} - {5'd0, band});  // coefficient j of n = -l
   wire [6:0] row_out = 7'd3 * ({3'd0, base} + {{2{m[4]}}, m});
-  reg [47:0] d_row[0:6];
+  // Rows of D^2 and D^3 are widened to Q39 so that one datapath serves all bands.
+  reg [40:0] d_row[0:6];
+  reg [6:0] d_flip;
   integer n;
   integer entry;
   integer band_value;
@@ -47,15 +49,16 @@ module bw_ggu_shrot #(
     m_value = {{27{m[4]}}, m};
     entry = 0;
     for (n = 0; n < 7; n = n + 1) begin
-      d_row[n] = 48'd0;
+      d_row[n]  = 41'd0;
+      d_flip[n] = 1'b0;
       if (n < side) begin
         entry = (m_value + band_value) * side + n;
         case (band)
-          2'd1: d_row[n] = d1[48*entry+:48];
-          2'd2: d_row[n] = d2[48*entry+:48];
-          default: d_row[n] = d3[48*entry+:48];
+          2'd1: d_row[n] = d1[41*entry+:41];
+          2'd2: d_row[n] = {d2[40*entry+:40], 1'b0};
+          default: d_row[n] = {d3[39*entry+:39], 2'b00};
         endcase
-        if (((m_value + n - band_value) & 1) != 0) d_row[n] = -d_row[n];
+        d_flip[n] = ((m_value + n - band_value) & 1) != 0;
       end
     end
   end
@@ -69,45 +72,36 @@ module bw_ggu_shrot #(
   genvar colour;
   generate
     for (colour = 0; colour < 3; colour = colour + 1) begin : g_colour
-      wire signed [41:0] coeff  [0:6];
+      wire signed [83:0] term   [0:6];
       wire        [ 6:0] finite;
       genvar t;
       for (t = 0; t < 7; t = t + 1) begin : g_term
         wire [6:0] index = row_first + 7'd3 * t + colour;
+        wire [15:0] h = (t < side) ? sh_in[16*index+:16] : 16'd0;
+        wire [4:0] field = h[14:10];
+        wire [10:0] significand = {(field != 5'd0), h[9:0]};
+        wire [4:0] shift = (field == 5'd0) ? 5'd0 : field - 5'd1;
 
-        bw_ggu_f16_fix u_fix (
-            .h     ((t < side) ? sh_in[16*index+:16] : 16'd0),
-            .value (coeff[t]),
-            .finite(finite[t])
-        );
+        // The significand product is exact, and the exponent only shifts it.
+        wire signed [52:0] product = $signed(d_row[t]) * $signed({1'b0, significand});
+        wire signed [52:0] signed_product = (h[15] ^ d_flip[t]) ? -product : product;
+
+        assign term[t]   = {{31{signed_product[52]}}, signed_product} <<< shift;
+        assign finite[t] = (field != 5'h1F);
       end
 
-      wire signed [92:0] total = $signed(
-          d_row[0]
-      ) * coeff[0] + $signed(
-          d_row[1]
-      ) * coeff[1] + $signed(
-          d_row[2]
-      ) * coeff[2] + $signed(
-          d_row[3]
-      ) * coeff[3] + $signed(
-          d_row[4]
-      ) * coeff[4] + $signed(
-          d_row[5]
-      ) * coeff[5] + $signed(
-          d_row[6]
-      ) * coeff[6];
-      wire [92:0] magnitude = total[92] ? -total : total;
+      wire signed [83:0] total = term[0] + term[1] + term[2] + term[3] + term[4] + term[5] + term[6];
+      wire [83:0] magnitude = total[83] ? -total : total;
       wire [15:0] value;
 
       bw_ggu_round_fp #(
-          .W   (93),
+          .W   (84),
           .MANW(10),
           .EXPW(5)
       ) u_round (
-          .sign     (total[92]),
+          .sign     (total[83]),
           .magnitude(magnitude),
-          .lsb_exp  (-16'sd68),
+          .lsb_exp  (-16'sd63),
           .y        (value)
       );
 

@@ -1,13 +1,13 @@
 rtl/ggu/bw_ggu_round_fp.v
 rtl/ggu/bw_ggu_to_e.v
 rtl/ggu/bw_ggu_efma.v
-rtl/ggu/bw_ggu_f16_fix.v
-rtl/ggu/bw_ggu_f32_q44.v
-rtl/ggu/bw_ggu_rnd44.v
+rtl/ggu/bw_ggu_f32_fix.v
+rtl/ggu/bw_ggu_rnd_fix.v
 rtl/ggu/bw_ggu_backproj.v
 rtl/ggu/bw_ggu_extrinsic.v
 rtl/ggu/bw_ggu_quat.v
-rtl/ggu/bw_ggu_div.v
+rtl/ggu/bw_ggu_norm.v
+rtl/ggu/bw_ggu_local.v
 rtl/ggu/bw_ggu_rot.v
 rtl/ggu/bw_ggu_cov.v
 rtl/ggu/bw_ggu_wigner_rom.v

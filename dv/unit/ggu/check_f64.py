@@ -141,7 +141,8 @@ def main():
                 failed += 1
                 print(f"FAIL recurrence band {l} disagrees with sampled rotation")
 
-    worst_pos = worst_sh = 0.0
+    worst_pos = worst_sh = worst_near = 0.0
+    near_zero = 0
     for index, (job_index, item) in enumerate(items):
         if index not in results:
             failed += 1
@@ -162,8 +163,15 @@ def main():
         cam = np.array([(x + 0.5 - f32(job("BW_JOB_REF_CX"))) * f32(job("BW_JOB_REF_INV_FX")) * depth,
                         (y + 0.5 - f32(job("BW_JOB_REF_CY"))) * f32(job("BW_JOB_REF_INV_FY")) * depth,
                         depth])
-        want = rot @ cam + trans
         got = np.array([f32((rec >> (32 * k)) & 0xFFFFFFFF) for k in range(3)])
+        if not np.isfinite(depth):
+            if np.all(np.isnan(got)):
+                passed += 1
+            else:
+                failed += 1
+                print(f"FAIL item {index} depth {depth} gives position {got}")
+            continue
+        want = rot @ cam + trans
         error = np.abs(got - want).max() / np.linalg.norm(want)
         worst_pos = max(worst_pos, error)
         if error <= POS_REL:
@@ -195,6 +203,9 @@ def main():
                         continue
                     ulps = abs(value - ref) / ulp16(ref)
                     worst_sh = max(worst_sh, ulps)
+                    if abs(ref) < 2.0 ** -14 and np.abs(column).max() <= 256.0:
+                        near_zero += 1
+                        worst_near = max(worst_near, ulps)
                     if ulps <= SH_ULPS:
                         passed += 1
                     else:
@@ -202,6 +213,8 @@ def main():
                         if failed < 20:
                             print(f"FAIL item {index} SH {j}: {value} against {ref} ({ulps:.2f} ulp)")
     print(f"worst position error {worst_pos:.3g} relative, worst SH error {worst_sh:.2f} ulp")
+    print(f"worst SH error {worst_near:.2f} ulp on {near_zero} results below 2^-14 "
+          "with coefficients up to 2^8")
     print(f"check_f64: {passed} passed, {failed} failed")
     sys.exit(1 if failed else 0)
 

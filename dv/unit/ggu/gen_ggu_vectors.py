@@ -94,6 +94,51 @@ def random_row(rng, sh_scale=1.0):
     return row
 
 
+def near_zero_row(rng, quat, job, degree):
+    """A row whose rotated band holds results near zero: for each colour one
+    output of the band is cancelled by a search over two coefficients."""
+    import check_f64  # noqa: E402
+
+    row = random_row(rng)
+    row[0:4] = [f16(v) for v in quat]
+    exact = [float(np.float16(v)) for v in quat]
+    view = np.array([np.float32(np.array(v, dtype=np.uint32).view(np.float32))
+                     for v in job.cam["rot"]], dtype=np.float64).reshape(3, 3)
+    r = view @ Rotation.from_quat(exact[1:] + exact[:1]).as_matrix()
+    d = {1: check_f64.band1(r)}
+    for l in (2, 3):
+        d[l] = check_f64.next_band(l, d[1], d[l - 1])
+    l = degree
+    side = 2 * l + 1
+    for colour in range(3):
+        m = int(rng.integers(-l, l + 1))
+        line = np.array([(-1) ** ((m + n) & 1) * d[l][(m, n)]
+                         for n in range(-l, l + 1)])
+        top = 2.0 ** rng.uniform(4, 8)
+        coeff = np.array([float(np.float16(v))
+                          for v in rng.uniform(-top, top, side)])
+        order = np.argsort(-np.abs(line))
+        first, second = int(order[0]), int(order[1])
+        if abs(line[second]) < 1e-6:
+            # the row is one coefficient: make it tiny and the others large
+            coeff[first] = float(np.float16(rng.uniform(-1, 1) * 2.0 ** -20))
+        else:
+            rest = line @ coeff - line[first] * coeff[first] - line[second] * coeff[second]
+            step = 2.0 ** (np.floor(np.log2(top)) - 10)
+            grid = (np.arange(1024, 2048) * step).astype(np.float16).astype(np.float64)
+            grid *= rng.choice([-1.0, 1.0])
+            with np.errstate(over="ignore"):
+                other = (-(rest + line[first] * grid) / line[second]).astype(np.float16)
+            other = other.astype(np.float64)
+            left = np.abs(rest + line[first] * grid + line[second] * other)
+            left[~np.isfinite(other) | (np.abs(other) > 256.0)] = np.inf
+            pick = int(np.argmin(left))
+            coeff[first], coeff[second] = grid[pick], other[pick]
+        for n in range(side):
+            row[8 + 3 * (l * l + n) + colour] = f16(coeff[n])
+    return row
+
+
 def pack_item(x, y, depth, pix, row):
     row_bits = 0
     for k, value in enumerate(row):
@@ -154,6 +199,35 @@ def directed_sets(rng, has_sh23):
             row[0:4] = list(quat)
             items.append((3, 4, f32(2.0), row))
         sets.append(("degenerate", job, items))
+
+    # squared norm exactly at the threshold, and one ulp above it
+    for quat in ((2.0 ** -6, 0.0, 0.0, 0.0), (0.01, -0.02, 0.003, 0.0071)):
+        bits = [f16(v) for v in quat]
+        norm = sum(ggu_ref.f16_int(b) ** 2 for b in bits)
+        at = ggu_ref.rnd32(ggu_ref.Fraction(norm, 1 << 48))
+        for thresh in (at, at - 1):
+            job = Job(rng, thresh=thresh)
+            row = random_row(rng)
+            row[0:4] = bits
+            sets.append(("threshold", job, [(9, 9, f32(1.5), row)]))
+
+    # depth not finite
+    job = Job(rng)
+    sets.append(("depth", job, [(1, 2, depth, random_row(rng))
+                                for depth in (0x7FC00000, 0x7F800000,
+                                              0xFF800000)]))
+
+    # SH results near zero with coefficients up to 2^8
+    eighth = 0.5 * np.pi / 8
+    for quat in ((1.312, -0.446, -1.087, 0.9707),
+                 (np.cos(eighth), 0.0, 0.0, np.sin(eighth)),
+                 (np.cos(np.pi / 4), np.sin(np.pi / 4), 0.0, 0.0),
+                 (0.5, 0.5, 0.5, 0.5)):
+        for view in (np.eye(3), None):
+            job = Job(rng, rot=view)
+            items = [(4, 4, f32(1.0), near_zero_row(rng, quat, job, degree))
+                     for degree in (1, 2, 3) for _ in range(2)]
+            sets.append(("near-zero", job, items))
 
     # degrees 0 to 2 and large coefficients
     for degree in (0, 1, 2):

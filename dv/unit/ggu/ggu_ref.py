@@ -2,10 +2,20 @@
 
 from fractions import Fraction
 import math
+import os
+import sys
 
-Q_FRAC = 44
-Q_MAX = (1 << 47) - 1
-Q_MIN = -(1 << 47)
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)),
+                                "..", "common"))
+import fp_ref  # noqa: E402
+
+F = 36
+R_FRAC = F + 3
+D2_FRAC = F + 2
+D3_FRAC = F + 1
+K_FRAC = F + 3
+T_FRAC = F + 5
+D_FRAC = {1: R_FRAC, 2: D2_FRAC, 3: D3_FRAC}
 NAN32 = 0x7FC00000
 NAN16 = 0x7E00
 
@@ -107,36 +117,35 @@ def rnd16(value):
     return round_ieee(value, 10, 5)
 
 
-def rnd44(value):
-    """Round a Fraction to Q44, ties away from zero, saturating."""
-    scaled = value * (1 << Q_FRAC)
-    mag = abs(scaled)
-    n = (mag + Fraction(1, 2)).__floor__()
+def rnd_fix(value, frac):
+    """Round a Fraction to frac fraction bits, ties away from zero, and
+    saturate to [-2, 2)."""
+    scaled = value * (1 << frac)
+    n = (abs(scaled) + Fraction(1, 2)).__floor__()
     n = -n if scaled < 0 else n
-    return max(Q_MIN, min(Q_MAX, n))
+    return max(-(2 << frac), min((2 << frac) - 1, n))
 
 
-def rnd44_int(value, frac):
-    """rnd44 of an integer count of 2^-frac."""
-    shift = frac - Q_FRAC
-    mag = abs(value)
-    n = (mag + (1 << (shift - 1))) >> shift
+def rnd_int(value, have, frac):
+    """rnd_fix of an integer count of 2^-have."""
+    shift = have - frac
+    n = (abs(value) + (1 << (shift - 1))) >> shift
     n = -n if value < 0 else n
-    return max(Q_MIN, min(Q_MAX, n))
+    return max(-(2 << frac), min((2 << frac) - 1, n))
 
 
-def sqrt_q44(num, den):
-    """rnd44 of sqrt(num / den), num / den >= 0."""
-    twice = math.isqrt((4 * num << (2 * Q_FRAC)) // den)
+def sqrt_fix(num, den, frac):
+    """rnd_fix of sqrt(num / den), num / den >= 0."""
+    twice = math.isqrt((4 * num << (2 * frac)) // den)
     return (twice + 1) // 2
 
 
-def f32_to_q44(bits):
+def f32_to_fix(bits, frac):
     if f32_is_nan(bits):
         return 0
     if f32_is_inf(bits):
-        return Q_MIN if bits >> 31 else Q_MAX
-    return rnd44(f32_value(bits))
+        return -(2 << frac) if bits >> 31 else (2 << frac) - 1
+    return rnd_fix(f32_value(bits), frac)
 
 
 # POSITION
@@ -176,17 +185,30 @@ def f32_le(a_bits, b_bits):
     return a <= f32_value(b_bits)
 
 
+def reciprocal(n):
+    """Norm n (count of 2^-48, positive) to (shift s, N, rho), where
+    N / 2^47 is n / 2^s truncated and rho / 2^47 approximates 2^47 / N."""
+    s = n.bit_length() - 1
+    big_n = n << (47 - s) if s <= 47 else n >> (s - 47)
+    seed = fp_ref.recip(0x3F800000 | ((big_n >> 24) & 0x7FFFFF))
+    y0 = 1 << 24 if seed == 0x3F800000 else (1 << 23) | (seed & 0x7FFFFF)
+    product = big_n * y0
+    step = ((1 << 72) - product) >> 24
+    rho = (y0 * step) >> 24
+    return s, big_n, rho
+
+
 def rotation(quat_bits, rot_bits, thresh_bits):
-    """Returns (R as 3x3 Q44 ints, degenerate flag)."""
+    """Returns (R as 3x3 ints at R_FRAC, degenerate flag)."""
     finite = all(f16_value(b) is not None for b in quat_bits)
     degenerate = not finite
     if finite:
         w, x, y, z = (f16_int(b) for b in quat_bits)
         n = w * w + x * x + y * y + z * z
-        if f32_le(rnd32(Fraction(n, 1 << 48)), thresh_bits):
+        if n == 0 or f32_le(rnd32(Fraction(n, 1 << 48)), thresh_bits):
             degenerate = True
     if degenerate:
-        b = [[(1 << Q_FRAC) if i == j else 0 for j in range(3)]
+        b = [[(1 << R_FRAC) if i == j else 0 for j in range(3)]
              for i in range(3)]
     else:
         q = [[w * w + x * x - y * y - z * z, 2 * (x * y - w * z),
@@ -195,13 +217,19 @@ def rotation(quat_bits, rot_bits, thresh_bits):
               2 * (y * z - w * x)],
              [2 * (x * z - w * y), 2 * (y * z + w * x),
               w * w - x * x - y * y + z * z]]
-        b = [[rnd44(Fraction(q[i][j], n)) for j in range(3)]
-             for i in range(3)]
-    g = [[f32_to_q44(rot_bits[3 * i + j]) for j in range(3)]
+        s, _, rho = reciprocal(n)
+        b = [[rnd_int(scaled_form(q[i][j], s) * rho, 94, R_FRAC)
+              for j in range(3)] for i in range(3)]
+    g = [[f32_to_fix(rot_bits[3 * i + j], R_FRAC) for j in range(3)]
          for i in range(3)]
-    r = [[rnd44_int(sum(g[i][k] * b[k][j] for k in range(3)), 88)
-          for j in range(3)] for i in range(3)]
+    r = [[rnd_int(sum(g[i][k] * b[k][j] for k in range(3)), 2 * R_FRAC,
+                  R_FRAC) for j in range(3)] for i in range(3)]
     return r, degenerate
+
+
+def scaled_form(form, s):
+    """Quadratic form at the scale of N, floor of the shifted value."""
+    return form << (47 - s) if s <= 47 else form >> (s - 47)
 
 
 # COVARIANCE
@@ -212,7 +240,7 @@ def covariance(r, scale_bits):
     s2 = [f16_value(b) ** 2 for b in scale_bits]
     out = []
     for i, j in ((0, 0), (0, 1), (0, 2), (1, 1), (1, 2), (2, 2)):
-        total = sum(Fraction(r[i][k] * r[j][k], 1 << 88) * s2[k]
+        total = sum(Fraction(r[i][k] * r[j][k], 1 << (2 * R_FRAC)) * s2[k]
                     for k in range(3))
         out.append(rnd32(total))
     return out
@@ -229,8 +257,10 @@ def band1(r):
 
 
 def next_band(l, r1, prev):
-    """One band of the recurrence in Q44. Terms are kept as exact
-    products at 2^-132 and the entry is rounded once."""
+    """One band of the recurrence. U, V' and W' are exact sums of products,
+    each truncated to T_FRAC, and the entry is rounded once."""
+    have = K_FRAC + T_FRAC
+    drop = R_FRAC + D_FRAC[l - 1] - T_FRAC
 
     def p_terms(i, a, b):
         if abs(b) < l:
@@ -240,7 +270,8 @@ def next_band(l, r1, prev):
         return [(1, (i, 1), (a, 1 - l)), (1, (i, -1), (a, l - 1))]
 
     def value(terms):
-        return sum(sign * r1[ri] * prev[di] for sign, ri, di in terms)
+        exact = sum(sign * r1[ri] * prev[di] for sign, ri, di in terms)
+        return exact >> drop
 
     out = {}
     for m in range(-l, l + 1):
@@ -252,12 +283,12 @@ def next_band(l, r1, prev):
             w_num = (l - abs(m) - 1) * (l - abs(m))
             total = 0
             if u_num:
-                total += sqrt_q44(u_num, den) * value(p_terms(0, m, n))
+                total += sqrt_fix(u_num, den, K_FRAC) * value(p_terms(0, m, n))
             if v_num:
                 if abs(m) == 1:
-                    k_v = sqrt_q44(2 * v_num, 4 * den)
+                    k_v = sqrt_fix(2 * v_num, 4 * den, K_FRAC)
                 else:
-                    k_v = sqrt_q44(v_num, 4 * den)
+                    k_v = sqrt_fix(v_num, 4 * den, K_FRAC)
                 if delta:
                     k_v = -k_v
                 if m == 0:
@@ -273,14 +304,14 @@ def next_band(l, r1, prev):
                     terms = p_terms(1, m + 1, n) + p_terms(-1, -m - 1, n)
                 total += k_v * value(terms)
             if w_num and not delta:
-                k_w = -sqrt_q44(w_num, 4 * den)
+                k_w = -sqrt_fix(w_num, 4 * den, K_FRAC)
                 if m > 0:
                     terms = p_terms(1, m + 1, n) + p_terms(-1, -m - 1, n)
                 else:
                     terms = p_terms(1, m - 1, n) + [
                         (-s, ri, di) for s, ri, di in p_terms(-1, 1 - m, n)]
                 total += k_w * value(terms)
-            out[(m, n)] = rnd44_int(total, 132)
+            out[(m, n)] = rnd_int(total, have, D_FRAC[l])
     return out
 
 
@@ -313,7 +344,7 @@ def rotate_sh(sh_bits, r, degree, has_sh23=True):
                 total = sum((-1) ** ((m + n) & 1) * d[l][(m, n)]
                             * f16_int(coeffs[n + l])
                             for n in range(-l, l + 1))
-                out[j] = rnd16(Fraction(total, 1 << 68))
+                out[j] = rnd16(Fraction(total, 1 << (D_FRAC[l] + 24)))
     return out
 
 

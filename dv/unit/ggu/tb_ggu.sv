@@ -16,6 +16,12 @@ module tb_ggu;
   integer passed = 0;
   integer failed = 0;
   integer ready_pct = 100;
+  bit     perf_mode = 0;
+  integer cycle = 0;
+  integer first_out = -1;
+  integer last_out = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
 
   // STIMULUS FILE
   reg [2585:0] cfgs[0:MAX_JOBS-1];
@@ -103,6 +109,20 @@ module tb_ggu;
       .perf_gauss   (perf_gauss)
   );
 
+  // WATCHDOG
+  // A unit that stops taking items or giving results ends the run as a failure.
+  integer quiet = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n || (gin_valid && gin_ready) || (gout_valid && gout_ready)) quiet <= 0;
+    else quiet <= quiet + 1;
+    if (quiet == 5000) begin
+      $display("FAIL no progress for 5000 cycles");
+      $display("tb_ggu: %0d passed, %0d failed", passed, failed + 1);
+      $finish;
+    end
+  end
+
   // SCRATCHPAD MODEL
   reg [511:0] spm[0:8191];
   reg [RD_LAT-1:0] rd_valid_pipe = '0;
@@ -135,7 +155,11 @@ module tb_ggu;
 
   always @(posedge clk) begin
     if (rst_n && gout_valid && gout_ready) begin
-      if (!checking) begin
+      if (first_out < 0) first_out = cycle;
+      last_out = cycle;
+      if (perf_mode) begin
+        // the rate run repeats one item and checks only the count
+      end else if (!checking) begin
         stray = stray + 1;
       end else if ({gout_fault, gout_pix, gout_rec} !== expect_rec[expected_next]) begin
         failed = failed + 1;
@@ -166,6 +190,24 @@ module tb_ggu;
     end
   endtask
 
+  // Rate runs hold gin_valid high and present the next item right after each
+  // acceptance.
+  task automatic stream(input integer index);
+    reg [ITEM_W-1:0] item;
+    reg [12:0] row;
+    begin
+      item = items[index];
+      row = 13'h0100 + 13'(2 * (index % 1024));
+      spm[row] = item[67+:512];
+      spm[row+1] = item[579+:512];
+      @(negedge clk);
+      gin_item  = {item[50+:17], row, item[18+:32], item[9+:9], item[0+:9]};
+      gin_valid = 1'b1;
+      @(posedge clk);
+      while (!gin_ready) @(posedge clk);
+    end
+  endtask
+
   integer sent;
   integer job;
   integer seed;
@@ -177,6 +219,7 @@ module tb_ggu;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     if (!$value$plusargs("ready=%d", ready_pct)) ready_pct = 100;
+    perf_mode = $test$plusargs("perf");
     load(path);
     job_cfg  = cfgs[0];
     gin_item = '0;
@@ -188,8 +231,13 @@ module tb_ggu;
       job_cfg = cfgs[job];
       repeat (3) @(posedge clk);
       while (sent < count && item_job[sent] == job) begin
-        send(sent);
+        if (perf_mode) stream(sent);
+        else send(sent);
         sent = sent + 1;
+      end
+      if (perf_mode) begin
+        @(negedge clk);
+        gin_valid = 1'b0;
       end
 
       // abort in mid-traffic after the second job, then resume cleanly
@@ -243,6 +291,17 @@ module tb_ggu;
     if (!idle) begin
       failed = failed + 1;
       $display("FAIL not idle at the end");
+    end
+    if (perf_mode) begin
+      $display(
+          "ggu-port-rate: %0d Gaussians in %0d cycles from first to last result, %0.3f per cycle",
+          expected_next, last_out - first_out + 1, (expected_next - 1.0) / (last_out - first_out));
+      if ((expected_next - 1.0) / (last_out - first_out) < 1.8) begin
+        $display("FAIL rate at the unit ports below 1.8 Gaussians per cycle");
+        failed = failed + 1;
+      end else begin
+        passed = passed + 1;
+      end
     end
     $display("tb_ggu: %0d passed, %0d failed", passed, failed);
     $finish;

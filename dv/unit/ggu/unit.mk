@@ -8,10 +8,12 @@ GGU_PY := dv/unit/ggu/ggu_ref.py dv/unit/ggu/gen_ggu_vectors.py
 .PHONY: test-ggu perf-ggu
 
 $(GGU_DIR)/core/tb: $(GGU_RTL) dv/unit/ggu/tb_ggu_core.sv
+	mkdir -p $(GGU_DIR)
 	verilator $(VL_FLAGS) -Mdir $(GGU_DIR)/core -GPIPES=4 $(GGU_SRC) \
 	  dv/unit/ggu/tb_ggu_core.sv --top-module tb_ggu_core -o tb > $(GGU_DIR)/core.log 2>&1
 
 $(GGU_DIR)/unit/tb: $(GGU_RTL) dv/unit/ggu/tb_ggu.sv dv/sva/bw_ggu_chk.sv
+	mkdir -p $(GGU_DIR)
 	verilator $(VL_FLAGS) -Mdir $(GGU_DIR)/unit -GPIPES=2 $(GGU_SRC) \
 	  dv/unit/ggu/tb_ggu.sv dv/sva/bw_ggu_chk.sv --top-module tb_ggu -o tb > $(GGU_DIR)/unit.log 2>&1
 
@@ -46,13 +48,21 @@ test-ggu: $(GGU_DIR)/vectors.txt $(GGU_DIR)/minimal.txt $(GGU_DIR)/core/tb $(GGU
 	  END {if (n != 9) f++; printf "test-ggu: %d passed, %d failed\n", p, f; exit (f > 0 || status != 0)}' \
 	  $(GGU_DIR)/results.txt
 
-# The rate is measured on the full 32-pipeline core in the simulator,
-# which builds it in seconds where the Verilator build of 32 pipelines takes
-# about twenty minutes.
+# The rate is measured with 32 pipelines in the simulator, which builds them in
+# seconds where the Verilator build takes about twenty minutes: once at the
+# core fed directly and once at the unit's own ports behind the scratchpad model.
 perf-ggu: | venv
 	mkdir -p $(GGU_DIR)
 	$(PY) dv/unit/ggu/gen_ggu_vectors.py --seed 9 --perf 4000 --out $(GGU_DIR)/perf.txt
-	@set -o pipefail; $(call sim_run,$(GGU_SRC) -Irtl/include dv/unit/ggu/tb_ggu_core.sv \
-	  +vectors=$(GGU_DIR)/perf.txt +perf,tb_ggu_core,1) 2>&1 | grep -E "FAIL|rate|passed|ERROR" | \
-	  awk '{print} /: [0-9]+ passed, [0-9]+ failed/ {p = $$(NF-3); f = $$(NF-1)} /^ERROR/ {f++} \
-	  END {printf "perf-ggu: %d passed, %d failed\n", p, f; exit (f > 0 || p == 0)}'
+	@set -o pipefail; rm -f $(GGU_DIR)/perf.log; \
+	$(call sim_run,$(GGU_SRC) -Irtl/include dv/unit/ggu/tb_ggu_core.sv \
+	  +vectors=$(GGU_DIR)/perf.txt +perf,tb_ggu_core,1) 2>&1 | tee -a $(GGU_DIR)/perf.log | grep -E "FAIL|rate|passed|ERROR"; \
+	$(call sim_run,$(GGU_SRC) -Irtl/include dv/unit/ggu/tb_ggu.sv dv/sva/bw_ggu_chk.sv -GPIPES=32 \
+	  +vectors=$(GGU_DIR)/perf.txt +perf,tb_ggu,1) 2>&1 | tee -a $(GGU_DIR)/perf.log | grep -E "FAIL|rate|passed|ERROR"; \
+	awk '/: [0-9]+ passed, [0-9]+ failed/ {p += $$(NF-3); f += $$(NF-1); n++} /^ERROR/ {f++} \
+	  END {if (n != 2) f++; printf "perf-ggu: %d passed, %d failed\n", p, f; exit (f > 0 || p == 0)}' $(GGU_DIR)/perf.log
+
+# One conversion pipeline on its own, with the constraints of the full build
+.PHONY: synth-ggu-pipe
+synth-ggu-pipe:
+	$(call synth_run,rtl/common/common.f rtl/ggu/ggu.f,bw_ggu_pipe,,$(BUILD)/syn/ggu_pipe,syn/bw_top.sdc,include=rtl/include)

@@ -44,15 +44,18 @@ system-memory fields are ignored.
    * - Bits
      - Field
      - Meaning
-   * - instr 103:102
-     - ``MODE``
-     - 0 FP16, 1 INT8, 2 deconvolution (reserved), 3 reserved
+   * - instr 102
+     - ``INT8``
+     - INT8 operands with INT32 accumulation, else FP16 with FP32
+   * - instr 103
+     - ``DECONV``
+     - transposed convolution at stride 2
    * - instr 106:104
      - ``KSIZE``
-     - kernel side, 1 to 7
+     - kernel side, 1 to 7 (2 to 4 with ``DECONV``)
    * - instr 107
      - ``STRIDE2``
-     - stride 2 when set, else stride 1
+     - stride 2 when set, else stride 1 (must be set with ``DECONV``)
    * - instr 109:108
      - ``PAD``
      - zero padding on every side, 0 to 3 pixels
@@ -71,7 +74,10 @@ system-memory fields are ignored.
    * - instr 121:118
      - ``RING``
      - input row ring: 0 none, ``n`` from 1 to 9 gives ``2^(n-1)`` rows
-   * - instr 127:122
+   * - instr 125:122
+     - ``WRING``
+     - weight ring: 0 none, ``n`` from 1 to 8 gives ``2^(n+3)`` words
+   * - instr 127:126
      - reserved
      - must be zero
    * - ext 79:72
@@ -111,24 +117,60 @@ so the program can stream rows through a ring of ``2^(RING-1)`` rows while
 earlier output rows are computed. The ``RA`` range must hold the whole ring.
 
 Output pixel ``(u, v)`` of the tile (``0 <= u < TW``, ``0 <= v < TH``) is map
-pixel ``(OX0 + u, OY0 + v)``. Tap ``(ky, kx)`` reads input pixel
+pixel ``(X, Y) = (OX0 + u, OY0 + v)``. In a convolution, tap ``(ky, kx)``
+reads input pixel
 
-  ``x = S (OX0 + u) + kx - P``, ``y = S (OY0 + v) + ky - P``
+  ``x = S X + kx - P``, ``y = S Y + ky - P``
 
 and a tap with ``x`` or ``y`` outside the map is padding. Padding is not read
 and takes part in the accumulation with activations equal to +0. Output word
 ``g`` of the pixel goes to ``W_BASE + (v TW + u) OW + g``.
 
-The weight word for tap ``t = ky K + kx``, input word ``s``, pair index ``c``
-(0 to 31) and output word ``g`` is at
+Without a weight ring, the weight word for tap ``t = ky K + kx``, input word
+``s``, pair index ``c`` (0 to 31) and output word ``g`` is at
 
   ``RB_BASE + ((t CW + s) 32 + c) OW + g``
+
+With a weight ring of ``R = 2^(WRING+3)`` words the weights are stored in the
+order in which the array finishes with them, output word outermost:
+
+  ``L = ((g K^2 + t) CW + s) 32 + c``, at ``RB_BASE + (L mod R)``
+
+The scale and bias words stay in the last ``4 OW`` words of ``RB``, so ``RB``
+must be at least ``R + 4 OW`` words long when ``SB`` is set and ``R`` words
+otherwise. The weight ring changes the address rule only. The scoreboard
+still sees the whole ``RB`` range as read by the CONV.
+
+Deconvolution
+^^^^^^^^^^^^^
+
+With ``DECONV`` set the CONV is a transposed convolution at stride 2: input
+pixel ``(x, y)`` spreads over output pixels ``(2x + kx - P, 2y + ky - P)``.
+We walk it from the output side, so no zero-inserted copy of the input is
+ever written. For output pixel ``(X, Y)`` the terms are the taps
+``t = ky K + kx`` in increasing order for which both ``X + P - kx`` and
+``Y + P - ky`` are even. Such a tap reads input pixel
+
+  ``x = (X + P - kx) / 2``, ``y = (Y + P - ky) / 2``
+
+which is padding (activations +0, no read) when it lies outside the map. Taps
+of the other parity are not terms at all. Words, ring slots, weight addresses
+and the drain are those of a convolution. The output map is ``2 IW`` by
+``2 IH`` pixels, and the tile must lie inside it.
+
+The array takes one output row of one parity class ``(X mod 2, Y mod 2)`` at
+a time, so that every pass runs the same taps and the row's pixels lie two
+apart in ``W``. For ``K = 2`` a class has one tap, for ``K = 3`` one, two or
+four, and for ``K = 4`` four. A row holds at most ``ceil(TW / 2)`` pixels, so
+a deconvolution fills fewer rows of the array than a convolution of the same
+tile and runs at a lower utilization.
 
 GEMM fields
 ^^^^^^^^^^^
 
 GEMM computes ``C = A B`` with ``A`` of ``M x K``, ``B`` of ``K x N`` and
-``C`` of ``M x N``. It uses no parameter slot.
+``C`` of ``M x N``. Modes 0 to 2 use no parameter slot. Mode 3 is attention
+and must have ``XUSE`` set.
 
 .. list-table::
    :header-rows: 1
@@ -138,10 +180,10 @@ GEMM computes ``C = A B`` with ``A`` of ``M x K``, ``B`` of ``K x N`` and
      - Meaning
    * - instr 103:102
      - ``MODE``
-     - 0 plain, 1 A transposed, 2 B transposed, 3 attention (reserved)
+     - 0 plain, 1 A transposed, 2 B transposed, 3 attention
    * - instr 104
      - ``INT8``
-     - INT8 operands (plain mode only)
+     - INT8 operands with INT32 accumulation
    * - instr 105
      - ``SB``
      - apply per-channel scale and bias at drain
@@ -162,8 +204,9 @@ GEMM computes ``C = A B`` with ``A`` of ``M x K``, ``B`` of ``K x N`` and
      - must be zero
 
 With ``KWD = KW + 1``, ``NWD = NW + 1`` and ``MWD = ceil(M / 32)`` the
-elements are found as follows. Lane numbers are in 16-bit lanes, and in INT8
-mode the pair index of ``k`` is ``floor(k / 2)``.
+elements are found as follows. Lane numbers are in 16-bit lanes. In INT8 mode
+the pair index of ``k`` is ``p = floor(k / 2)``, and an INT8 lane holds the
+element of even ``k`` in its low byte and that of odd ``k`` in its high byte.
 
 .. list-table::
    :header-rows: 1
@@ -181,7 +224,7 @@ mode the pair index of ``k`` is ``floor(k / 2)``.
    * - ``A`` (``RA``)
      - A transposed
      - ``(m, k)``
-     - ``RA_BASE + k MWD + floor(m / 32)``
+     - ``RA_BASE + pair(k) MWD + floor(m / 32)``
      - ``m mod 32``
    * - ``B`` (``RB``)
      - plain, A transposed
@@ -191,17 +234,72 @@ mode the pair index of ``k`` is ``floor(k / 2)``.
    * - ``B`` (``RB``)
      - B transposed
      - ``(k, n)``
-     - ``RB_BASE + n KWD + floor(k / 32)``
-     - ``k mod 32``
+     - ``RB_BASE + n KWD + floor(k / 32)`` (INT8 ``k / 64``)
+     - ``k mod 32`` (INT8 byte ``k mod 64``)
    * - ``C`` (``W``)
      - all
      - ``(m, n)``
      - ``W_BASE + m NWD + floor(n / 32)``
      - ``n mod 32``
 
-In plain FP16 mode ``pair(k) = k``. Scale and bias follow the rule of the
-layouts above with ``OW = NWD``. A plain GEMM is exactly a CONV with
-``K = 1``, stride 1, no padding, no ring and a one-row map of ``M`` pixels.
+In FP16 mode ``pair(k) = k``, and in INT8 mode ``pair(k) = floor(k / 2)``.
+Scale and bias follow the rule of the layouts above with ``OW = NWD``. A plain
+GEMM is exactly a CONV with ``K = 1``, stride 1, no padding, no ring and a
+one-row map of ``M`` pixels.
+
+Attention
+^^^^^^^^^
+
+An attention layer runs as a scores GEMM, an ACTIVATION softmax on the vector
+unit, and a context GEMM. Each GEMM covers 1 to 8 heads in one operation. Head
+``h`` is an ordinary GEMM whose ``RA``, ``RB`` and ``W`` bases are moved by
+``h`` times the head strides, and every access is checked against the whole
+range of the operation. The attention fields are in the parameter slot:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - ext 0
+     - ``CTX``
+     - 0 scores, 1 context
+   * - ext 3:1
+     - ``HEADS``
+     - number of heads minus one
+   * - ext 9:4
+     - ``TAIL``
+     - elements in the last word of the sequence dimension, 0 for a full word
+   * - ext 22:10
+     - ``ASTR``
+     - words from one head to the next in ``RA``
+   * - ext 35:23
+     - ``BSTR``
+     - words from one head to the next in ``RB``
+   * - ext 48:36
+     - ``WSTR``
+     - words from one head to the next in ``W``
+   * - ext 127:49
+     - reserved
+     - must be zero
+
+Scores (``CTX`` 0) compute ``S = Q K^T`` per head with ``A = Q`` of
+``M x d`` in the plain layout and ``B = K^T`` in the B-transposed layout, so
+key ``n`` is word row ``n`` of ``RB``. The head dimension ``d`` is the ``K`` of
+the GEMM (``32 KWD``, or ``64 KWD`` in INT8). The sequence dimension is ``N``,
+of ``32 (NWD - 1) + TAIL`` keys (``32 NWD`` when ``TAIL`` is 0). Lanes of the
+last output word at or beyond the sequence length are not written. Every
+score is multiplied by ``1 / sqrt(d)`` in the drain, as given under
+arithmetic below.
+
+Context (``CTX`` 1) computes ``O = P V`` per head with both operands in the
+plain layout. The sequence dimension is ``K``, of ``32 (KWD - 1) + TAIL``
+elements (``64 (KWD - 1) + TAIL`` in INT8). Terms at or beyond the sequence
+length are not part of the sum, whatever the memory holds there. ``N`` is the
+head dimension.
+
+A ``TAIL`` of 32 or more in FP16 mode is illegal.
 
 Arithmetic
 ^^^^^^^^^^
@@ -217,17 +315,21 @@ order:
 
 * CONV: taps ``t = ky K + kx`` in increasing order (``ky`` outer), and within
   a tap input channels in increasing order. Padding taps are included with
-  ``a = +0``.
-* GEMM: ``k`` in increasing order.
+  ``a = +0``. In a deconvolution the taps are those listed above.
+* GEMM: ``k`` in increasing order, up to the sequence length in a context
+  GEMM.
 
 A NumPy float32 model reproduces this with one ``float32`` add per term over
-whole arrays of outputs. In INT8 mode the products are summed in a 32-bit
-two's complement accumulator that wraps, so the order does not matter, and
-the result is converted to FP32 with round to nearest even.
+whole arrays of outputs. In INT8 mode, in every mode and transpose, the
+products are summed in a 32-bit two's complement accumulator that wraps, so
+the order does not matter, and the result is converted to FP32 with round to
+nearest even.
 
 The drain turns the accumulator ``v`` of output channel ``n`` into the FP16
 output:
 
+#. In a scores GEMM, ``v = round32(v sigma_d)``, where ``sigma_d`` is the
+   FP32 constant of the arithmetic section "Attention scale".
 #. When ``SB`` is set, ``v = round32(round32(v scale_n) + bias_n)``, two
    roundings.
 #. When ``RELU`` is set, a negative ``v`` or -0 becomes +0. A NaN stays NaN.
@@ -249,13 +351,12 @@ Illegal encodings
 The MAC array checks these fields and retires the operation with the
 illegal-instruction fault and no access:
 
-* CONV: ``MODE`` 2 or 3, ``KSIZE`` 0, ``RING`` above 9, ``XUSE`` clear, or a
-  nonzero reserved field (instr 127:122, ext 127:120);
-* GEMM: ``MODE`` 3, ``INT8`` with a transposed mode, or bit 127 set.
-
-Deconvolution and the attention modes of GEMM are reserved in this version.
-An attention layer is programmed as GEMM with B transposed for the scores,
-ACTIVATION softmax, and a plain GEMM for the weighted sum.
+* CONV: ``KSIZE`` 0, ``RING`` above 9, ``WRING`` above 8, ``XUSE`` clear, or
+  a nonzero reserved field (instr 127:126, ext 127:120);
+* CONV with ``DECONV``: ``STRIDE2`` clear, or ``KSIZE`` other than 2, 3 or 4;
+* GEMM: bit 127 set;
+* attention GEMM: ``XUSE`` clear, a nonzero reserved slot field, or a
+  ``TAIL`` of 32 or more in FP16 mode.
 
 Array and timing
 ^^^^^^^^^^^^^^^^
@@ -265,15 +366,54 @@ in the layout build). Row ``i`` of the array holds output pixels and column
 ``j`` holds an output channel. Because the FP32 add takes more than one cycle,
 every element interleaves four accumulations, so one pass of the array covers
 ``4 DIM`` consecutive output pixels (in tile raster order for CONV, in row
-order for GEMM) and ``DIM`` output channels of one output word. A pass takes
-``128 K^2 CW`` array cycles for a CONV and ``128 KWD`` for a GEMM. Passes
-loop over output channel groups outermost, then over pixel blocks. When
-``DIM`` is less than 32, an output word is written in ``32 / DIM`` parts with
-byte strobes.
+order for GEMM) and ``DIM`` output channels of one output word. A *group* is
+the 128 array cycles that take one input word of one tap through the array
+(32 pair indices times four slots). A pass takes ``K^2 CW`` groups for a CONV
+and ``KWD`` for a GEMM. Passes loop over output channel groups outermost,
+then over pixel blocks. When ``DIM`` is less than 32, an output word is
+written in ``32 / DIM`` parts with byte strobes. The heads of an attention
+GEMM and the rows of a deconvolution run one after another, each as its own
+sequence of passes.
 
-* Activations are read on the ``spma`` lane, one word per array cycle at most.
-* Weights, scale and bias are read, and outputs written, on the ``spmb`` lane.
-* Weights are double buffered per input word, and each finished pass drains
-  while the next one runs.
+Both operand buffers are RAMs with two banks that alternate by group, so one
+bank is read by the array while the other is filled:
+
+* The activation buffer holds, at each address, one pair index of ``DIM``
+  pixels, and all rows read the same address in a cycle. Scratchpad words are
+  pixel-major, so the fill turns ``DIM`` pixel words into 32 buffer words
+  through a transpose of skewed banks. A-transposed words need no transpose.
+* The weight buffer holds one pair index of ``DIM`` output channels at each
+  address and is read once every four cycles. B-transposed words go through
+  the same transpose.
+
+Activations are read on the ``spma`` lane. Weights, scale and bias are read,
+and outputs written, on the ``spmb`` lane. The lanes must sustain these rates
+for the array to stay busy:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lane
+     - Traffic
+     - Words per group (128 array cycles)
+   * - ``spma``
+     - activation words (CONV, plain GEMM)
+     - ``4 DIM``
+   * - ``spma``
+     - activation words (A transposed)
+     - 128, each word read ``32 / DIM`` times when ``DIM`` is below 32
+   * - ``spmb``
+     - weight words (CONV, plain and A-transposed GEMM)
+     - 32
+   * - ``spmb``
+     - weight words (B transposed)
+     - ``DIM``
+   * - ``spmb``
+     - scale and bias reads, output writes
+     - 4 and ``4 DIM`` per pass
+
+At ``DIM`` 32 the activation lane must therefore deliver one word in every
+array cycle, and the weight lane a little over one in four, output writes
+included, on a 3x3 layer with ``CW`` of 4.
 
 Timing does not change any result. The order of the writes to ``W`` is free.

@@ -24,7 +24,9 @@ module bw_mx_chk (
     input logic        a_queue_push,
     input logic        a_queue_room,
     input logic        b_queue_push,
-    input logic        b_queue_room
+    input logic        b_queue_room,
+    input logic        a_x_overrun,
+    input logic        b_x_overrun
 );
 
   // LANE HANDSHAKES
@@ -65,6 +67,12 @@ module bw_mx_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
     b_wr_valid && in_group |-> b_wr_half != read_half);
 
+  // A transpose buffer is written again no earlier than the last cycle of its readout.
+  a_a_xpose_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !a_x_overrun);
+  a_b_xpose_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !b_x_overrun);
+
   // REQUEST QUEUES
   a_aq_room :
   assert property (@(posedge clk) disable iff (!rst_n) a_queue_push |-> a_queue_room);
@@ -99,10 +107,14 @@ bind bw_mx bw_mx_chk u_chk (
     .a_wr_half(a_wr_half),
     .b_wr_valid(b_wr_valid),
     .b_wr_half(b_wr_half),
-    .in_group(in_group),
+    .in_group(step),
     .read_half(group_m[0]),
     .a_queue_push(u_afetch.ag_valid),
     .a_queue_room(u_afetch.u_queue.in_ready),
     .b_queue_push(u_bfetch.ag_valid),
-    .b_queue_room(u_bfetch.u_queue.in_ready)
+    .b_queue_room(u_bfetch.u_queue.in_ready),
+    .a_x_overrun(u_afetch.u_xpose.in_valid && u_afetch.u_xpose.ready[u_afetch.u_xpose.wr_buf] &&
+                 !(u_afetch.u_xpose.rd_end && (u_afetch.u_xpose.rd_buf == u_afetch.u_xpose.wr_buf))),
+    .b_x_overrun(u_bfetch.u_xpose.in_valid && u_bfetch.u_xpose.ready[u_bfetch.u_xpose.wr_buf] &&
+                 !(u_bfetch.u_xpose.rd_end && (u_bfetch.u_xpose.rd_buf == u_bfetch.u_xpose.wr_buf)))
 );

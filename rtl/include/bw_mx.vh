@@ -3,7 +3,7 @@
 // verilator lint_off UNUSEDPARAM
 
 // CONV INSTRUCTION
-localparam BW_MX_C_MODE = 102;  // 2 bits: 0 FP16, 1 INT8
+localparam BW_MX_C_MODE = 102;  // 2 bits: INT8, deconvolution
 localparam BW_MX_C_KSIZE = 104;  // 3 bits
 localparam BW_MX_C_STRIDE2 = 107;
 localparam BW_MX_C_PAD = 108;  // 2 bits
@@ -12,7 +12,8 @@ localparam BW_MX_C_COUTW = 113;  // 3 bits
 localparam BW_MX_C_SB = 116;
 localparam BW_MX_C_RELU = 117;
 localparam BW_MX_C_RING = 118;  // 4 bits
-localparam BW_MX_C_RSVD = 122;  // 6 bits
+localparam BW_MX_C_WRING = 122;  // 4 bits
+localparam BW_MX_C_RSVD = 126;  // 2 bits
 localparam BW_MX_X_INW = 128 + 72;  // extension bits, in the 256-bit descriptor
 localparam BW_MX_X_INH = 128 + 80;
 localparam BW_MX_X_OX0 = 128 + 88;
@@ -30,6 +31,13 @@ localparam BW_MX_G_KW = 107;  // 4 bits
 localparam BW_MX_G_NW = 111;  // 4 bits
 localparam BW_MX_G_MM = 115;  // 12 bits
 localparam BW_MX_G_RSVD = 127;
+localparam BW_MX_A_CTX = 128 + 0;  // attention fields, in the parameter slot
+localparam BW_MX_A_HEADS = 128 + 1;  // 3 bits
+localparam BW_MX_A_TAIL = 128 + 4;  // 6 bits
+localparam BW_MX_A_ASTR = 128 + 10;  // 13 bits each
+localparam BW_MX_A_BSTR = 128 + 23;
+localparam BW_MX_A_WSTR = 128 + 36;
+localparam BW_MX_A_RSVD = 128 + 49;  // 79 bits
 
 // DECODED OPERATION BUS
 localparam BW_MX_F_GEMM = 0;
@@ -59,7 +67,18 @@ localparam BW_MX_F_RB_BASE = 141;
 localparam BW_MX_F_RB_LEN = 154;
 localparam BW_MX_F_W_BASE = 167;
 localparam BW_MX_F_W_LEN = 180;
-localparam BW_MX_CFG_W = 193;
+localparam BW_MX_F_WRING = 193;  // 4 bits
+localparam BW_MX_F_SCORE = 197;  // attention scores
+localparam BW_MX_F_CTX = 198;  // attention context
+localparam BW_MX_F_TAIL = 199;  // 6 bits, elements in the last word of the sequence
+localparam BW_MX_F_DC = 205;  // deconvolution, one output row of one parity class
+localparam BW_MX_F_XB = 206;  // 9 bits, input x of the row's first pixel at kernel column kx0
+localparam BW_MX_F_YB = 215;  // 9 bits, input y of the row at kernel row ky0
+localparam BW_MX_F_KXN = 224;  // 3 bits, kernel columns walked
+localparam BW_MX_F_KYN = 227;  // 3 bits, kernel rows walked
+localparam BW_MX_F_KX0 = 230;  // first kernel column of a deconvolution class
+localparam BW_MX_F_KY0 = 231;
+localparam BW_MX_CFG_W = 232;
 
 // ARRAY
 localparam BW_MX_SLOTS = 4;  // interleaved accumulations per element

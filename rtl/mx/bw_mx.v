@@ -71,13 +71,17 @@ module bw_mx #(
   input wire [BW_SPM_DW-1:0] spmb_rsp_data;
   output wire perf_active;
 
-  localparam [2:0] ST_IDLE = 3'd0;
-  localparam [2:0] ST_DECODE = 3'd1;
-  localparam [2:0] ST_SIZE = 3'd2;
-  localparam [2:0] ST_START = 3'd3;
-  localparam [2:0] ST_RUN = 3'd4;
-  localparam [2:0] ST_RETIRE = 3'd5;
-  localparam [2:0] ST_ABORT = 3'd6;
+  localparam [3:0] ST_IDLE = 4'd0;
+  localparam [3:0] ST_DECODE = 4'd1;
+  localparam [3:0] ST_SIZE = 4'd2;
+  localparam [3:0] ST_START = 4'd3;
+  localparam [3:0] ST_RUN = 4'd4;
+  localparam [3:0] ST_RETIRE = 4'd5;
+  localparam [3:0] ST_ABORT = 4'd6;
+  localparam [3:0] ST_HEAD = 4'd7;
+  localparam [3:0] ST_ROW = 4'd8;
+  localparam [3:0] ST_ROW_SET = 4'd9;
+  localparam [3:0] ST_ROW_WAIT = 4'd10;
 
   // ISSUE QUEUE
   reg q_valid;
@@ -85,7 +89,7 @@ module bw_mx #(
   reg [BW_TAG_W-1:0] q_tag;
   reg q_skip;
   reg alive;
-  reg [2:0] state;
+  reg [3:0] state;
   wire take = (state == ST_IDLE) && q_valid && !abort;
 
   assign op_ready = alive && !q_valid && !abort;
@@ -117,10 +121,14 @@ module bw_mx #(
   wire d_conv = (d[BW_I_OPC+:BW_OPC_W] == BW_OPC_CONV);
   wire [1:0] c_mode = d[BW_MX_C_MODE+:2];
   wire [1:0] g_mode = d[BW_MX_G_MODE+:2];
-  wire conv_bad = (c_mode[1]) || (d[BW_MX_C_KSIZE+:3] == 3'd0) || !d[BW_I_XUSE] ||
-      (d[BW_MX_C_RSVD+:6] != 6'd0) || (d[BW_MX_X_RSVD+:8] != 8'd0) ||
-      (d[BW_MX_C_RING+:4] > 4'd9);
-  wire gemm_bad = (g_mode == 2'd3) || (d[BW_MX_G_INT8] && (g_mode != 2'd0)) || d[BW_MX_G_RSVD];
+  wire deconv_bad = c_mode[1] && (!d[BW_MX_C_STRIDE2] || (d[BW_MX_C_KSIZE+:3] < 3'd2) ||
+      (d[BW_MX_C_KSIZE+:3] > 3'd4));
+  wire conv_bad = deconv_bad || (d[BW_MX_C_KSIZE+:3] == 3'd0) || !d[BW_I_XUSE] ||
+      (d[BW_MX_C_RSVD+:2] != 2'd0) || (d[BW_MX_X_RSVD+:8] != 8'd0) ||
+      (d[BW_MX_C_RING+:4] > 4'd9) || (d[BW_MX_C_WRING+:4] > 4'd8);
+  wire att_bad = !d[BW_I_XUSE] || (d[BW_MX_A_RSVD+:79] != 79'd0) ||
+      (!d[BW_MX_G_INT8] && (d[BW_MX_A_TAIL+:6] >= 6'd32));
+  wire gemm_bad = d[BW_MX_G_RSVD] || ((g_mode == 2'd3) && att_bad);
   wire d_illegal = d_conv ? conv_bad : (d_gemm ? gemm_bad : 1'b1);
 
   reg [BW_MX_CFG_W-1:0] cfg;
@@ -128,6 +136,11 @@ module bw_mx #(
   reg cur_skip;
   reg cur_illegal;
   reg [BW_TAG_W-1:0] cur_tag;
+  reg cur_fault;
+  reg [2:0] heads_left;
+  reg [BW_SPM_AW-1:0] a_stride;
+  reg [BW_SPM_AW-1:0] b_stride;
+  reg [BW_SPM_AW-1:0] w_stride;
 
   wire [8:0] cfg_tw = cfg[BW_MX_F_TW+:9];
   wire [2:0] cfg_k = cfg[BW_MX_F_K+:3];
@@ -137,8 +150,38 @@ module bw_mx #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire [19:0] npo_round = {3'd0, npo_now} + BLOCK_ROUND[19:0];  // low bits are the remainder
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [5:0] k_square = cfg_k * cfg_k;
+  wire [5:0] k_square = cfg[BW_MX_F_KXN+:3] * cfg[BW_MX_F_KYN+:3];
   wire [8:0] groups = k_square * cfg_cw;
+
+  // NEXT HEAD
+  // A head's ranges are what is left of the operation's ranges past its stride, so every access
+  // is still checked against the whole range. A base that runs off the scratchpad leaves an
+  // empty range.
+  wire [BW_SPM_AW:0] ra_next = {1'b0, cfg[BW_MX_F_RA_BASE+:BW_SPM_AW]} + {1'b0, a_stride};
+  wire [BW_SPM_AW:0] rb_next = {1'b0, cfg[BW_MX_F_RB_BASE+:BW_SPM_AW]} + {1'b0, b_stride};
+  wire [BW_SPM_AW:0] w_next = {1'b0, cfg[BW_MX_F_W_BASE+:BW_SPM_AW]} + {1'b0, w_stride};
+  wire [BW_SPM_AW-1:0] ra_len_now = cfg[BW_MX_F_RA_LEN+:BW_SPM_AW];
+  wire [BW_SPM_AW-1:0] rb_len_now = cfg[BW_MX_F_RB_LEN+:BW_SPM_AW];
+  wire [BW_SPM_AW-1:0] w_len_now = cfg[BW_MX_F_W_LEN+:BW_SPM_AW];
+  wire [BW_SPM_AW-1:0] ra_left = (ra_next[BW_SPM_AW] || (ra_len_now <= a_stride)) ?
+      {BW_SPM_AW{1'b0}} : ra_len_now - a_stride;
+  wire [BW_SPM_AW-1:0] rb_left = (rb_next[BW_SPM_AW] || (rb_len_now <= b_stride)) ?
+      {BW_SPM_AW{1'b0}} : rb_len_now - b_stride;
+  wire [BW_SPM_AW-1:0] w_left = (w_next[BW_SPM_AW] || (w_len_now <= w_stride)) ?
+      {BW_SPM_AW{1'b0}} : w_len_now - w_stride;
+
+  // DECONVOLUTION ROW FIELDS
+  wire sub_empty;
+  wire [8:0] sub_tw;
+  wire [8:0] sub_xb;
+  wire [8:0] sub_yb;
+  wire [2:0] sub_kxn;
+  wire [2:0] sub_kyn;
+  wire sub_kx0;
+  wire sub_ky0;
+  wire [8:0] sub_ng;
+  wire [BW_SPM_AW-1:0] sub_w_base;
+  wire [BW_SPM_AW-1:0] sub_w_len;
 
   always @(posedge clk) begin
     if (take) begin
@@ -153,23 +196,32 @@ module bw_mx #(
       if (d_gemm) begin
         cfg[BW_MX_F_INT8] <= d[BW_MX_G_INT8];
         cfg[BW_MX_F_AT] <= (g_mode == 2'd1);
-        cfg[BW_MX_F_BT] <= (g_mode == 2'd2);
+        cfg[BW_MX_F_BT] <= (g_mode == 2'd2) || ((g_mode == 2'd3) && !d[BW_MX_A_CTX]);
+        cfg[BW_MX_F_SCORE] <= (g_mode == 2'd3) && !d[BW_MX_A_CTX];
+        cfg[BW_MX_F_CTX] <= (g_mode == 2'd3) && d[BW_MX_A_CTX];
+        cfg[BW_MX_F_TAIL+:6] <= (g_mode == 2'd3) ? d[BW_MX_A_TAIL+:6] : 6'd0;
         cfg[BW_MX_F_SB] <= d[BW_MX_G_SB];
         cfg[BW_MX_F_RELU] <= d[BW_MX_G_RELU];
         cfg[BW_MX_F_K+:3] <= 3'd1;
+        cfg[BW_MX_F_KXN+:3] <= 3'd1;
+        cfg[BW_MX_F_KYN+:3] <= 3'd1;
         cfg[BW_MX_F_CW+:5] <= {1'b0, d[BW_MX_G_KW+:4]} + 5'd1;
         cfg[BW_MX_F_OW+:5] <= {1'b0, d[BW_MX_G_NW+:4]} + 5'd1;
         cfg[BW_MX_F_NPO+:17] <= {5'd0, d[BW_MX_G_MM+:12]} + 17'd1;
         cfg[BW_MX_F_MWD+:8] <= {1'b0, d[BW_MX_G_MM+5+:7]} + 8'd1;
         tile_h <= 9'd1;
       end else begin
-        cfg[BW_MX_F_INT8] <= (c_mode == 2'd1);
+        cfg[BW_MX_F_INT8] <= c_mode[0];
+        cfg[BW_MX_F_DC] <= c_mode[1];
+        cfg[BW_MX_F_KXN+:3] <= d[BW_MX_C_KSIZE+:3];
+        cfg[BW_MX_F_KYN+:3] <= d[BW_MX_C_KSIZE+:3];
         cfg[BW_MX_F_SB] <= d[BW_MX_C_SB];
         cfg[BW_MX_F_RELU] <= d[BW_MX_C_RELU];
         cfg[BW_MX_F_K+:3] <= d[BW_MX_C_KSIZE+:3];
         cfg[BW_MX_F_S2] <= d[BW_MX_C_STRIDE2];
         cfg[BW_MX_F_PAD+:2] <= d[BW_MX_C_PAD+:2];
         cfg[BW_MX_F_RING+:4] <= d[BW_MX_C_RING+:4];
+        cfg[BW_MX_F_WRING+:4] <= d[BW_MX_C_WRING+:4];
         cfg[BW_MX_F_CW+:5] <= {2'd0, d[BW_MX_C_CINW+:3]} + 5'd1;
         cfg[BW_MX_F_OW+:5] <= {2'd0, d[BW_MX_C_COUTW+:3]} + 5'd1;
         cfg[BW_MX_F_IW+:9] <= {1'b0, d[BW_MX_X_INW+:8]} + 9'd1;
@@ -184,8 +236,90 @@ module bw_mx #(
       cfg[BW_MX_F_NG+:9]   <= groups;
     end else if (state == ST_SIZE) begin
       cfg[BW_MX_F_NB+:12] <= npo_round[BLOCK_SHIFT+:12];
+    end else if (state == ST_ROW_SET) begin
+      cfg[BW_MX_F_TW+:9] <= sub_tw;
+      cfg[BW_MX_F_XB+:9] <= sub_xb;
+      cfg[BW_MX_F_YB+:9] <= sub_yb;
+      cfg[BW_MX_F_KXN+:3] <= sub_kxn;
+      cfg[BW_MX_F_KYN+:3] <= sub_kyn;
+      cfg[BW_MX_F_KX0] <= sub_kx0;
+      cfg[BW_MX_F_KY0] <= sub_ky0;
+      cfg[BW_MX_F_NPO+:17] <= {8'd0, sub_tw};
+      cfg[BW_MX_F_NG+:9] <= sub_ng;
+      cfg[BW_MX_F_W_BASE+:BW_SPM_AW] <= sub_w_base;
+      cfg[BW_MX_F_W_LEN+:BW_SPM_AW] <= sub_w_len;
+      tile_h <= 9'd1;
+    end else if (state == ST_HEAD) begin
+      cfg[BW_MX_F_RA_BASE+:BW_SPM_AW] <= ra_next[BW_SPM_AW-1:0];
+      cfg[BW_MX_F_RA_LEN+:BW_SPM_AW]  <= ra_left;
+      cfg[BW_MX_F_RB_BASE+:BW_SPM_AW] <= rb_next[BW_SPM_AW-1:0];
+      cfg[BW_MX_F_RB_LEN+:BW_SPM_AW]  <= rb_left;
+      cfg[BW_MX_F_W_BASE+:BW_SPM_AW]  <= w_next[BW_SPM_AW-1:0];
+      cfg[BW_MX_F_W_LEN+:BW_SPM_AW]   <= w_left;
     end
   end
+
+  always @(posedge clk) begin
+    if (take) begin
+      heads_left <= (d_gemm && (g_mode == 2'd3)) ? d[BW_MX_A_HEADS+:3] : 3'd0;
+      a_stride   <= d[BW_MX_A_ASTR+:BW_SPM_AW];
+      b_stride   <= d[BW_MX_A_BSTR+:BW_SPM_AW];
+      w_stride   <= d[BW_MX_A_WSTR+:BW_SPM_AW];
+    end else if (state == ST_HEAD) begin
+      heads_left <= heads_left - 3'd1;
+    end
+  end
+
+  // DECONVOLUTION ROWS
+  // A deconvolution runs one output row of one parity class at a time, so that every pass
+  // walks the same taps and the row's pixels sit at a fixed pitch in W.
+  reg [1:0] dc_parity;
+  reg [7:0] dc_row;
+  reg [7:0] dc_ox0;
+  reg [7:0] dc_oy0;
+  reg [8:0] dc_tw;
+  reg [8:0] dc_th;
+  reg [BW_SPM_AW-1:0] dc_w_base;
+  reg [BW_SPM_AW-1:0] dc_w_len;
+
+  always @(posedge clk) begin
+    if (take) begin
+      dc_ox0 <= d[BW_MX_X_OX0+:8];
+      dc_oy0 <= d[BW_MX_X_OY0+:8];
+      dc_tw <= {1'b0, d[BW_MX_X_OTW+:8]} + 9'd1;
+      dc_th <= {1'b0, d[BW_MX_X_OTH+:8]} + 9'd1;
+      dc_w_base <= d[BW_I_W_BASE+:BW_SPM_AW];
+      dc_w_len <= d[BW_I_W_LEN+:BW_SPM_AW];
+    end
+  end
+
+  bw_mx_dcsub u_dcsub (
+      .clk(clk),
+      .parity(dc_parity),
+      .row(dc_row),
+      .ox0(dc_ox0),
+      .oy0(dc_oy0),
+      .tw(dc_tw),
+      .th(dc_th),
+      .pad(cfg[BW_MX_F_PAD+:2]),
+      .ksize(cfg_k),
+      .cw(cfg_cw),
+      .ow(cfg[BW_MX_F_OW+:5]),
+      .w_base(dc_w_base),
+      .w_len(dc_w_len),
+      .load_row(state == ST_ROW),
+      .empty(sub_empty),
+      .sub_tw(sub_tw),
+      .sub_xb(sub_xb),
+      .sub_yb(sub_yb),
+      .sub_kxn(sub_kxn),
+      .sub_kyn(sub_kyn),
+      .sub_kx0(sub_kx0),
+      .sub_ky0(sub_ky0),
+      .sub_ng(sub_ng),
+      .sub_w_base(sub_w_base),
+      .sub_w_len(sub_w_len)
+  );
 
   // CONTROL
   wire afetch_busy;
@@ -206,6 +340,9 @@ module bw_mx #(
       cur_skip <= 1'b0;
       cur_illegal <= 1'b0;
       cur_tag <= {BW_TAG_W{1'b0}};
+      cur_fault <= 1'b0;
+      dc_parity <= 2'd0;
+      dc_row <= 8'd0;
       ret_valid <= 1'b0;
       ret_tag <= {BW_TAG_W{1'b0}};
       ret_fault <= {BW_FAULT_W{1'b0}};
@@ -221,12 +358,41 @@ module bw_mx #(
               cur_skip <= q_skip;
               cur_illegal <= d_illegal;
               cur_tag <= q_tag;
+              cur_fault <= 1'b0;
+              dc_parity <= 2'd0;
+              dc_row <= 8'd0;
             end
           end
-          ST_DECODE: state <= (cur_skip || cur_illegal) ? ST_RETIRE : ST_SIZE;
+          ST_DECODE: begin
+            if (cur_skip || cur_illegal) state <= ST_RETIRE;
+            else state <= cfg[BW_MX_F_DC] ? ST_ROW : ST_SIZE;
+          end
+          ST_ROW: begin
+            if (!sub_empty) begin
+              state <= ST_ROW_WAIT;
+            end else if (dc_parity == 2'd3) begin
+              state <= ST_RETIRE;
+            end else begin
+              dc_parity <= dc_parity + 2'd1;
+              dc_row <= 8'd0;
+            end
+          end
+          ST_ROW_WAIT: state <= ST_ROW_SET;
+          ST_ROW_SET: state <= ST_SIZE;
           ST_SIZE: state <= ST_START;
           ST_START: state <= ST_RUN;
-          ST_RUN: if (run_done) state <= ST_RETIRE;
+          ST_RUN: begin
+            if (run_done) begin
+              if (cfg[BW_MX_F_DC]) begin
+                state  <= ST_ROW;
+                dc_row <= dc_row + 8'd1;
+              end else begin
+                state <= (heads_left != 3'd0) ? ST_HEAD : ST_RETIRE;
+              end
+              cur_fault <= cur_fault || afetch_fault || bfetch_fault || drain_fault;
+            end
+          end
+          ST_HEAD: state <= ST_START;
           ST_RETIRE: begin
             state <= ST_IDLE;
             ret_valid <= 1'b1;
@@ -234,8 +400,7 @@ module bw_mx #(
             ret_fault <= {BW_FAULT_W{1'b0}};
             if (!cur_skip) begin
               ret_fault[BW_FAULT_ILLEGAL] <= cur_illegal;
-              ret_fault[BW_FAULT_RANGE] <= !cur_illegal &&
-                  (afetch_fault || bfetch_fault || drain_fault);
+              ret_fault[BW_FAULT_RANGE]   <= !cur_illegal && cur_fault;
             end
           end
           default: begin
@@ -261,6 +426,7 @@ module bw_mx #(
   wire [3:0] iw_g;
   wire [1:0] iw_h;
   wire [11:0] iw_b;
+  wire [3:0] iw_s;
   wire iw_first;
   wire iw_last;
   wire iw_done;
@@ -280,6 +446,7 @@ module bw_mx #(
       .rst_n(rst_n),
       .cfg(cfg),
       .start(start),
+      .stop(flush),
       .step(group_end),
       .g(iw_g),
       .h(iw_h),
@@ -287,7 +454,7 @@ module bw_mx #(
       .gi(),
       .ky(),
       .kx(),
-      .s(),
+      .s(iw_s),
       .first_grp(iw_first),
       .last_grp(iw_last),
       .last_pass(),
@@ -324,81 +491,110 @@ module bw_mx #(
   // BUFFERS
   wire a_wr_valid;
   wire a_wr_half;
-  wire a_wr_col;
-  wire [6:0] a_wr_idx;
-  wire [4:0] a_wr_c;
-  wire [BW_SPM_DW-1:0] a_wr_data;
+  wire [6:0] a_wr_addr;
+  wire [DIM*16-1:0] a_wr_data;
   wire b_wr_valid;
   wire b_wr_half;
-  wire b_wr_trans;
-  wire [4:0] b_wr_idx;
-  wire [BW_SPM_DW-1:0] b_wr_data;
-  wire [DIM*16-1:0] a_sel;
-  wire [DIM*16-1:0] b_sel;
+  wire [4:0] b_wr_addr;
+  wire [DIM*16-1:0] b_wr_data;
+  wire [BW_SPM_DW-1:0] sb_data;
+  wire [DIM*16-1:0] a_rd_data;
+  wire [DIM*16-1:0] b_rd_data;
+  wire b_read = step && (phase == 2'd0);
 
-  bw_mx_abuf #(
-      .DIM(DIM)
+  bw_mx_opbuf #(
+      .DIM  (DIM),
+      .DEPTH(128)
   ) u_abuf (
       .clk(clk),
       .wr_valid(a_wr_valid),
       .wr_half(a_wr_half),
-      .wr_col(a_wr_col),
-      .wr_idx(a_wr_idx),
-      .wr_c(a_wr_c),
+      .wr_addr(a_wr_addr),
       .wr_data(a_wr_data),
+      .rd_valid(step),
       .rd_half(group_m[0]),
-      .rd_q(phase),
-      .rd_c(step_c),
-      .rd_vec(a_sel)
+      .rd_addr({phase, step_c}),
+      .rd_data(a_rd_data)
   );
 
-  bw_mx_bbuf #(
-      .DIM(DIM)
+  bw_mx_opbuf #(
+      .DIM  (DIM),
+      .DEPTH(32)
   ) u_bbuf (
       .clk(clk),
       .wr_valid(b_wr_valid),
       .wr_half(b_wr_half),
-      .wr_trans(b_wr_trans),
-      .wr_idx(b_wr_idx),
+      .wr_addr(b_wr_addr),
       .wr_data(b_wr_data),
+      .rd_valid(b_read),
       .rd_half(group_m[0]),
-      .rd_c(step_c),
-      .rd_vec(b_sel)
+      .rd_addr(step_c),
+      .rd_data(b_rd_data)
   );
 
+  // SEQUENCE TAIL
+  // Terms past the sequence length of a context GEMM become bubbles. In INT8 a pair index can
+  // hold one element of the sequence and one past it, and then only the odd element is zeroed.
+  wire [5:0] tail = cfg[BW_MX_F_TAIL+:6];
+  wire tail_word = cfg[BW_MX_F_CTX] && (tail != 6'd0) && ({1'b0, iw_s} == cfg_cw - 5'd1);
+  wire [5:0] tail_pairs = cfg[BW_MX_F_INT8] ? {1'b0, tail[5:1]} : tail;
+  wire tail_kill = tail_word && ({1'b0, step_c} >= tail_pairs + {5'd0, cfg[BW_MX_F_INT8] & tail[0]});
+  wire tail_half = tail_word && cfg[BW_MX_F_INT8] && tail[0] && ({1'b0, step_c} == tail_pairs);
+
   // ARRAY EDGE
+  // The buffers answer a cycle after the read, and a register follows them before the array.
+  reg step_read;
+  reg kill_read;
+  reg half_read;
+  reg b_read_q;
+  reg first_read;
+  reg last_read;
+  reg [1:0] slot_read;
   reg [DIM*16-1:0] a_edge;
   reg [DIM*16-1:0] b_edge;
   reg first_edge;
   reg last_edge;
   reg [1:0] slot_edge;
-  reg [2:0] cap_line;
-  reg [1:0] slot_line[0:2];
+  reg [3:0] cap_line;
+  reg [1:0] slot_line[0:3];
   reg active_edge;
 
   always @(posedge clk) begin
-    a_edge <= step ? a_sel : {DIM{BW_MX_ACT_BUBBLE}};
-    b_edge <= step ? b_sel : {DIM{BW_MX_WGT_BUBBLE}};
-    first_edge <= step && iw_first && (step_c == 5'd0);
-    slot_edge <= phase;
+    b_read_q   <= b_read;
+    kill_read  <= tail_kill;
+    half_read  <= tail_half;
+    first_read <= step && iw_first && (step_c == 5'd0);
+    slot_read  <= phase;
+    if (!step_read || kill_read) a_edge <= {DIM{BW_MX_ACT_BUBBLE}};
+    else if (half_read) a_edge <= a_rd_data & {DIM{16'h00FF}};
+    else a_edge <= a_rd_data;
+    if (!step_read || kill_read) b_edge <= {DIM{BW_MX_WGT_BUBBLE}};
+    else if (b_read_q) b_edge <= b_rd_data;
+    first_edge <= first_read;
+    slot_edge <= slot_read;
     slot_line[0] <= slot_edge;
     slot_line[1] <= slot_line[0];
     slot_line[2] <= slot_line[1];
+    slot_line[3] <= slot_line[2];
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      step_read <= 1'b0;
+      last_read <= 1'b0;
       last_edge <= 1'b0;
-      cap_line <= 3'd0;
+      cap_line <= 4'd0;
       active_edge <= 1'b0;
     end else begin
-      last_edge <= step && iw_last && (step_c == 5'd31);
-      cap_line <= {cap_line[1:0], last_edge};
-      active_edge <= step;
+      step_read <= step;
+      last_read <= step && iw_last && (step_c == 5'd31);
+      last_edge <= last_read;
+      cap_line <= {cap_line[2:0], last_edge};
+      active_edge <= step_read;
     end
   end
 
-  assign cap_busy = last_edge || (|cap_line);
+  assign cap_busy = last_read || last_edge || (|cap_line);
   assign perf_active = active_edge;
 
   wire [DIM*32-1:0] head;
@@ -413,8 +609,8 @@ module bw_mx #(
       .a_vec(a_edge),
       .b_vec(b_edge),
       .first(first_edge),
-      .cap_valid(cap_line[2]),
-      .cap_slot(slot_line[2]),
+      .cap_valid(cap_line[3]),
+      .cap_slot(slot_line[3]),
       .shift(shift),
       .head(head)
   );
@@ -439,6 +635,7 @@ module bw_mx #(
       .start(start),
       .flush(flush),
       .rel_count(rel_count),
+      .read_group(group_m[1:0]),
       .spma_req_valid(spma_req_valid),
       .spma_req_ready(spma_req_ready),
       .spma_req_write(spma_req_write),
@@ -449,9 +646,7 @@ module bw_mx #(
       .spma_rsp_data(spma_rsp_data),
       .wr_valid(a_wr_valid),
       .wr_half(a_wr_half),
-      .wr_col(a_wr_col),
-      .wr_idx(a_wr_idx),
-      .wr_c(a_wr_c),
+      .wr_addr(a_wr_addr),
       .wr_data(a_wr_data),
       .filled_count(a_filled),
       .fault(afetch_fault),
@@ -484,11 +679,11 @@ module bw_mx #(
       .spmb_rsp_data(spmb_rsp_data),
       .wr_valid(b_wr_valid),
       .wr_half(b_wr_half),
-      .wr_trans(b_wr_trans),
-      .wr_idx(b_wr_idx),
+      .wr_addr(b_wr_addr),
+      .wr_data(b_wr_data),
       .sb_valid(sb_valid),
       .sb_idx(sb_idx),
-      .wr_data(b_wr_data),
+      .sb_data(sb_data),
       .filled_count(b_filled),
       .fault(bfetch_fault),
       .busy(bfetch_busy)
@@ -506,15 +701,15 @@ module bw_mx #(
       .pass_g(iw_g),
       .pass_h(iw_h),
       .pass_b(iw_b),
-      .cap_valid(cap_line[2]),
-      .cap_slot(slot_line[2]),
+      .cap_valid(cap_line[3]),
+      .cap_slot(slot_line[3]),
       .head(head),
       .shift(shift),
       .sb_start(sb_start),
       .sb_g(sb_g),
       .sb_valid(sb_valid),
       .sb_idx(sb_idx),
-      .sb_data(b_wr_data),
+      .sb_data(sb_data),
       .wq_valid(wq_valid),
       .wq_ready(wq_ready),
       .wq_addr(wq_addr),

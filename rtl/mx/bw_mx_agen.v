@@ -1,4 +1,4 @@
-// Scratchpad word address (P * Q + X) * R + S with its range check, in two stages.
+// Scratchpad word address ((P * Q + X) * R + S) & MASK with its range check, in two stages.
 module bw_mx_agen #(
     parameter TAGW = 8
 ) (
@@ -11,6 +11,7 @@ module bw_mx_agen #(
     in_x,
     in_r,
     in_s,
+    in_mask,
     in_tag,
     base,
     len,
@@ -31,8 +32,9 @@ module bw_mx_agen #(
   input wire [9:0] in_p;
   input wire [8:0] in_q;
   input wire [16:0] in_x;
-  input wire [4:0] in_r;
+  input wire [5:0] in_r;
   input wire [13:0] in_s;  // signed
+  input wire [BW_SPM_AW-1:0] in_mask;  // ring size minus one, or all ones
   input wire [TAGW-1:0] in_tag;
   input wire [BW_SPM_AW-1:0] base;
   input wire [BW_SPM_AW-1:0] len;
@@ -47,8 +49,9 @@ module bw_mx_agen #(
   reg s1_valid;
   reg s1_read;
   reg [19:0] s1_row;
-  reg [4:0] s1_r;
+  reg [5:0] s1_r;
   reg signed [13:0] s1_s;
+  reg [BW_SPM_AW-1:0] s1_mask;
   reg [TAGW-1:0] s1_tag;
 
   always @(posedge clk or negedge rst_n) begin
@@ -63,12 +66,14 @@ module bw_mx_agen #(
     s1_row <= row;
     s1_r <= in_r;
     s1_s <= in_s;
+    s1_mask <= in_mask;
     s1_tag <= in_tag;
   end
 
   // STAGE 2: WORD OFFSET AND RANGE
-  wire [24:0] scaled = s1_row * s1_r;
-  wire signed [26:0] offset = $signed({2'b00, scaled}) + {{13{s1_s[13]}}, s1_s};
+  wire [25:0] scaled = s1_row * s1_r;
+  wire signed [26:0] sum = $signed({1'b0, scaled}) + {{13{s1_s[13]}}, s1_s};
+  wire signed [26:0] offset = sum & {{(27 - BW_SPM_AW) {s1_mask == {BW_SPM_AW{1'b1}}}}, s1_mask};
   wire signed [26:0] limit = $signed({14'd0, len});
   wire signed [26:0] top = $signed({14'd0, base}) + offset;
   wire in_range = (offset >= 0) && (offset < limit) && (top < BW_SPM_WORDS);

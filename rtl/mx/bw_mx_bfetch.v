@@ -26,11 +26,11 @@ module bw_mx_bfetch #(
     spmb_rsp_data,
     wr_valid,
     wr_half,
-    wr_trans,
-    wr_idx,
+    wr_addr,
+    wr_data,
     sb_valid,
     sb_idx,
-    wr_data,
+    sb_data,
     filled_count,
     fault,
     busy
@@ -46,6 +46,7 @@ module bw_mx_bfetch #(
   localparam [1:0] KIND_TRANS = 2'd1;
   localparam [1:0] KIND_SB = 2'd2;
   localparam integer LAST_TRANS = DIM - 1;
+  localparam XTAGW = 2;  // last, half
 
   input wire clk;
   input wire rst_n;
@@ -72,11 +73,11 @@ module bw_mx_bfetch #(
   input wire [BW_SPM_DW-1:0] spmb_rsp_data;
   output wire wr_valid;
   output wire wr_half;
-  output wire wr_trans;
-  output wire [4:0] wr_idx;
+  output wire [4:0] wr_addr;  // pair index
+  output wire [DIM*16-1:0] wr_data;
   output wire sb_valid;
   output wire [1:0] sb_idx;
-  output wire [BW_SPM_DW-1:0] wr_data;
+  output wire [BW_SPM_DW-1:0] sb_data;
   output reg [23:0] filled_count;
   output reg fault;
   output wire busy;
@@ -85,13 +86,19 @@ module bw_mx_bfetch #(
   wire bt = cfg[BW_MX_F_BT];
   wire [4:0] cw = cfg[BW_MX_F_CW+:5];
   wire [4:0] ow = cfg[BW_MX_F_OW+:5];
+  wire [2:0] ksize = cfg[BW_MX_F_K+:3];
+  wire dc = cfg[BW_MX_F_DC];
+  wire [3:0] wring = cfg[BW_MX_F_WRING+:4];
+  wire [BW_SPM_AW-1:0] ring_mask = (wring == 4'd0) ? {BW_SPM_AW{1'b1}} :
+      ({{(BW_SPM_AW - 1) {1'b0}}, 1'b1} << (wring + 4'd3)) - 1'b1;
   wire [BW_SPM_AW-1:0] rb_base = cfg[BW_MX_F_RB_BASE+:BW_SPM_AW];
   wire [BW_SPM_AW-1:0] rb_len = cfg[BW_MX_F_RB_LEN+:BW_SPM_AW];
 
   // GROUP WALK
   wire [3:0] walk_g;
   wire [1:0] walk_h;
-  wire [8:0] walk_gi;
+  wire [2:0] walk_ky;
+  wire [2:0] walk_kx;
   wire [3:0] walk_s;
   wire walk_done;
   reg in_group;
@@ -112,13 +119,14 @@ module bw_mx_bfetch #(
       .rst_n(rst_n),
       .cfg(cfg),
       .start(start),
+      .stop(flush),
       .step(emit && entry_last),
       .g(walk_g),
       .h(walk_h),
       .b(),
-      .gi(walk_gi),
-      .ky(),
-      .kx(),
+      .gi(),
+      .ky(walk_ky),
+      .kx(walk_kx),
       .s(walk_s),
       .first_grp(),
       .last_grp(),
@@ -158,27 +166,44 @@ module bw_mx_bfetch #(
     end
   end
 
+  // TAP INDEX
+  // The weight of a group is found by its tap t = ky K + kx and input word. A deconvolution
+  // class walks every other tap. Both products are registered, because they feed the
+  // address multiply; the walk moves at least a cycle before the next group is read.
+  wire [2:0] tap_ky = dc ? {walk_ky[1:0], 1'b0} + {2'd0, cfg[BW_MX_F_KY0]} : walk_ky;
+  wire [2:0] tap_kx = dc ? {walk_kx[1:0], 1'b0} + {2'd0, cfg[BW_MX_F_KX0]} : walk_kx;
+  wire [5:0] tap = tap_ky * ksize + {3'd0, tap_kx};
+  reg  [9:0] tap_word;  // t CW + s
+  reg  [8:0] ring_pitch;  // K^2 CW, the ring words of one output word over 32
+
+  always @(posedge clk) begin
+    tap_word   <= tap * cw + {6'd0, walk_s};
+    ring_pitch <= ksize * ksize * cw;
+  end
+
   // ENTRY FIELDS
-  wire [ 1:0] sb_part = 2'd0 - sb_left[1:0];  // 0, 1 scale, 2, 3 bias
+  wire [1:0] sb_part = 2'd0 - sb_left[1:0];  // 0, 1 scale, 2, 3 bias
   wire [13:0] sb_from = sb_part[1] ? {8'd0, ow, 1'b0} : {7'd0, ow, 2'b00};
   wire [13:0] sb_offset = {1'b0, rb_len} - sb_from + {9'd0, sb_word, 1'b0} + {13'd0, sb_part[0]};
-  wire [ 9:0] part_base = {8'd0, walk_h} << $clog2(DIM);
-  wire [ 9:0] trans_n = {1'b0, walk_g, 5'd0} + part_base + {5'd0, entry};
+  wire [9:0] part_base = {8'd0, walk_h} << $clog2(DIM);
+  wire [9:0] trans_n = {1'b0, walk_g, 5'd0} + part_base + {5'd0, entry};
 
-  reg  [ 9:0] e_p;
-  reg  [ 8:0] e_q;
-  reg  [16:0] e_x;
-  reg  [ 4:0] e_r;
-  reg  [13:0] e_s;
-  reg  [ 1:0] e_kind;
-  reg  [ 4:0] e_idx;
+  reg [9:0] e_p;
+  reg [8:0] e_q;
+  reg [16:0] e_x;
+  reg [5:0] e_r;
+  reg [13:0] e_s;
+  reg [BW_SPM_AW-1:0] e_mask;
+  reg [1:0] e_kind;
+  reg [4:0] e_idx;
 
   always @(*) begin
+    e_mask = {BW_SPM_AW{1'b1}};
     if (sb_emit) begin
       e_p = 10'd0;
       e_q = 9'd0;
       e_x = 17'd0;
-      e_r = 5'd0;
+      e_r = 6'd0;
       e_s = sb_offset;
       e_kind = KIND_SB;
       e_idx = {3'd0, sb_part};
@@ -186,15 +211,24 @@ module bw_mx_bfetch #(
       e_p = trans_n;
       e_q = {4'd0, cw};
       e_x = {13'd0, walk_s};
-      e_r = 5'd1;
+      e_r = 6'd1;
       e_s = 14'd0;
       e_kind = KIND_TRANS;
       e_idx = entry;
+    end else if (wring != 4'd0) begin
+      e_p = {6'd0, walk_g};
+      e_q = ring_pitch;
+      e_x = {7'd0, tap_word};
+      e_r = 6'd32;
+      e_s = {9'd0, entry};
+      e_mask = ring_mask;
+      e_kind = KIND_PLAIN;
+      e_idx = entry;
     end else begin
-      e_p = {1'b0, walk_gi};
+      e_p = tap_word;
       e_q = 9'd32;
       e_x = {12'd0, entry};
-      e_r = ow;
+      e_r = {1'b0, ow};
       e_s = {10'd0, walk_g};
       e_kind = KIND_PLAIN;
       e_idx = entry;
@@ -221,6 +255,7 @@ module bw_mx_bfetch #(
       .in_x(e_x),
       .in_r(e_r),
       .in_s(e_s),
+      .in_mask(e_mask),
       .in_tag({emit && entry_last, group_n[0], e_kind, e_idx, walk_h}),
       .base(rb_base),
       .len(rb_len),
@@ -301,14 +336,52 @@ module bw_mx_bfetch #(
   wire [1:0] out_kind = out_tag[8:7];
   wire [1:0] out_part = out_tag[1:0];
 
+  wire out_trans = out_valid && (out_kind == KIND_TRANS);
+  wire out_plain = out_valid && (out_kind == KIND_PLAIN);
   // A plain weight word is moved down so that the array's columns see lanes part * DIM on.
-  assign wr_data  = (out_kind == KIND_PLAIN) ? (out_word >> (out_part * DIM * 16)) : out_word;
-  assign wr_valid = out_valid && (out_kind != KIND_SB);
-  assign wr_half  = out_tag[9];
-  assign wr_trans = (out_kind == KIND_TRANS);
-  assign wr_idx   = out_tag[6:2];
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [BW_SPM_DW-1:0] plain_word = out_word >> (out_part * DIM * 16);  // low DIM lanes used
+  /* verilator lint_on UNUSEDSIGNAL */
+
   assign sb_valid = out_valid && (out_kind == KIND_SB);
   assign sb_idx   = out_tag[3:2];
+  assign sb_data  = out_word;
+
+  // TRANSPOSE
+  wire x_valid;
+  wire [4:0] x_c;
+  wire [XTAGW-1:0] x_tag;
+  wire [DIM*16-1:0] x_data;
+  wire x_busy;
+
+  bw_mx_xpose #(
+      .DIM (DIM),
+      .TAGW(XTAGW)
+  ) u_xpose (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(start || flush),
+      .in_valid(out_trans),
+      .in_last(out_tag[6:2] == LAST_TRANS[4:0]),
+      .in_tag(out_tag[10:9]),
+      .in_data(out_word),
+      .start_ok(1'b1),
+      .head_tag(),
+      .out_valid(x_valid),
+      .out_c(x_c),
+      .out_tag(x_tag),
+      .out_data(x_data),
+      .slot_free(),
+      .busy(x_busy)
+  );
+
+  // BUFFER WRITE
+  wire x_last = x_valid && x_tag[1] && (x_c == 5'd31);
+
+  assign wr_valid = x_valid || out_plain;
+  assign wr_half  = x_valid ? x_tag[0] : out_tag[9];
+  assign wr_addr  = x_valid ? x_c : out_tag[6:2];
+  assign wr_data  = x_valid ? x_data : plain_word[DIM*16-1:0];
 
   // FILL COUNT AND FAULT
   always @(posedge clk or negedge rst_n) begin
@@ -319,11 +392,11 @@ module bw_mx_bfetch #(
       filled_count <= 24'd0;
       fault <= 1'b0;
     end else begin
-      if (out_valid && out_tag[TAGW-1]) filled_count <= filled_count + 24'd1;
+      if (x_last || (out_plain && out_tag[TAGW-1])) filled_count <= filled_count + 24'd1;
       if (ag_valid && ag_fault) fault <= 1'b1;
     end
   end
 
-  assign busy = in_group || (sb_left != 3'd0) || ag_busy || q_out_valid || (|line_valid);
+  assign busy = in_group || (sb_left != 3'd0) || ag_busy || q_out_valid || (|line_valid) || x_busy;
 
 endmodule

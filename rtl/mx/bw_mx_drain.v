@@ -32,15 +32,18 @@ module bw_mx_drain #(
 );
 
   `include "bw_defs.vh"
+  `include "bw_fp.vh"
   `include "bw_mx.vh"
 
   localparam ENTRIES = 4 * DIM;
   localparam EW = $clog2(ENTRIES);
   localparam integer LAST_POP = ENTRIES - 1;
-  localparam MADD_LAT = 4;
+  localparam MADD_LAT = BW_FP32_MADD_LAT;
+  localparam MUL_LAT = BW_FP32_MUL_LAT;
+  localparam LINE_LAT = MUL_LAT + MADD_LAT;
   localparam QDEPTH = 7;
   localparam integer DIM_LOW = DIM % 32;  // lane of part 1; the full array has one part
-  localparam QW = 2 + BW_SPM_AW + DIM * 16;
+  localparam QW = DIM + 2 + BW_SPM_AW + DIM * 16;
 
   localparam [1:0] ST_IDLE = 2'd0;
   localparam [1:0] ST_CAPTURE = 2'd1;
@@ -78,6 +81,9 @@ module bw_mx_drain #(
   wire int8 = cfg[BW_MX_F_INT8];
   wire sb = cfg[BW_MX_F_SB];
   wire relu = cfg[BW_MX_F_RELU];
+  wire scores = cfg[BW_MX_F_SCORE];
+  wire [5:0] tail = cfg[BW_MX_F_TAIL+:6];
+  wire [4:0] kwd = cfg[BW_MX_F_CW+:5];
   wire [4:0] ow = cfg[BW_MX_F_OW+:5];
   wire [16:0] npo = cfg[BW_MX_F_NPO+:17];
   wire [BW_SPM_AW-1:0] w_base = cfg[BW_MX_F_W_BASE+:BW_SPM_AW];
@@ -164,51 +170,164 @@ module bw_mx_drain #(
   wire [EW-1:0] pop_e = {pop_count[1:0], pop_count[EW-1:2]};
   wire [18:0] pop_base = {7'd0, drain_b} << EW;
   wire [18:0] pop_p = pop_base + {{(19 - EW) {1'b0}}, pop_e};
-  wire [23:0] pop_offset = pop_p * ow + {20'd0, drain_g};
+  // A deconvolution row has its pixels two apart in W.
+  wire [18:0] pop_pitch = cfg[BW_MX_F_DC] ? {pop_p[17:0], 1'b0} : pop_p;
+  wire [23:0] pop_offset = pop_pitch * ow + {20'd0, drain_g};
   wire [23:0] pop_top = {11'd0, w_base} + pop_offset;
   wire pop_inside = (pop_offset < {11'd0, w_len}) && (pop_top < BW_SPM_WORDS);
   wire pop_exists = (pop_p < {2'd0, npo});
 
+  // Scores past the sequence length in the last output word are not written.
+  wire tail_word = scores && (tail != 6'd0) && ({1'b0, drain_g} == ow - 5'd1);
+  wire [DIM-1:0] pop_lanes;
+
+  genvar j;
+  generate
+    for (j = 0; j < DIM; j = j + 1) begin : g_lane
+      wire [6:0] lane = {5'd0, drain_h} * DIM[6:0] + j[6:0];
+      assign pop_lanes[j] = !tail_word || (lane < {1'b0, tail});
+    end
+  endgenerate
+
+  // The popped row is registered before the conversion, because it comes straight from the
+  // far side of the array.
+  reg p1_valid;
+  reg p1_write;
+  reg [1:0] p1_h;
+  reg [DIM-1:0] p1_lanes;
+  reg [BW_SPM_AW-1:0] p1_addr;
+  reg [DIM*32-1:0] p1_head;
   reg s0_valid;
   reg s0_write;
   reg [1:0] s0_h;
+  reg [DIM-1:0] s0_lanes;
   reg [BW_SPM_AW-1:0] s0_addr;
   reg [DIM*32-1:0] s0_value;
   reg [DIM*32-1:0] s0_scale;
   reg [DIM*32-1:0] s0_bias;
   wire [DIM*32-1:0] head_fp;
 
-  genvar j;
   generate
     for (j = 0; j < DIM; j = j + 1) begin : g_conv
       wire [31:0] converted;
       bw_int32_to_fp32 u_conv (
-          .a(head[j*32+:32]),
+          .a(p1_head[j*32+:32]),
           .y(converted)
       );
-      assign head_fp[j*32+:32] = int8 ? converted : head[j*32+:32];
+      assign head_fp[j*32+:32] = int8 ? converted : p1_head[j*32+:32];
     end
   endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      p1_valid <= 1'b0;
       s0_valid <= 1'b0;
       fault <= 1'b0;
     end else begin
-      s0_valid <= pop;
+      p1_valid <= pop;
+      s0_valid <= p1_valid;
       if (start) fault <= 1'b0;
       else if (pop && pop_exists && !pop_inside) fault <= 1'b1;
     end
   end
 
   always @(posedge clk) begin
-    s0_write <= pop_exists && pop_inside;
-    s0_addr <= w_base + pop_offset[BW_SPM_AW-1:0];
+    p1_write <= pop_exists && pop_inside;
+    p1_addr <= w_base + pop_offset[BW_SPM_AW-1:0];
+    p1_head <= head;
+    p1_h <= drain_h;
+    p1_lanes <= pop_lanes;
+    s0_write <= p1_write;
+    s0_addr <= p1_addr;
     s0_value <= head_fp;
-    s0_scale <= scale_bias[drain_h*DIM*32+:DIM*32];
-    s0_bias <= scale_bias[1024+drain_h*DIM*32+:DIM*32];
-    s0_h <= drain_h;
+    s0_scale <= scale_bias[p1_h*DIM*32+:DIM*32];
+    s0_bias <= scale_bias[1024+p1_h*DIM*32+:DIM*32];
+    s0_h <= p1_h;
+    s0_lanes <= p1_lanes;
   end
+
+  // ATTENTION SCALE
+  // The scores are scaled by RN32(1 / sqrt(d)) for the head dimension d = 32 (index + 1).
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ 5:0] d_words = int8 ? {kwd, 1'b0} : {1'b0, kwd};  // 1 to 32
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ 4:0] d_index = d_words[4:0] - 5'd1;
+  reg  [31:0] sigma;
+
+  always @(*) begin
+    case (d_index)
+      5'd0: sigma = 32'h3E35_04F3;  // d = 32
+      5'd1: sigma = 32'h3E00_0000;  // d = 64
+      5'd2: sigma = 32'h3DD1_05EC;  // d = 96
+      5'd3: sigma = 32'h3DB5_04F3;  // d = 128
+      5'd4: sigma = 32'h3DA1_E89B;  // d = 160
+      5'd5: sigma = 32'h3D93_CD3A;  // d = 192
+      5'd6: sigma = 32'h3D88_D677;  // d = 224
+      5'd7: sigma = 32'h3D80_0000;  // d = 256
+      5'd8: sigma = 32'h3D71_5BEF;  // d = 288
+      5'd9: sigma = 32'h3D64_F92E;  // d = 320
+      5'd10: sigma = 32'h3D5A_514A;  // d = 352
+      5'd11: sigma = 32'h3D51_05EC;  // d = 384
+      5'd12: sigma = 32'h3D48_D2AB;  // d = 416
+      5'd13: sigma = 32'h3D41_848F;  // d = 448
+      5'd14: sigma = 32'h3D3A_F4BA;  // d = 480
+      5'd15: sigma = 32'h3D35_04F3;  // d = 512
+      5'd16: sigma = 32'h3D2F_9D53;  // d = 544
+      5'd17: sigma = 32'h3D2A_AAAB;  // d = 576
+      5'd18: sigma = 32'h3D26_1D5F;  // d = 608
+      5'd19: sigma = 32'h3D21_E89B;  // d = 640
+      5'd20: sigma = 32'h3D1E_01B3;  // d = 672
+      5'd21: sigma = 32'h3D1A_5FB2;  // d = 704
+      5'd22: sigma = 32'h3D16_FB06;  // d = 736
+      5'd23: sigma = 32'h3D13_CD3A;  // d = 768
+      5'd24: sigma = 32'h3D10_D0C3;  // d = 800
+      5'd25: sigma = 32'h3D0E_00D5;  // d = 832
+      5'd26: sigma = 32'h3D0B_5948;  // d = 864
+      5'd27: sigma = 32'h3D08_D677;  // d = 896
+      5'd28: sigma = 32'h3D06_7532;  // d = 928
+      5'd29: sigma = 32'h3D04_32A5;  // d = 960
+      5'd30: sigma = 32'h3D02_0C52;  // d = 992
+      default: sigma = 32'h3D00_0000;  // d = 1024
+    endcase
+  end
+
+  integer k;
+  wire [DIM*32-1:0] mul_y;
+  wire mul_valid;
+  reg [DIM*32-1:0] mul_scale;
+  reg [DIM*32-1:0] mid_scale[0:MUL_LAT-1];
+  reg [DIM*32-1:0] mid_bias[0:MUL_LAT-1];
+
+  always @(posedge clk) begin
+    mul_scale <= {DIM{scores ? sigma : BW_MX_ONE}};
+    mid_scale[0] <= s0_scale;
+    mid_bias[0] <= s0_bias;
+    for (k = 1; k < MUL_LAT; k = k + 1) begin
+      mid_scale[k] <= mid_scale[k-1];
+      mid_bias[k]  <= mid_bias[k-1];
+    end
+  end
+
+  generate
+    for (j = 0; j < DIM; j = j + 1) begin : g_mul
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire lane_valid;  // every lane runs in step with lane 0
+      /* verilator lint_on UNUSEDSIGNAL */
+      bw_fp32_mul u_mul (
+          .clk(clk),
+          .rst_n(rst_n),
+          .en(1'b1),
+          .in_valid(s0_valid),
+          .a(s0_value[j*32+:32]),
+          .b(mul_scale[j*32+:32]),
+          .out_valid(lane_valid),
+          .y(mul_y[j*32+:32])
+      );
+      if (j == 0) begin : g_valid
+        assign mul_valid = lane_valid;
+      end
+    end
+  endgenerate
 
   // SCALE AND BIAS
   wire [DIM*32-1:0] madd_y;
@@ -224,10 +343,10 @@ module bw_mx_drain #(
           .clk(clk),
           .rst_n(rst_n),
           .en(1'b1),
-          .in_valid(s0_valid),
-          .a(s0_value[j*32+:32]),
-          .b(s0_scale[j*32+:32]),
-          .c(s0_bias[j*32+:32]),
+          .in_valid(mul_valid),
+          .a(mul_y[j*32+:32]),
+          .b(mid_scale[MUL_LAT-1][j*32+:32]),
+          .c(mid_bias[MUL_LAT-1][j*32+:32]),
           .out_valid(lane_valid),
           .y(madd_y[j*32+:32])
       );
@@ -237,18 +356,17 @@ module bw_mx_drain #(
     end
   endgenerate
 
-  reg [MADD_LAT-1:0] write_line;
-  reg [BW_SPM_AW+1:0] addr_line[0:MADD_LAT-1];
-  integer k;
+  reg [LINE_LAT-1:0] write_line;
+  reg [DIM+BW_SPM_AW+1:0] addr_line[0:LINE_LAT-1];
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) write_line <= {MADD_LAT{1'b0}};
-    else write_line <= {write_line[MADD_LAT-2:0], s0_valid && s0_write};
+    if (!rst_n) write_line <= {LINE_LAT{1'b0}};
+    else write_line <= {write_line[LINE_LAT-2:0], s0_valid && s0_write};
   end
 
   always @(posedge clk) begin
-    addr_line[0] <= {s0_h, s0_addr};
-    for (k = 1; k < MADD_LAT; k = k + 1) addr_line[k] <= addr_line[k-1];
+    addr_line[0] <= {s0_lanes, s0_h, s0_addr};
+    for (k = 1; k < LINE_LAT; k = k + 1) addr_line[k] <= addr_line[k-1];
   end
 
   // RELU AND FP16
@@ -266,7 +384,7 @@ module bw_mx_drain #(
     end
   endgenerate
 
-  wire out_push = madd_valid && write_line[MADD_LAT-1];
+  wire out_push = madd_valid && write_line[LINE_LAT-1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) inflight <= 4'd0;
@@ -285,7 +403,7 @@ module bw_mx_drain #(
       .rst_n(rst_n),
       .in_valid(out_push),
       .in_ready(),
-      .in_data({addr_line[MADD_LAT-1], out_half}),
+      .in_data({addr_line[LINE_LAT-1], out_half}),
       .out_valid(q_valid),
       .out_ready(wq_ready),
       .out_data(q_data),
@@ -294,7 +412,15 @@ module bw_mx_drain #(
 
   assign wq_valid = q_valid;
   assign wq_addr  = q_data[DIM*16+:BW_SPM_AW];
-  wire [1:0] q_h = q_data[QW-1-:2];
+  wire [1:0] q_h = q_data[DIM*16+BW_SPM_AW+:2];
+  wire [DIM-1:0] q_lanes = q_data[QW-1-:DIM];
+  wire [DIM*2-1:0] lane_strb;
+
+  generate
+    for (j = 0; j < DIM; j = j + 1) begin : g_strb
+      assign lane_strb[j*2+:2] = {2{q_lanes[j]}};
+    end
+  endgenerate
   wire [4:0] lane0 = q_h * DIM_LOW[4:0];
 
   wire [BW_SPM_DW-1:0] data_low;
@@ -303,16 +429,17 @@ module bw_mx_drain #(
   generate
     if (DIM < 32) begin : g_part
       assign data_low = {{(BW_SPM_DW - DIM * 16) {1'b0}}, q_data[DIM*16-1:0]};
-      assign strb_low = {{(BW_SPM_SW - DIM * 2) {1'b0}}, {(DIM * 2) {1'b1}}};
+      assign strb_low = {{(BW_SPM_SW - DIM * 2) {1'b0}}, lane_strb};
     end else begin : g_whole
       assign data_low = q_data[BW_SPM_DW-1:0];
-      assign strb_low = {BW_SPM_SW{1'b1}};
+      assign strb_low = lane_strb;
     end
   endgenerate
 
   assign wq_data = data_low << (lane0 * 16);
   assign wq_strb = strb_low << (lane0 * 2);
 
-  assign busy = (state != ST_IDLE) || s0_valid || (|write_line) || (inflight != 4'd0) || q_valid;
+  assign busy = (state != ST_IDLE) || p1_valid || s0_valid || (|write_line) || (inflight != 4'd0) || q_valid;
+
 
 endmodule

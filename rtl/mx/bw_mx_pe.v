@@ -14,9 +14,22 @@ module bw_mx_pe (
     output wire [31:0] shift_out
 );
 
+  // OPERAND REGISTERS
+  // The edge registers of the array drive a whole row or column, so each element takes its
+  // operands into its own registers first and the multiplier starts from there.
+  reg [15:0] a_q;
+  reg [15:0] b_q;
+  reg first_q;
+
+  always @(posedge clk) begin
+    a_q <= a;
+    b_q <= b;
+    first_q <= first;
+  end
+
   // ACCUMULATION LOOP
   reg  [31:0] loop_sum;
-  wire [31:0] c_in = first ? 32'd0 : loop_sum;
+  wire [31:0] c_in = first_q ? 32'd0 : loop_sum;
   wire [31:0] fp_sum;
 
   bw_fp16_mac u_mac (
@@ -24,8 +37,8 @@ module bw_mx_pe (
       .rst_n(rst_n),
       .en(1'b1),
       .in_valid(1'b1),
-      .a(a),
-      .b(b),
+      .a(a_q),
+      .b(b_q),
       .c(c_in),
       .out_valid(),
       .y(fp_sum)
@@ -40,8 +53,8 @@ module bw_mx_pe (
   reg [31:0] int_sum_s3;
 
   always @(posedge clk) begin
-    int_lo_s1 <= $signed(a[7:0]) * $signed(b[7:0]);
-    int_hi_s1 <= $signed(a[15:8]) * $signed(b[15:8]);
+    int_lo_s1 <= $signed(a_q[7:0]) * $signed(b_q[7:0]);
+    int_hi_s1 <= $signed(a_q[15:8]) * $signed(b_q[15:8]);
     int_c_s1 <= c_in;
     int_pair_s2 <= int_lo_s1 + int_hi_s1;
     int_c_s2 <= int_c_s1;

@@ -6,6 +6,7 @@ module bw_mx_walk #(
     rst_n,
     cfg,
     start,
+    stop,
     step,
     g,
     h,
@@ -30,6 +31,7 @@ module bw_mx_walk #(
   input wire [BW_MX_CFG_W-1:0] cfg;  // shared operation bus, only the loop sizes are used
   /* verilator lint_on UNUSEDSIGNAL */
   input wire start;  // load the first group
+  input wire stop;  // abort: end the walk so that nothing more is fetched
   input wire step;  // move to the next group
   output reg [3:0] g;  // output word
   output reg [1:0] h;  // channel part of the output word
@@ -43,15 +45,16 @@ module bw_mx_walk #(
   output wire last_pass;
   output reg done;
 
-  wire [2:0] ksize = cfg[BW_MX_F_K+:3];
+  wire [2:0] kxn = cfg[BW_MX_F_KXN+:3];
+  wire [2:0] kyn = cfg[BW_MX_F_KYN+:3];
   wire [4:0] cw = cfg[BW_MX_F_CW+:5];
   wire [4:0] ow = cfg[BW_MX_F_OW+:5];
   wire [11:0] nb = cfg[BW_MX_F_NB+:12];
   wire [8:0] ng = cfg[BW_MX_F_NG+:9];
 
   wire s_end = ({1'b0, s} == cw - 5'd1);
-  wire kx_end = (kx == ksize - 3'd1);
-  wire ky_end = (ky == ksize - 3'd1);
+  wire kx_end = (kx == kxn - 3'd1);
+  wire ky_end = (ky == kyn - 3'd1);
   wire b_end = (b == nb - 12'd1);
   wire h_end = ({30'd0, h} == NH - 1);
   wire g_end = ({1'b0, g} == ow - 5'd1);
@@ -79,6 +82,8 @@ module bw_mx_walk #(
       kx <= 3'd0;
       s <= 4'd0;
       done <= 1'b0;
+    end else if (stop) begin
+      done <= 1'b1;
     end else if (step && !done) begin
       s <= s_end ? 4'd0 : s + 4'd1;
       if (s_end) begin

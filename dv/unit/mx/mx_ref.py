@@ -41,7 +41,8 @@ def conv_desc(p, ra, rb, w):
     d = put(d, 116, 1, p["sb"])
     d = put(d, 117, 1, p["relu"])
     d = put(d, 118, 4, p["ring"])
-    d = put(d, 122, 6, p.get("rsvd", 0))
+    d = put(d, 122, 4, p.get("wring", 0))
+    d = put(d, 126, 2, p.get("rsvd", 0))
     d = put(d, 128 + 72, 8, p["iw"] - 1)
     d = put(d, 128 + 80, 8, p["ih"] - 1)
     d = put(d, 128 + 88, 8, p["ox0"])
@@ -52,7 +53,7 @@ def conv_desc(p, ra, rb, w):
 
 
 def gemm_desc(p, ra, rb, w):
-    d = common(OPC_GEMM, ra, rb, w)
+    d = common(OPC_GEMM, ra, rb, w, xuse=p.get("xuse", 0))
     d = put(d, 102, 2, p["mode"])
     d = put(d, 104, 1, p["int8"])
     d = put(d, 105, 1, p["sb"])
@@ -60,6 +61,14 @@ def gemm_desc(p, ra, rb, w):
     d = put(d, 107, 4, p["kw"] - 1)
     d = put(d, 111, 4, p["nw"] - 1)
     d = put(d, 115, 12, p["m"] - 1)
+    d = put(d, 127, 1, p.get("rsvd", 0))
+    if p["mode"] == 3:
+        d = put(d, 128 + 0, 1, p["ctx"])
+        d = put(d, 128 + 1, 3, p["heads"] - 1)
+        d = put(d, 128 + 4, 6, p["tail"])
+        d = put(d, 128 + 10, 13, p["astr"])
+        d = put(d, 128 + 23, 13, p["bstr"])
+        d = put(d, 128 + 36, 13, p["wstr"])
     return d
 
 
@@ -92,12 +101,19 @@ def i8_pairs(word):
     return word.view(np.int8).astype(np.int64)
 
 
-def drain(spm, acc, p, rb, sb, relu, is_int):
+def sigma_of(d):
+    return np.float32(1 / np.sqrt(np.float64(d)))
+
+
+def drain(spm, acc, p, rb, sb, relu, is_int, sigma=None):
     """acc: (P, N) float32 or int64; returns FP16 bit patterns (P, N)."""
     if is_int:
         v = ((acc + 2**31) % 2**32 - 2**31).astype(np.int32).astype(np.float32)
     else:
         v = acc.astype(np.float32)
+    if sigma is not None:
+        with np.errstate(all="ignore"):
+            v = (v * sigma).astype(np.float32)
     n = v.shape[1]
     ow = n // 32
     if sb:
@@ -119,26 +135,32 @@ def drain(spm, acc, p, rb, sb, relu, is_int):
     return h
 
 
-def write_outputs(spm, w, h, ow, npix):
+def write_outputs(spm, w, h, ow, npix, lanes=32):
+    last = np.repeat(np.arange(32) < lanes, 2)
     for pix in range(npix):
         for g in range(ow):
             data = h[pix, 32 * g:32 * g + 32].astype(np.uint16).view(np.uint8)
-            spm.write(w, pix * ow + g, data, np.ones(64, bool))
+            spm.write(w, pix * ow + g, data, last if g == ow - 1 else np.ones(64, bool))
 
 
-def accumulate(acts, wgts, is_int):
-    """acts: list of (P,) arrays per term, wgts: list of (N,) arrays per term."""
+def accumulate(acts, wgts, is_int, masks=None):
+    """acts: list of (P,) arrays per term, wgts: list of (N,) arrays per term, masks: the
+    pixels for which a term is one (all pixels when None)."""
     p = acts[0].shape[0]
     n = wgts[0].shape[0]
+    if masks is None:
+        masks = [None] * len(acts)
     if is_int:
         acc = np.zeros((p, n), np.int64)
-        for a, b in zip(acts, wgts):
-            acc += a[:, None] * b[None, :]
+        for a, b, m in zip(acts, wgts, masks):
+            prod = a[:, None] * b[None, :]
+            acc += prod if m is None else np.where(m[:, None], prod, 0)
         return acc
     acc = np.zeros((p, n), np.float32)
     with np.errstate(all="ignore"):
-        for a, b in zip(acts, wgts):
-            acc = (acc + (a[:, None] * b[None, :]).astype(np.float32)).astype(np.float32)
+        for a, b, m in zip(acts, wgts, masks):
+            total = (acc + (a[:, None] * b[None, :]).astype(np.float32)).astype(np.float32)
+            acc = total if m is None else np.where(m[:, None], total, acc).astype(np.float32)
     return acc
 
 
@@ -146,27 +168,44 @@ def run_conv(spm, p, ra, rb, w):
     k, s, pad = p["k"], 2 if p["s2"] else 1, p["pad"]
     cw, ow = p["cw"], p["ow"]
     iw, ih, tw, th = p["iw"], p["ih"], p["tw"], p["th"]
-    is_int = p["mode"] == 1
+    is_int = p["mode"] & 1
+    deconv = p["mode"] & 2
     ring = p["ring"]
+    wring = p.get("wring", 0)
     npix = tw * th
-    acts, wgts = [], []
+    acts, wgts, masks = [], [], []
     for ky in range(k):
         for kx in range(k):
             t = ky * k + kx
             # input words per pixel of the tile for this tap
             words = []
+            mask = np.ones(npix, bool)
             for pix in range(npix):
                 u, v = pix % tw, pix // tw
-                x = s * (p["ox0"] + u) + kx - pad
-                y = s * (p["oy0"] + v) + ky - pad
+                if deconv:
+                    xs = p["ox0"] + u + pad - kx
+                    ys = p["oy0"] + v + pad - ky
+                    if xs % 2 or ys % 2:
+                        mask[pix] = False
+                        words.append(None)
+                        continue
+                    x, y = xs // 2, ys // 2
+                else:
+                    x = s * (p["ox0"] + u) + kx - pad
+                    y = s * (p["oy0"] + v) + ky - pad
                 if x < 0 or x >= iw or y < 0 or y >= ih:
                     words.append(None)
                     continue
                 slot = y % (1 << (ring - 1)) if ring else y
                 words.append([spm.read(ra, (slot * iw + x) * cw + si) for si in range(cw)])
             for si in range(cw):
-                wwords = [[spm.read(rb, ((t * cw + si) * 32 + c) * ow + g) for g in range(ow)]
-                          for c in range(32)]
+                if wring:
+                    ring_words = 1 << (wring + 3)
+                    wwords = [[spm.read(rb, (((g * k * k + t) * cw + si) * 32 + c) % ring_words)
+                               for g in range(ow)] for c in range(32)]
+                else:
+                    wwords = [[spm.read(rb, ((t * cw + si) * 32 + c) * ow + g) for g in range(ow)]
+                              for c in range(32)]
                 for c in range(32):
                     wrow = np.concatenate(wwords[c])
                     if is_int:
@@ -176,53 +215,87 @@ def run_conv(spm, p, ra, rb, w):
                                           for wd in words], np.int64)
                             acts.append(a)
                             wgts.append(wv[half::2])
+                            masks.append(mask)
                     else:
                         wv = wrow.view(np.float16).astype(np.float32)
                         a = np.array([0.0 if wd is None else wd[si].view(np.float16)[c]
                                       for wd in words], np.float32)
                         acts.append(a)
                         wgts.append(wv)
-    acc = accumulate(acts, wgts, is_int)
+                        masks.append(mask)
+    acc = accumulate(acts, wgts, is_int, masks)
     h = drain(spm, acc, p, rb, p["sb"], p["relu"], is_int)
     write_outputs(spm, w, h, ow, npix)
 
 
-def run_gemm(spm, p, ra, rb, w):
-    mode, is_int = p["mode"], p["int8"]
+def lane_value(word, lane, half):
+    """FP16 lane as float32, or one INT8 byte of a 16-bit lane (half 0 low, 1 high)."""
+    if half is None:
+        return np.float32(word.view(np.float16)[lane])
+    return int(word.view(np.int8)[2 * lane + half])
+
+
+def run_gemm(spm, p, ra, rb, w, mode=None, k_len=None, n_lanes=32, sigma=None):
+    """k_len: sequence length of a context GEMM, terms at or past it are left out."""
+    mode = p["mode"] if mode is None else mode
+    is_int = p["int8"]
     kw, nw, m = p["kw"], p["nw"], p["m"]
+    n = 32 * nw
     mwd = (m + 31) // 32
+    dtype = np.int64 if is_int else np.float32
     acts, wgts = [], []
     arows = None
     if mode != 1:
         arows = [[spm.read(ra, mm * kw + s) for s in range(kw)] for mm in range(m)]
     for s in range(kw):
         if mode == 2:
-            bt = [spm.read(rb, n * kw + s).view(np.float16).astype(np.float32) for n in range(32 * nw)]
+            bt = [spm.read(rb, nn * kw + s) for nn in range(n)]
         for c in range(32):
-            k = 32 * s + c
+            pair = 32 * s + c
             if mode == 1:
-                acol = np.concatenate([spm.read(ra, k * mwd + ms) for ms in range(mwd)])
-                a = acol.view(np.float16).astype(np.float32)[:m]
-            if mode == 2:
-                b = np.array([bt[n][c] for n in range(32 * nw)], np.float32)
-            else:
-                brow = np.concatenate([spm.read(rb, k * nw + ns) for ns in range(nw)])
-            if is_int:
-                bv = brow.view(np.int8).astype(np.int64)
-                for half in range(2):
-                    a = np.array([int(arows[mm][s].view(np.int8)[2 * c + half]) for mm in range(m)], np.int64)
-                    acts.append(a)
-                    wgts.append(bv[half::2])
-                continue
-            if mode != 1:
-                a = np.array([arows[mm][s].view(np.float16)[c] for mm in range(m)], np.float32)
+                acol = np.concatenate([spm.read(ra, pair * mwd + ms) for ms in range(mwd)])
             if mode != 2:
-                b = brow.view(np.float16).astype(np.float32)
-            acts.append(a)
-            wgts.append(b)
+                brow = np.concatenate([spm.read(rb, pair * nw + ns) for ns in range(nw)])
+            for half in ((0, 1) if is_int else (None,)):
+                k = (64 * s + 2 * c + half) if is_int else pair
+                if k_len is not None and k >= k_len:
+                    continue
+                if mode == 1:
+                    a = [lane_value(acol, mm, half) for mm in range(m)]
+                else:
+                    a = [lane_value(arows[mm][s], c, half) for mm in range(m)]
+                if mode == 2:
+                    b = [lane_value(bt[nn], c, half) for nn in range(n)]
+                else:
+                    b = [lane_value(brow, nn, half) for nn in range(n)]
+                acts.append(np.array(a, dtype))
+                wgts.append(np.array(b, dtype))
     acc = accumulate(acts, wgts, is_int)
-    h = drain(spm, acc, p, rb, p["sb"], p["relu"], is_int)
-    write_outputs(spm, w, h, nw, m)
+    h = drain(spm, acc, p, rb, p["sb"], p["relu"], is_int, sigma)
+    write_outputs(spm, w, h, nw, m, n_lanes)
+
+
+def head_range(rng, h, stride):
+    base, length = rng
+    if base + h * stride >= 1 << 13:
+        return (base, 0)
+    return (base + h * stride, max(0, length - h * stride))
+
+
+def run_attention(spm, p, ra, rb, w):
+    kw, nw, is_int = p["kw"], p["nw"], p["int8"]
+    per_word = 64 if is_int else 32
+    tail = p["tail"]
+    for h in range(p["heads"]):
+        hra = head_range(ra, h, p["astr"])
+        hrb = head_range(rb, h, p["bstr"])
+        hw = head_range(w, h, p["wstr"])
+        if p["ctx"]:
+            k_len = per_word * (kw - 1) + tail if tail else None
+            run_gemm(spm, p, hra, hrb, hw, mode=0, k_len=k_len)
+        else:
+            run_gemm(spm, p, hra, hrb, hw, mode=2, n_lanes=tail if tail else 32,
+                     sigma=sigma_of(per_word * kw))
 
 
 def run_op(mem, op):
@@ -233,6 +306,8 @@ def run_op(mem, op):
         return FAULT_ILLEGAL
     if op["cls"] == "conv":
         run_conv(spm, op["p"], op["ra"], op["rb"], op["w"])
+    elif op["p"]["mode"] == 3:
+        run_attention(spm, op["p"], op["ra"], op["rb"], op["w"])
     else:
         run_gemm(spm, op["p"], op["ra"], op["rb"], op["w"])
     return spm.fault
@@ -248,16 +323,22 @@ def fill(rng, mem, base, words, kind):
     for i in range(words):
         if kind == "int8":
             mem[base + i] = rng.integers(-128, 128, 64).astype(np.int8).view(np.uint8)
+        elif kind == "int8edge":
+            # mostly -128 so that sums come near 2^24 and past it, with odd low bits
+            mem[base + i] = rng.choice([-128, -128, -128, 127, -127, 1], 64).astype(np.int8).view(np.uint8)
         elif kind == "f32":
             mem[base + i] = (rng.standard_normal(16).astype(np.float32)).view(np.uint8)
         else:
             mem[base + i] = rand_f16(rng, 32)
 
 
-def conv_case(rng, dim, big=False):
-    mode = int(rng.integers(0, 2)) if not big else 0
+def conv_case(rng, dim, big=False, deconv=False):
+    mode = (int(rng.integers(0, 2)) if not big else 0) | (2 if deconv else 0)
     k = int(rng.integers(1, 8)) if not big else 3
     s2 = int(rng.integers(0, 2)) if not big else 0
+    if deconv:
+        k = int(rng.integers(2, 5))
+        s2 = 1
     pad = int(rng.integers(0, 4)) if not big else 1
     cw = int(rng.integers(1, 3)) if not big else 4
     ow = int(rng.integers(1, 3)) if not big else 1
@@ -269,22 +350,30 @@ def conv_case(rng, dim, big=False):
     ih = int(rng.integers(4, 24)) if not big else 32
     if big:
         ox0 = oy0 = 0
+    if deconv and rng.integers(0, 3) == 0:
+        # rows of a parity class longer than one pixel block
+        tw = int(rng.integers(60, 100))
+        th = int(rng.integers(1, 3))
+        iw = max(iw, (ox0 + tw) // 2 + 2)
     ring = int(rng.choice([0, 4, 5])) if not big else 0
     if ring:
         ih_store = 1 << (ring - 1)
     else:
         ih_store = ih
+    wring = int(rng.choice([0, 0, 2, 4, 6])) if not big else 0
     p = dict(mode=mode, k=k, s2=s2, pad=pad, cw=cw, ow=ow, sb=int(rng.integers(0, 2)) if not big else 1,
-             relu=int(rng.integers(0, 2)) if not big else 1, ring=ring, iw=iw, ih=ih, ox0=ox0, oy0=oy0, tw=tw, th=th)
+             relu=int(rng.integers(0, 2)) if not big else 1, ring=ring, wring=wring, iw=iw, ih=ih,
+             ox0=ox0, oy0=oy0, tw=tw, th=th)
     ra_len = ih_store * iw * cw
-    rb_len = k * k * cw * 32 * ow + (4 * ow if p["sb"] else 0)
+    w_store = (1 << (wring + 3)) if wring else k * k * cw * 32 * ow
+    rb_len = w_store + (4 * ow if p["sb"] else 0)
     w_len = tw * th * ow
     return p, ra_len, rb_len, w_len
 
 
 def gemm_case(rng, dim):
     mode = int(rng.integers(0, 3))
-    is_int = int(rng.integers(0, 2)) if mode == 0 else 0
+    is_int = int(rng.integers(0, 2))
     kw = int(rng.integers(1, 4))
     nw = int(rng.integers(1, 3))
     m = int(rng.integers(1, 80))
@@ -294,6 +383,28 @@ def gemm_case(rng, dim):
     ra_len = 32 * kw * mwd if mode == 1 else m * kw
     rb_len = (32 * nw * kw if mode == 2 else 32 * kw * nw) + (4 * nw if p["sb"] else 0)
     w_len = m * nw
+    return p, ra_len, rb_len, w_len
+
+
+def attn_case(rng, dim):
+    ctx = int(rng.integers(0, 2))
+    is_int = int(rng.integers(0, 2))
+    heads = int(rng.choice([1, 3, 8]))
+    kw = int(rng.integers(1, 5)) if heads < 8 else int(rng.integers(1, 3))
+    nw = int(rng.integers(1, 3))
+    m = int(rng.integers(1, 40))
+    tail = int(rng.integers(0, 64 if (is_int and ctx) else 32))
+    p = dict(mode=3, xuse=1, int8=is_int, sb=int(rng.integers(0, 2)), relu=int(rng.integers(0, 2)),
+             kw=kw, nw=nw, m=m, ctx=ctx, heads=heads, tail=tail)
+    a_head = m * kw
+    b_head = 32 * nw * kw
+    w_head = m * nw
+    p["astr"] = a_head + int(rng.integers(0, 3))
+    p["bstr"] = b_head + int(rng.integers(0, 3))
+    p["wstr"] = w_head + int(rng.integers(0, 3))
+    ra_len = p["astr"] * (heads - 1) + a_head
+    rb_len = p["bstr"] * (heads - 1) + b_head + (4 * nw if p["sb"] else 0)
+    w_len = p["wstr"] * (heads - 1) + w_head
     return p, ra_len, rb_len, w_len
 
 
@@ -322,9 +433,26 @@ def make_case(seed, dim, kind, n_ops):
     for i in range(n_ops):
         big = False
         while True:
-            cls = "conv" if (kind in ("conv", "perf") or (kind == "mixed" and rng.integers(0, 2))) else "gemm"
-            if cls == "conv":
-                p, ra_len, rb_len, w_len = conv_case(rng, dim, big)
+            cls = "conv" if (kind in ("conv", "deconv") or (kind == "mixed" and rng.integers(0, 2))) else "gemm"
+            if kind == "edge":
+                cls = "conv" if i % 2 else "gemm"
+                if cls == "conv":
+                    p, ra_len, rb_len, w_len = conv_case(rng, dim)
+                    p.update(mode=1, k=7, s2=0, pad=3, cw=1, ow=1, ring=0, wring=0, tw=3, th=2,
+                             iw=8, ih=8)
+                    ra_len, rb_len = 8 * 8, 49 * 32 + (4 if p["sb"] else 0)
+                    w_len = 6
+                else:
+                    p, ra_len, rb_len, w_len = gemm_case(rng, dim)
+                    p.update(mode=int(rng.integers(0, 3)), int8=1, kw=16, nw=1, m=int(rng.integers(1, 20)))
+                    mwd = (p["m"] + 31) // 32
+                    ra_len = 32 * 16 * mwd if p["mode"] == 1 else p["m"] * 16
+                    rb_len = 32 * 16 + (4 if p["sb"] else 0)
+                    w_len = p["m"]
+            elif cls == "conv":
+                p, ra_len, rb_len, w_len = conv_case(rng, dim, big, kind == "deconv")
+            elif kind == "attn":
+                p, ra_len, rb_len, w_len = attn_case(rng, dim)
             else:
                 p, ra_len, rb_len, w_len = gemm_case(rng, dim)
             if alloc[0] + ra_len + rb_len + w_len + 8 <= WORDS:
@@ -332,12 +460,13 @@ def make_case(seed, dim, kind, n_ops):
             alloc = [0]
             mem[:] = 0
             ops = []
-        is_int = (cls == "conv" and p["mode"] == 1) or (cls == "gemm" and p["int8"])
+        is_int = (cls == "conv" and p["mode"] & 1) or (cls != "conv" and p["int8"])
         ra = (place(alloc, ra_len), ra_len)
         rb = (place(alloc, rb_len), rb_len)
         w = (place(alloc, w_len), w_len)
-        fill(rng, mem, ra[0], ra_len, "int8" if is_int else "f16")
-        fill(rng, mem, rb[0], rb_len, "int8" if is_int else "f16")
+        int_kind = "int8edge" if kind == "edge" else "int8"
+        fill(rng, mem, ra[0], ra_len, int_kind if is_int else "f16")
+        fill(rng, mem, rb[0], rb_len, int_kind if is_int else "f16")
         if p["sb"]:
             n_sb = 4 * (p["ow"] if cls == "conv" else p["nw"])
             fill(rng, mem, rb[0] + rb_len - n_sb, n_sb, "f32")
@@ -359,7 +488,7 @@ def make_case(seed, dim, kind, n_ops):
                 if cls == "conv":
                     p["rsvd"] = 1
                 else:
-                    p["mode"] = 3
+                    p["rsvd"] = 1
         ops.append(op)
     return mem, ops
 

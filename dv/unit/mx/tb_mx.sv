@@ -77,6 +77,8 @@ module tb_mx;
   int abort_at;
   int gap_pct;
   int timeout;
+  int stall_limit;
+  longint last_progress;
   longint cycle;
   longint active;
   longint first_issue;
@@ -115,6 +117,17 @@ module tb_mx;
     end
   end
 
+  // WATCHDOG
+  // A unit that retires nothing for stall_limit cycles has hung, and the run stops there rather
+  // than at the overall limit, which a hang before the last issue would never reach.
+  always_ff @(posedge clk) begin
+    if (!rst_n || ret_valid) last_progress <= cycle;
+    else if (cycle - last_progress > stall_limit) begin
+      $display("ERROR: no retire for %0d cycles, %0d retired", stall_limit, retired);
+      $fatal(1, "tb_mx hung");
+    end
+  end
+
   // Operations issued before an abort are dropped, so the list restarts after the marker.
   initial begin
     int fd;
@@ -132,6 +145,8 @@ module tb_mx;
     abort_at = -1;
     gap_pct = 0;
     timeout = 400000;
+    stall_limit = 200000;
+    void'($value$plusargs("stall_limit=%d", stall_limit));
     void'($value$plusargs("abort_at=%d", abort_at));
     void'($value$plusargs("gap=%d", gap_pct));
     void'($value$plusargs("timeout=%d", timeout));

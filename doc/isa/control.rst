@@ -175,10 +175,18 @@ FENCE and job end
 ~~~~~~~~~~~~~~~~~
 
 A FENCE waits until every operation in flight has retired. With FRAME, the
-command processor then pulses ``frame_start`` for one cycle. Two FRAME fences
-in a row give two consecutive pulses. With END, no further instruction is
-decoded, the outstanding fetch bursts are completed and discarded, and then
-DONE is set and BUSY clears.
+command processor then pulses ``frame_start`` for one cycle. Each pulse starts
+a frame: the two pixel sequence counters restart at zero, and the depth cache
+drops its queued commits and invalidates every entry.
+
+Two FRAME fences in a row pulse ``frame_start`` on two consecutive cycles. The
+second pulse starts an empty frame, so the state afterwards is the same as
+after one FRAME fence, and a first batch of lookups after it follows the lag
+rule from zero. A unit that takes ``frame_start`` must therefore accept a pulse
+in every cycle.
+
+With END, no further instruction is decoded, the outstanding fetch bursts are
+completed and discarded, and then DONE is set and BUSY clears.
 
 Faults and abort
 ~~~~~~~~~~~~~~~~

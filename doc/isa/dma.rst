@@ -123,8 +123,10 @@ Streams and completion
 ^^^^^^^^^^^^^^^^^^^^^^
 
 Operations on one stream complete and retire in issue order. There is no order
-between streams, and the unit may interleave their transfers in any way. A
-load is complete when its last scratchpad or table word is written. A store is
+between streams, and the unit may interleave their transfers in any way. Each
+stream has its own load engine, so a long load holds back only the loads of its
+own stream, and the read bursts of all engines share the AXI port round-robin.
+A load is complete when its last scratchpad or table word is written. A store is
 complete when the last write response has been received. The order of AXI
 transactions within an operation is free, except that overlapping bytes of a
 store are written in transfer order (every store burst uses one AXI ID).
@@ -154,9 +156,18 @@ loads.
    * - 33
      - record-write bursts from the writer, responses in order
 
-Up to 32 read bursts and 8 write bursts are outstanding. Every read burst has
-its 16 beats of buffer reserved when its address is sent, so ``rready`` stays
-high outside reset and a slow client never stalls another one.
+Up to 32 read bursts and 8 write bursts are outstanding. The read buffer holds
+64 bursts of 16 beats. A burst takes a buffer slot when its address is sent and
+keeps it until its last beat is delivered, but its ID is free again as soon as
+its last beat arrives. Bursts that arrive ahead of an older burst of the same
+client wait in the buffer without holding back further reads. Because room is
+reserved before the address is sent, ``rready`` stays high outside reset and a
+slow client never stalls another one.
+
+Read streaming is one beat per cycle as long as the 32 outstanding bursts cover
+the latency. When the memory interleaves the beats of every due burst, an ID
+is held for the latency plus the time the burst is spread over, so the rate
+falls below one beat per cycle from about 300 cycles of latency.
 
 Range violations and errors
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^

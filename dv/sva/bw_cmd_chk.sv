@@ -118,7 +118,33 @@ module bw_cmd_issue_chk (
 
 endmodule
 
+// The pixel sequence counters are control state, so they clear in reset even
+// though START clears them again.
+module bw_cmd_decode_chk #(
+    parameter CNT_W = 18
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [CNT_W-1:0] lookups,
+    input logic [CNT_W-1:0] commits
+);
+
+  always @(posedge clk) begin
+    if (!rst_n) assert (lookups == '0 && commits == '0);
+  end
+
+endmodule
+
 bind bw_cmd bw_cmd_chk u_bw_cmd_chk (.*);
+
+bind bw_cmd_decode bw_cmd_decode_chk #(
+    .CNT_W(CNT_W)
+) u_bw_cmd_decode_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .lookups(lookups),
+    .commits(commits)
+);
 
 bind bw_cmd_issue bw_cmd_issue_chk u_bw_cmd_issue_chk (
     .clk(clk),

@@ -44,7 +44,7 @@ module bw_dma_chk (
     input [63:0] spm_req_wstrb,
     input hyp_wr_valid,
     input [3:0] writes_out,
-    input [31:0] slot_busy
+    input [31:0] id_busy
 );
 
   // AXI ADDRESS AND DATA HELD UNTIL ACCEPTED
@@ -97,7 +97,7 @@ module bw_dma_chk (
   assert property (@(posedge clk) disable iff (!rst_n) writes_out <= 4'd8);
   idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
-    idle |-> !axi_awvalid && !axi_arvalid && !spm_req_valid && slot_busy == 32'd0 && writes_out == 4'd0);
+    idle |-> !axi_awvalid && !axi_arvalid && !spm_req_valid && id_busy == 32'd0 && writes_out == 4'd0);
   abort_no_retire :
   assert property (@(posedge clk) disable iff (!rst_n) abort && $past(abort) |-> !ret_valid);
 
@@ -167,5 +167,5 @@ bind bw_dma bw_dma_chk u_chk (
     .spm_req_wstrb(spm_req_wstrb),
     .hyp_wr_valid(hyp_wr_valid),
     .writes_out(writes_out),
-    .slot_busy(u_rob.slot_busy)
+    .id_busy(u_rob.id_busy)
 );

@@ -24,69 +24,73 @@ module bw_dma_formal_chk #(
     input logic                   idle,
     input logic                   ar_load,
     input logic [         CW-1:0] ar_pick,
-    input logic [            4:0] free_slot
+    input logic [            4:0] free_id
 );
-  localparam SLOTS = 32;
+  localparam IDS = 32;
+  localparam ENTRIES = 128;
 
   // BURST MODEL
-  // Beats are kept by client and request, because a slot is handed out again
-  // while the last beats of its previous burst still wait in the output queue.
-  logic [SLOTS-1:0] slot_open;
-  logic [  CW-1:0] slot_client [0:SLOTS-1];
-  logic [     4:0] slot_entry  [0:SLOTS-1];
-  logic [     4:0] slot_arrived[0:SLOTS-1];
-  logic [     4:0] entry_beats [0:CLIENTS-1][0:SLOTS-1];
-  logic [     4:0] entry_arrived[0:CLIENTS-1][0:SLOTS-1];
-  logic [   255:0] beat_data   [0:CLIENTS-1][0:SLOTS*16-1];
-  logic [     1:0] beat_resp   [0:CLIENTS-1][0:SLOTS*16-1];
-  logic [     5:0] order_head  [0:CLIENTS-1];
-  logic [     5:0] order_tail  [0:CLIENTS-1];
+  // Beats are kept by client and request, because an ID is handed out again
+  // while the beats of its previous burst still wait for delivery. One client
+  // can hold all 64 buffer slots and still have older requests draining, so
+  // the request ring holds 128.
+  logic [IDS-1:0] id_open;
+  logic [  CW-1:0] id_client [0:IDS-1];
+  logic [     6:0] id_entry  [0:IDS-1];
+  logic [     4:0] id_arrived[0:IDS-1];
+  logic [     4:0] entry_beats [0:CLIENTS-1][0:ENTRIES-1];
+  logic [     4:0] entry_arrived[0:CLIENTS-1][0:ENTRIES-1];
+  logic [   255:0] beat_data   [0:CLIENTS-1][0:ENTRIES*16-1];
+  logic [     1:0] beat_resp   [0:CLIENTS-1][0:ENTRIES*16-1];
+  logic [     7:0] order_head  [0:CLIENTS-1];
+  logic [     7:0] order_tail  [0:CLIENTS-1];
   logic [     3:0] beat_at     [0:CLIENTS-1];
 
-  wire [4:0] r_slot = r_id[4:0];
+  wire [4:0] r_burst = r_id[4:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_open <= '0;
+      id_open <= '0;
       for (int c = 0; c < CLIENTS; c++) begin
-        order_head[c] <= 6'd0;
-        order_tail[c] <= 6'd0;
+        order_head[c] <= 8'd0;
+        order_tail[c] <= 8'd0;
         beat_at[c] <= 4'd0;
       end
     end else begin
       if (ar_load) begin
-        slot_client[free_slot] <= ar_pick;
-        slot_entry[free_slot] <= order_tail[ar_pick][4:0];
-        slot_arrived[free_slot] <= 5'd0;
-        entry_beats[ar_pick][order_tail[ar_pick][4:0]] <= req_beats[5*ar_pick+:5];
-        entry_arrived[ar_pick][order_tail[ar_pick][4:0]] <= 5'd0;
-        order_tail[ar_pick] <= order_tail[ar_pick] + 6'd1;
+        id_client[free_id] <= ar_pick;
+        id_entry[free_id] <= order_tail[ar_pick][6:0];
+        id_arrived[free_id] <= 5'd0;
+        entry_beats[ar_pick][order_tail[ar_pick][6:0]] <= req_beats[5*ar_pick+:5];
+        entry_arrived[ar_pick][order_tail[ar_pick][6:0]] <= 5'd0;
+        order_tail[ar_pick] <= order_tail[ar_pick] + 8'd1;
       end
-      if (ar_valid && ar_ready) slot_open[ar_id[4:0]] <= 1'b1;
+      if (ar_valid && ar_ready) id_open[ar_id[4:0]] <= 1'b1;
       if (r_valid && r_ready) begin
-        beat_data[slot_client[r_slot]][{slot_entry[r_slot], slot_arrived[r_slot][3:0]}] <= r_data;
-        beat_resp[slot_client[r_slot]][{slot_entry[r_slot], slot_arrived[r_slot][3:0]}] <= r_resp;
-        entry_arrived[slot_client[r_slot]][slot_entry[r_slot]] <= slot_arrived[r_slot] + 5'd1;
-        slot_arrived[r_slot] <= slot_arrived[r_slot] + 5'd1;
-        if (slot_arrived[r_slot] + 5'd1 == entry_beats[slot_client[r_slot]][slot_entry[r_slot]])
-          slot_open[r_slot] <= 1'b0;
+        beat_data[id_client[r_burst]][{id_entry[r_burst], id_arrived[r_burst][3:0]}] <= r_data;
+        beat_resp[id_client[r_burst]][{id_entry[r_burst], id_arrived[r_burst][3:0]}] <= r_resp;
+        entry_arrived[id_client[r_burst]][id_entry[r_burst]] <= id_arrived[r_burst] + 5'd1;
+        id_arrived[r_burst] <= id_arrived[r_burst] + 5'd1;
+        if (id_arrived[r_burst] + 5'd1 == entry_beats[id_client[r_burst]][id_entry[r_burst]])
+          id_open[r_burst] <= 1'b0;
       end
       for (int c = 0; c < CLIENTS; c++) begin
         if (out_valid[c] && out_ready[c]) begin
           beat_at[c] <= out_last[c] ? 4'd0 : beat_at[c] + 4'd1;
-          if (out_last[c]) order_head[c] <= order_head[c] + 6'd1;
+          if (out_last[c]) order_head[c] <= order_head[c] + 8'd1;
         end
       end
     end
   end
 
   // a burst ID is reused only after its last beat
-  assert property (@(posedge clk) disable iff (!rst_n) (ar_valid && ar_ready) |-> !slot_open[ar_id[4:0]]);
+  assert property (@(posedge clk) disable iff (!rst_n) (ar_valid && ar_ready) |-> !id_open[ar_id[4:0]]);
 
   // every beat once, in request order, to its own client
   for (genvar g = 0; g < CLIENTS; g++) begin : g_client
-    wire [4:0] entry = order_head[g][4:0];
-    wire [8:0] index = {entry, beat_at[g]};
+    wire [6:0] entry = order_head[g][6:0];
+    wire [10:0] index = {entry, beat_at[g]};
+    wire [7:0] pending = order_tail[g] - order_head[g];
 
     assert property (@(posedge clk) disable iff (!rst_n)
                      out_valid[g] |-> order_head[g] != order_tail[g] && {1'b0, beat_at[g]} < entry_arrived[g][entry]);
@@ -95,6 +99,9 @@ module bw_dma_formal_chk #(
     assert property (@(posedge clk) disable iff (!rst_n)
                      out_valid[g] |-> out_last[g] == ({1'b0, beat_at[g]} == entry_beats[g][entry] - 5'd1));
     assert property (@(posedge clk) disable iff (!rst_n) idle |-> order_head[g] == order_tail[g]);
+
+    // the model's own ring must not wrap
+    assert property (@(posedge clk) disable iff (!rst_n) pending <= 8'(ENTRIES));
   end
 
 endmodule

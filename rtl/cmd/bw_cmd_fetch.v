@@ -82,7 +82,16 @@ module bw_cmd_fetch (
   reg [5:0] room_q;
   reg [5:0] count_q;
 
-  wire [16:0] tail_ext = {1'b0, ring_tail};
+  // The tail comes straight from a software register, so it is taken through a
+  // flop before the subtract. A request sized against the older tail is only
+  // smaller, and the next one catches up.
+  reg [15:0] tail_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) tail_q <= 16'd0;
+    else tail_q <= ring_tail;
+  end
+
+  wire [16:0] tail_ext = {1'b0, tail_q};
   wire [16:0] index_ext = {1'b0, req_index};
   wire [16:0] avail = (tail_ext >= index_ext) ? tail_ext - index_ext : size_q - index_ext;
   wire [5:0] room = 6'd32 - {1'b0, req_index[4:0]};

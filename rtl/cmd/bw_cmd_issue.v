@@ -348,16 +348,11 @@ module bw_cmd_issue (
 
   // OLDEST FAULT
   // Ages count back from the next issue index, so larger is older; at most
-  // nine indices are live, which the 5-bit difference covers.
-  reg best_valid;
-  reg [IW-1:0] best_age;
-  reg [IW-1:0] best_idx;
-  reg [4:0] best_code;
-  reg [15:0] best_ring;
-  reg [IW-1:0] cand_age;
-  reg [BW_TAG_W-1:0] cand_tag;
-  reg [4:0] cand_fault;
-  integer ri;
+  // nine indices are live, which the 5-bit difference covers. Candidate 0 is
+  // the pending fault and candidate 1 + u the retire of unit u. Every pair is
+  // compared at once and the single winner drives a one-hot select, because a
+  // chain of five compare-and-select steps did not fit the cycle.
+  localparam NC = NU + 1;
 
   function [4:0] lowest_bit;
     input [4:0] bits;
@@ -366,28 +361,62 @@ module bw_cmd_issue (
     end
   endfunction
 
+  reg [NC-1:0] cand_valid;
+  reg [IW-1:0] cand_idx[0:NC-1];
+  reg [IW-1:0] cand_age[0:NC-1];
+  reg [4:0] cand_code[0:NC-1];
+  reg [15:0] cand_ring[0:NC-1];
+  reg [BW_TAG_W-1:0] cand_tag;
+  reg [4:0] cand_fault;
+  integer ri;
+
   always @(*) begin
-    best_valid = pend_valid;
-    best_idx   = pend_idx;
-    best_age   = issue_count - pend_idx;
-    best_code  = pend_code;
-    best_ring  = pend_ring;
+    cand_valid[0] = pend_valid;
+    cand_idx[0]   = pend_idx;
+    cand_code[0]  = pend_code;
+    cand_ring[0]  = pend_ring;
     for (ri = 0; ri < NU; ri = ri + 1) begin
-      cand_tag   = r_tag[ri*BW_TAG_W+:BW_TAG_W];
+      cand_tag = r_tag[ri*BW_TAG_W+:BW_TAG_W];
       cand_fault = r_fault[ri*BW_FAULT_W+:BW_FAULT_W];
-      cand_age   = issue_count - slot_idx[cand_tag];
-      if (r_valid[ri] && cand_fault != 5'd0 && (!best_valid || cand_age > best_age)) begin
-        best_valid = 1'b1;
-        best_idx   = slot_idx[cand_tag];
-        best_age   = cand_age;
-        best_code  = lowest_bit(cand_fault);
-        best_ring  = slot_ring[cand_tag];
+      cand_valid[ri+1] = r_valid[ri] && cand_fault != 5'd0;
+      cand_idx[ri+1] = slot_idx[cand_tag];
+      cand_code[ri+1] = lowest_bit(cand_fault);
+      cand_ring[ri+1] = slot_ring[cand_tag];
+    end
+    for (ri = 0; ri < NC; ri = ri + 1) cand_age[ri] = issue_count - cand_idx[ri];
+  end
+
+  // On equal ages the lower candidate wins, as in a scan from candidate 0.
+  reg [NC-1:0] cand_win;
+  integer wi;
+  integer wj;
+  always @(*) begin
+    for (wi = 0; wi < NC; wi = wi + 1) begin
+      cand_win[wi] = cand_valid[wi];
+      for (wj = 0; wj < NC; wj = wj + 1) begin
+        if (wj < wi && cand_valid[wj] && cand_age[wj] >= cand_age[wi]) cand_win[wi] = 1'b0;
+        if (wj > wi && cand_valid[wj] && cand_age[wj] > cand_age[wi]) cand_win[wi] = 1'b0;
       end
+    end
+  end
+
+  reg best_valid;
+  reg [IW-1:0] best_idx;
+  reg [4:0] best_code;
+  reg [15:0] best_ring;
+  always @(*) begin
+    best_valid = |cand_valid;
+    best_idx   = {IW{1'b0}};
+    best_code  = 5'd0;
+    best_ring  = 16'd0;
+    for (ri = 0; ri < NC; ri = ri + 1) begin
+      best_idx  = best_idx | ({IW{cand_win[ri]}} & cand_idx[ri]);
+      best_code = best_code | ({5{cand_win[ri]}} & cand_code[ri]);
+      best_ring = best_ring | ({16{cand_win[ri]}} & cand_ring[ri]);
     end
     if (head_fault && !best_valid) begin
       best_valid = 1'b1;
       best_idx   = issue_count;
-      best_age   = {IW{1'b0}};
       best_code  = head[BW_DOP_CODE+:5];
       best_ring  = head[BW_DOP_RING+:16];
     end

@@ -103,24 +103,26 @@ module bw_dma (
 
   localparam OPS = 8;
   localparam STREAMS = 4;
-  localparam [1:0] LANE_LOAD = 2'd0;
-  localparam [1:0] LANE_FILL = 2'd1;
-  localparam [1:0] LANE_STORE = 2'd2;
+  localparam CLIENTS = STREAMS + 2;  // fetch, fill and one load engine per stream
+  localparam [2:0] LANE_FILL = 3'd4;
+  localparam [2:0] LANE_STORE = 3'd5;
+  localparam LANES = 6;
 
   integer t;
   integer k;
   integer m;
   integer n;
   integer lane_index;
+  genvar e;
 
   // ISSUE
   wire is_store = (op_desc[BW_I_OPC+:BW_OPC_W] == BW_OPC_DMA_STORE);
   wire [1:0] op_stream = op_desc[BW_DMA_STREAM+:2];
-  wire ld_queue_ready;
+  wire [STREAMS-1:0] ld_queue_ready;
   wire st_queue_ready;
   reg [3:0] stream_count[0:STREAMS-1];
   wire stream_room = (stream_count[op_stream] < OPS);
-  wire queue_room = op_skip || (is_store ? st_queue_ready : ld_queue_ready);
+  wire queue_room = op_skip || (is_store ? st_queue_ready : ld_queue_ready[op_stream]);
 
   reg alive;  // low in reset so no operation is taken
   always @(posedge clk or negedge rst_n) begin
@@ -131,27 +133,9 @@ module bw_dma (
   assign op_ready = alive && !abort && stream_room && queue_room;
   wire issue = op_valid && op_ready;
 
-  wire ld_op_valid;
-  wire ld_op_ready;
-  wire [258:0] ld_op;
   wire st_op_valid;
   wire st_op_ready;
   wire [258:0] st_op;
-
-  bw_fifo #(
-      .W(259),
-      .DEPTH(2)
-  ) u_ld_queue (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(issue && !op_skip && !is_store),
-      .in_ready(ld_queue_ready),
-      .in_data({op_tag, op_desc}),
-      .out_valid(ld_op_valid),
-      .out_ready(ld_op_ready || abort),
-      .out_data(ld_op),
-      .count()
-  );
 
   bw_fifo #(
       .W(259),
@@ -168,59 +152,83 @@ module bw_dma (
       .count()
   );
 
-  // LOAD ENGINE
-  wire ld_ar_valid;
-  wire ld_ar_ready;
-  wire [39:0] ld_ar_addr;
-  wire [4:0] ld_ar_beats;
-  wire ld_beat_valid;
-  wire ld_beat_ready;
-  wire [255:0] ld_beat_data;
-  wire [1:0] ld_beat_resp;
-  wire ld_word_valid;
-  wire ld_word_ready;
-  wire [12:0] ld_word_addr;
-  wire [511:0] ld_word_data;
-  wire [63:0] ld_word_strb;
-  wire ld_word_table;
-  wire ld_word_drop;
-  wire [2:0] ld_word_tag;
-  wire ld_word_last;
-  wire ld_fault_valid;
-  wire [2:0] ld_fault_tag;
-  wire [4:0] ld_fault_bits;
-  wire ld_idle;
+  // LOAD ENGINES
+  // Each stream has its own queue and engine, so a long load holds back only
+  // the loads of its own stream.
+  wire [STREAMS-1:0] ld_op_valid;
+  wire [STREAMS-1:0] ld_op_ready;
+  wire [259*STREAMS-1:0] ld_op;
+  wire [STREAMS-1:0] ld_ar_valid;
+  wire [STREAMS-1:0] ld_ar_ready;
+  wire [40*STREAMS-1:0] ld_ar_addr;
+  wire [5*STREAMS-1:0] ld_ar_beats;
+  wire [STREAMS-1:0] ld_beat_valid;
+  wire [STREAMS-1:0] ld_beat_ready;
+  wire [256*STREAMS-1:0] ld_beat_data;
+  wire [2*STREAMS-1:0] ld_beat_resp;
+  wire [STREAMS-1:0] ld_word_valid;
+  wire [STREAMS-1:0] ld_word_ready;
+  wire [13*STREAMS-1:0] ld_word_addr;
+  wire [512*STREAMS-1:0] ld_word_data;
+  wire [64*STREAMS-1:0] ld_word_strb;
+  wire [STREAMS-1:0] ld_word_table;
+  wire [STREAMS-1:0] ld_word_drop;
+  wire [3*STREAMS-1:0] ld_word_tag;
+  wire [STREAMS-1:0] ld_word_last;
+  wire [STREAMS-1:0] ld_fault_valid;
+  wire [3*STREAMS-1:0] ld_fault_tag;
+  wire [5*STREAMS-1:0] ld_fault_bits;
+  wire [STREAMS-1:0] ld_idle;
 
-  bw_dma_ld u_ld (
-      .clk(clk),
-      .rst_n(rst_n),
-      .abort(abort),
-      .op_valid(ld_op_valid && !abort),
-      .op_ready(ld_op_ready),
-      .op_tag(ld_op[258:256]),
-      .op_desc(ld_op[255:0]),
-      .ar_valid(ld_ar_valid),
-      .ar_ready(ld_ar_ready),
-      .ar_addr(ld_ar_addr),
-      .ar_beats(ld_ar_beats),
-      .beat_valid(ld_beat_valid),
-      .beat_ready(ld_beat_ready),
-      .beat_data(ld_beat_data),
-      .beat_resp(ld_beat_resp),
-      .word_valid(ld_word_valid),
-      .word_ready(ld_word_ready),
-      .word_addr(ld_word_addr),
-      .word_data(ld_word_data),
-      .word_strb(ld_word_strb),
-      .word_table(ld_word_table),
-      .word_drop(ld_word_drop),
-      .word_tag(ld_word_tag),
-      .word_last(ld_word_last),
-      .fault_valid(ld_fault_valid),
-      .fault_tag(ld_fault_tag),
-      .fault_bits(ld_fault_bits),
-      .idle(ld_idle)
-  );
+  generate
+    for (e = 0; e < STREAMS; e = e + 1) begin : g_ld
+      bw_fifo #(
+          .W(259),
+          .DEPTH(2)
+      ) u_queue (
+          .clk(clk),
+          .rst_n(rst_n),
+          .in_valid(issue && !op_skip && !is_store && op_stream == e),
+          .in_ready(ld_queue_ready[e]),
+          .in_data({op_tag, op_desc}),
+          .out_valid(ld_op_valid[e]),
+          .out_ready(ld_op_ready[e] || abort),
+          .out_data(ld_op[259*e+:259]),
+          .count()
+      );
+
+      bw_dma_ld u_ld (
+          .clk(clk),
+          .rst_n(rst_n),
+          .abort(abort),
+          .op_valid(ld_op_valid[e] && !abort),
+          .op_ready(ld_op_ready[e]),
+          .op_tag(ld_op[259*e+256+:3]),
+          .op_desc(ld_op[259*e+:256]),
+          .ar_valid(ld_ar_valid[e]),
+          .ar_ready(ld_ar_ready[e]),
+          .ar_addr(ld_ar_addr[40*e+:40]),
+          .ar_beats(ld_ar_beats[5*e+:5]),
+          .beat_valid(ld_beat_valid[e]),
+          .beat_ready(ld_beat_ready[e]),
+          .beat_data(ld_beat_data[256*e+:256]),
+          .beat_resp(ld_beat_resp[2*e+:2]),
+          .word_valid(ld_word_valid[e]),
+          .word_ready(ld_word_ready[e]),
+          .word_addr(ld_word_addr[13*e+:13]),
+          .word_data(ld_word_data[512*e+:512]),
+          .word_strb(ld_word_strb[64*e+:64]),
+          .word_table(ld_word_table[e]),
+          .word_drop(ld_word_drop[e]),
+          .word_tag(ld_word_tag[3*e+:3]),
+          .word_last(ld_word_last[e]),
+          .fault_valid(ld_fault_valid[e]),
+          .fault_tag(ld_fault_tag[3*e+:3]),
+          .fault_bits(ld_fault_bits[5*e+:5]),
+          .idle(ld_idle[e])
+      );
+    end
+  endgenerate
 
   // STORE ENGINE
   wire st_aw_valid;
@@ -271,23 +279,23 @@ module bw_dma (
   );
 
   // READ SLOTS
-  wire [2:0] rob_req_valid;
-  wire [2:0] rob_req_ready;
-  wire [2:0] rob_out_valid;
-  wire [2:0] rob_out_ready;
-  wire [767:0] rob_out_data;
-  wire [5:0] rob_out_resp;
-  wire [2:0] rob_out_last;
+  wire [CLIENTS-1:0] rob_req_valid;
+  wire [CLIENTS-1:0] rob_req_ready;
+  wire [CLIENTS-1:0] rob_out_valid;
+  wire [CLIENTS-1:0] rob_out_ready;
+  wire [256*CLIENTS-1:0] rob_out_data;
+  wire [2*CLIENTS-1:0] rob_out_resp;
+  wire [CLIENTS-1:0] rob_out_last;
   wire rob_idle;
   wire fill_info_ready;
 
   assign rob_req_valid = {ld_ar_valid, fill_req_valid && fill_info_ready, fetch_req_valid};
   assign fetch_req_ready = rob_req_ready[0];
   assign fill_req_ready = rob_req_ready[1];
-  assign ld_ar_ready = rob_req_ready[2];
+  assign ld_ar_ready = rob_req_ready[CLIENTS-1:2];
 
   bw_dma_rob #(
-      .CLIENTS(3)
+      .CLIENTS(CLIENTS)
   ) u_rob (
       .clk(clk),
       .rst_n(rst_n),
@@ -326,10 +334,10 @@ module bw_dma (
   assign fetch_rsp_last = rob_out_last[0];
 
   // LOAD BEATS
-  assign ld_beat_valid = rob_out_valid[2];
-  assign rob_out_ready[2] = ld_beat_ready;
-  assign ld_beat_data = rob_out_data[767:512];
-  assign ld_beat_resp = rob_out_resp[5:4];
+  assign ld_beat_valid = rob_out_valid[CLIENTS-1:2];
+  assign rob_out_ready[CLIENTS-1:2] = ld_beat_ready;
+  assign ld_beat_data = rob_out_data[256*CLIENTS-1:512];
+  assign ld_beat_resp = rob_out_resp[2*CLIENTS-1:4];
 
   // FILL WORDS
   wire fill_info_valid;
@@ -401,7 +409,27 @@ module bw_dma (
   reg [255:0] table_hyp_data;
   reg table_done;
   reg [2:0] table_done_tag;
-  wire table_take = ld_word_valid && ld_word_table && !table_busy;
+
+  // The command processor keeps table loads in order, so normally only one
+  // engine offers table words. The lowest such engine is taken.
+  reg [1:0] table_pick;
+  reg table_any;
+  always @(*) begin
+    table_pick = 2'd0;
+    table_any  = 1'b0;
+    for (k = STREAMS - 1; k >= 0; k = k - 1) begin
+      if (ld_word_valid[k] && ld_word_table[k]) begin
+        table_pick = k[1:0];
+        table_any  = 1'b1;
+      end
+    end
+  end
+  wire [511:0] table_word = ld_word_data[512*table_pick+:512];
+  wire table_wide = ld_word_strb[64*table_pick+32];
+  wire table_word_last = ld_word_last[table_pick];
+  wire [8:0] table_word_addr = ld_word_addr[13*table_pick+:9];
+  wire [2:0] table_word_tag = ld_word_tag[3*table_pick+:3];
+  wire table_take = table_any && !table_busy;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -409,20 +437,20 @@ module bw_dma (
       table_hyp_valid <= 1'b0;
       table_done <= 1'b0;
     end else begin
-      table_busy <= table_take && ld_word_strb[32];
+      table_busy <= table_take && table_wide;
       table_hyp_valid <= table_take || table_busy;
-      table_done <= (table_take && !ld_word_strb[32] && ld_word_last) || (table_busy && table_last);
+      table_done <= (table_take && !table_wide && table_word_last) || (table_busy && table_last);
     end
   end
 
   always @(posedge clk) begin
     if (table_take) begin
-      table_addr <= ld_word_addr[8:0] + 1'b1;
-      table_high <= ld_word_data[511:256];
-      table_last <= ld_word_last;
-      table_done_tag <= ld_word_tag;
-      table_hyp_addr <= ld_word_addr[8:0];
-      table_hyp_data <= ld_word_data[255:0];
+      table_addr <= table_word_addr + 1'b1;
+      table_high <= table_word[511:256];
+      table_last <= table_word_last;
+      table_done_tag <= table_word_tag;
+      table_hyp_addr <= table_word_addr;
+      table_hyp_data <= table_word[255:0];
     end else if (table_busy) begin
       table_hyp_addr <= table_addr;
       table_hyp_data <= table_high;
@@ -439,21 +467,21 @@ module bw_dma (
   reg [12:0] lane_addr;
   reg [511:0] lane_wdata;
   reg [63:0] lane_wstrb;
-  reg [1:0] lane_src;
+  reg [2:0] lane_src;
   reg [2:0] lane_tag;
   reg lane_last;
-  reg [1:0] lane_turn;
+  reg [2:0] lane_turn;
 
-  wire ld_lane_req = ld_word_valid && !ld_word_table && !ld_word_drop;
-  wire [2:0] lane_req = {st_rd_valid, fill_word_valid, ld_lane_req};
-  wire lane_load = (!lane_valid || spm_req_ready) && (lane_req != 3'd0);
-  reg [1:0] lane_pick;
+  wire [STREAMS-1:0] ld_lane_req = ld_word_valid & ~ld_word_table & ~ld_word_drop;
+  wire [LANES-1:0] lane_req = {st_rd_valid, fill_word_valid, ld_lane_req};
+  wire lane_load = (!lane_valid || spm_req_ready) && (lane_req != {LANES{1'b0}});
+  reg [2:0] lane_pick;
   always @(*) begin
     lane_pick = lane_turn;
-    for (m = 2; m >= 0; m = m - 1) begin
-      lane_index = {30'd0, lane_turn} + m;
-      if (lane_index >= 3) lane_index = lane_index - 3;
-      if (lane_req[lane_index]) lane_pick = lane_index[1:0];
+    for (m = LANES - 1; m >= 0; m = m - 1) begin
+      lane_index = {29'd0, lane_turn} + m;
+      if (lane_index >= LANES) lane_index = lane_index - LANES;
+      if (lane_index < LANES && lane_req[lane_index]) lane_pick = lane_index[2:0];
     end
   end
 
@@ -462,18 +490,23 @@ module bw_dma (
   assign st_rd_ready = lane_load && lane_pick == LANE_STORE;
   // A dropped last word waits for the lane, so that the operation is not marked
   // done while one of its writes is still queued.
-  assign ld_word_ready = ld_word_drop ? (!ld_word_last || !lane_valid) :
-      (ld_word_table ? !table_busy : (lane_load && lane_pick == LANE_LOAD));
+  generate
+    for (e = 0; e < STREAMS; e = e + 1) begin : g_word_ready
+      assign ld_word_ready[e] = ld_word_drop[e] ? (!ld_word_last[e] || !lane_valid) :
+          (ld_word_table[e] ? (!table_busy && table_pick == e) :
+          (lane_load && lane_pick == e));
+    end
+  endgenerate
   assign fill_word_done = lane_take && lane_src == LANE_FILL && lane_last;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lane_valid <= 1'b0;
-      lane_turn  <= 2'd0;
+      lane_turn  <= 3'd0;
     end else begin
       if (lane_load) begin
         lane_valid <= 1'b1;
-        lane_turn  <= (lane_pick == 2'd2) ? 2'd0 : lane_pick + 1'b1;
+        lane_turn  <= (lane_pick == LANES - 1) ? 3'd0 : lane_pick + 1'b1;
       end else if (spm_req_ready) begin
         lane_valid <= 1'b0;
       end
@@ -483,32 +516,28 @@ module bw_dma (
   always @(posedge clk) begin
     if (lane_load) begin
       lane_src <= lane_pick;
-      case (lane_pick)
-        LANE_LOAD: begin
-          lane_write <= 1'b1;
-          lane_addr  <= ld_word_addr;
-          lane_wdata <= ld_word_data;
-          lane_wstrb <= ld_word_strb;
-          lane_tag   <= ld_word_tag;
-          lane_last  <= ld_word_last;
-        end
-        LANE_FILL: begin
-          lane_write <= 1'b1;
-          lane_addr  <= fill_info_spm + {10'd0, fill_word_index};
-          lane_wdata <= fill_word;
-          lane_wstrb <= {64{1'b1}};
-          lane_tag   <= {1'b0, fill_word_resp};
-          lane_last  <= (fill_word_index == 3'd7);
-        end
-        default: begin
-          lane_write <= 1'b0;
-          lane_addr  <= st_rd_addr;
-          lane_wdata <= 512'd0;
-          lane_wstrb <= 64'd0;
-          lane_tag   <= 3'd0;
-          lane_last  <= 1'b0;
-        end
-      endcase
+      if (lane_pick == LANE_FILL) begin
+        lane_write <= 1'b1;
+        lane_addr  <= fill_info_spm + {10'd0, fill_word_index};
+        lane_wdata <= fill_word;
+        lane_wstrb <= {64{1'b1}};
+        lane_tag   <= {1'b0, fill_word_resp};
+        lane_last  <= (fill_word_index == 3'd7);
+      end else if (lane_pick == LANE_STORE) begin
+        lane_write <= 1'b0;
+        lane_addr  <= st_rd_addr;
+        lane_wdata <= 512'd0;
+        lane_wstrb <= 64'd0;
+        lane_tag   <= 3'd0;
+        lane_last  <= 1'b0;
+      end else begin
+        lane_write <= 1'b1;
+        lane_addr  <= ld_word_addr[13*lane_pick[1:0]+:13];
+        lane_wdata <= ld_word_data[512*lane_pick[1:0]+:512];
+        lane_wstrb <= ld_word_strb[64*lane_pick[1:0]+:64];
+        lane_tag   <= ld_word_tag[3*lane_pick[1:0]+:3];
+        lane_last  <= ld_word_last[lane_pick[1:0]];
+      end
     end
   end
 
@@ -650,8 +679,22 @@ module bw_dma (
   reg [BW_FAULT_W-1:0] fault[0:OPS-1];
   wire b_bad = b_store && bq_valid && axi_bresp[1];
 
-  wire ld_done = ld_word_valid && ld_word_ready && ld_word_last && ld_word_drop;
-  wire lane_done = lane_take && lane_src == LANE_LOAD && lane_last;
+  wire [STREAMS-1:0] ld_done = ld_word_valid & ld_word_ready & ld_word_last & ld_word_drop;
+  wire lane_done = lane_take && !lane_src[2] && lane_last;
+
+  reg [OPS-1:0] ld_done_tag;
+  reg [BW_FAULT_W-1:0] ld_fault_of[0:OPS-1];
+  always @(*) begin
+    for (t = 0; t < OPS; t = t + 1) begin
+      ld_done_tag[t] = 1'b0;
+      ld_fault_of[t] = {BW_FAULT_W{1'b0}};
+      for (k = 0; k < STREAMS; k = k + 1) begin
+        if (ld_done[k] && ld_word_tag[3*k+:3] == t[2:0]) ld_done_tag[t] = 1'b1;
+        if (ld_fault_valid[k] && ld_fault_tag[3*k+:3] == t[2:0])
+          ld_fault_of[t] = ld_fault_of[t] | ld_fault_bits[5*k+:5];
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -663,12 +706,11 @@ module bw_dma (
           done[t]  <= op_skip;
           fault[t] <= {BW_FAULT_W{1'b0}};
         end else begin
-          if ((ld_done && ld_word_tag == t[2:0]) || (lane_done && lane_tag == t[2:0]) ||
+          if (ld_done_tag[t] || (lane_done && lane_tag == t[2:0]) ||
               (table_done && table_done_tag == t[2:0]) ||
               (b_store && bq_valid && bq_head[3] && bq_head[2:0] == t[2:0]))
             done[t] <= 1'b1;
-          fault[t] <= fault[t] |
-              ((ld_fault_valid && ld_fault_tag == t[2:0]) ? ld_fault_bits : 5'd0) |
+          fault[t] <= fault[t] | ld_fault_of[t] |
               (((st_fault_valid[0] && st_fault_tag[2:0] == t[2:0]) ||
                 (st_fault_valid[1] && st_fault_tag[5:3] == t[2:0])) ? 5'b00010 : 5'd0) |
               ((b_bad && bq_head[2:0] == t[2:0]) ? {!axi_bresp[0], axi_bresp[0], 3'd0} : 5'd0);
@@ -746,13 +788,13 @@ module bw_dma (
   assign ret_fault = ret_fault_q;
 
   // IDLE AND COUNTERS
-  assign idle = ld_idle && st_idle && rob_idle && !ld_op_valid && !st_op_valid && !lane_valid &&
+  assign idle = (&ld_idle) && st_idle && rob_idle && !(|ld_op_valid) && !st_op_valid && !lane_valid &&
       !fill_word_valid && !fill_half && !fill_info_valid && !table_busy && !table_hyp_valid &&
       !aw_valid_q && (writes_out == 4'd0) && !order_valid;
 
   assign perf_rd_beat = axi_rvalid && axi_rready;
   assign perf_wr_beat = w_take;
 
-  wire unused = axi_rlast | (|rob_out_last[2:1]);
+  wire unused = axi_rlast | (|rob_out_last[CLIENTS-1:1]);
 
 endmodule

@@ -8,6 +8,7 @@ module tb_cmd;
   localparam NU = 5;
   localparam RING_MAX = 512;
   localparam TIMEOUT = 400000;
+  localparam WATCHDOG = 200000;  // whole run, about ten times the longest seed
 
   // TESTBENCH ENCODING IN THE CLASS-SPECIFIC BITS
   localparam TB_FAULT = 123;  // 5 bits: fault the unit model reports
@@ -399,6 +400,7 @@ module tb_cmd;
   int wnotes_expected[$];
   int wnote_count;
   int frame_count;
+  longint frame_cycles[$];
   int retire_pulses;
   int stall_cycles;
   int max_flight;
@@ -517,7 +519,10 @@ module tb_cmd;
           wnote_count++;
         end
       end
-      if (frame_start) frame_count++;
+      if (frame_start) begin
+        frame_count++;
+        frame_cycles.push_back(cycle);
+      end
       if (perf_retired) retire_pulses++;
       if (perf_stall) stall_cycles++;
     end
@@ -583,6 +588,7 @@ module tb_cmd;
     retired_ops = 0;
     wnote_count = 0;
     frame_count = 0;
+    frame_cycles.delete();
     retire_pulses = 0;
     stall_cycles = 0;
     max_flight = 0;
@@ -869,6 +875,17 @@ module tb_cmd;
     rst_n <= 1;
   endtask
 
+  // CYCLE WATCHDOG
+  // A design that stops retiring can leave a feeding loop waiting for ring room
+  // forever, so the whole run has a cycle budget and ends as a failure past it.
+  always @(posedge clk) begin
+    if (cycle == WATCHDOG) begin
+      $display("ERROR: watchdog: run exceeded %0d cycles", WATCHDOG);
+      $display("cmd: %0d passed, %0d failed", passed_tests, failed_tests + 1);
+      $fatal(1, "tb_cmd watchdog");
+    end
+  end
+
   // ============================================================
   // TESTS
   // ============================================================
@@ -1012,6 +1029,21 @@ module tb_cmd;
     };
     run_job("lag_frame", 8, 0);
 
+    // Two FRAME fences in a row pulse frame_start on consecutive cycles, and the
+    // second frame starts empty, so a full first batch after it is legal.
+    prog = '{
+        with_seq(op(BW_OPC_BILINEAR), 8),
+        fence(0, 1),
+        fence(0, 1),
+        with_seq(op(BW_OPC_BILINEAR), 8),
+        with_seq(op(BW_OPC_REDUCE), 8),
+        fence(1)
+    };
+    run_job("frame_twice", 8, 0);
+    checks++;
+    if (frame_cycles.size() != 2 || frame_cycles[1] != frame_cycles[0] + 1)
+      fail($sformatf("frame_twice: %0d frame starts, not on consecutive cycles", frame_cycles.size()));
+
     // fault precedence, both retire orders
     prog = '{
         with_fault(with_delay(op(BW_OPC_CONV, 0, 4), 100), 5'b00110),
@@ -1150,7 +1182,7 @@ module tb_cmd;
       if (most != 8) fail($sformatf("at most %0d operations in flight, never 8", most));
     end
 
-    $display("tb_cmd: %0d checks, %0d errors", checks, errors);
+    $display("tb_cmd: %0d checks, %0d errors, %0d cycles", checks, errors, cycle);
     $display("cmd: %0d passed, %0d failed", passed_tests, failed_tests);
     if (errors != 0 || failed_tests != 0) $fatal(1, "tb_cmd failed");
     $finish;

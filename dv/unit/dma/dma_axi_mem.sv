@@ -11,6 +11,7 @@ module dma_axi_mem #(
     input int lat_max,
     input int stall_pct,
     input int reorder_pct,
+    input bit interleave,
 
     input [5:0] awid,
     input [39:0] awaddr,
@@ -57,6 +58,7 @@ module dma_axi_mem #(
     logic [7:0] len;
     longint due;
     logic [1:0] resp;
+    logic [7:0] beat;
   } burst_t;
 
   burst_t reads[$];
@@ -144,6 +146,7 @@ module dma_axi_mem #(
         b.len = arlen;
         b.due = cycle + latency();
         b.resp = 2'b00;
+        b.beat = 8'd0;
         reads.push_back(b);
         if (reads.size() + int'(reading) > max_reads) max_reads <= reads.size() + int'(reading);
         if (reads.size() + int'(reading) > MAX_READS) begin
@@ -154,7 +157,32 @@ module dma_axi_mem #(
       arready <= go();
 
       // READ DATA
-      begin
+      // With interleave set, every beat comes from a due burst picked afresh,
+      // so the beats of different IDs mix.
+      if (interleave) begin
+        logic next_valid;
+        int i;
+        next_valid = rvalid;
+        if (rvalid && rready) begin
+          read_beats++;
+          next_valid = 1'b0;
+        end
+        if (!next_valid && go()) begin
+          i = pick(reads);
+          if (i >= 0) begin
+            logic [39:0] a;
+            a = reads[i].addr + 40'(32 * reads[i].beat);
+            next_valid = 1'b1;
+            rid <= reads[i].id;
+            rresp <= beat_resp(a);
+            rdata <= (beat_resp(a) == 2'b11) ? {8{32'hdead_beef}} : mem[beat_index(a)];
+            rlast <= (reads[i].beat == reads[i].len);
+            if (reads[i].beat == reads[i].len) reads.delete(i);
+            else reads[i].beat = reads[i].beat + 8'd1;
+          end
+        end
+        rvalid <= next_valid;
+      end else begin
         logic next_reading;
         logic next_valid;
         int next_beat;

@@ -238,7 +238,9 @@ def make_ops(rng, n, mem, dram_alloc, load_spm, store_spm_hi):
             if start is None:
                 break
             base = WIN_BASE + start + int(rng.integers(0, 40))
-            op = Op(False, stream, base, nx, 0, 0, nx, sx=0, table=True)
+            # Table loads all go on stream 0. Streams are not ordered against each other,
+            # and in the block the command processor keeps table writers in order.
+            op = Op(False, 0, base, nx, 0, 0, nx, sx=0, table=True)
         elif kind in ("loadblk", "storeblk", "parity"):
             store = kind != "loadblk"
             if kind == "parity":
@@ -302,14 +304,24 @@ def perf_ops():
     return [load, store]
 
 
-def write_case(out, seed, nops, perf=False):
+def hol_ops():
+    """One 64 KB load on stream 0, then four 1 KB loads on stream 1."""
+    ops = [Op(False, 0, WIN_BASE + 0x1000, 0x10000, 0, 1024, 16384, ny=4, dy=256, sx=1, sy=256)]
+    for i in range(4):
+        ops.append(Op(False, 1, WIN_BASE + 0x12000 + 0x400 * i, 0x400, 2048 + 16 * i, 16, 1024))
+    return ops
+
+
+def write_case(out, seed, nops, perf=False, hol=False):
     rng = np.random.default_rng(seed)
     mem = Mem(rng)
     init_dram = mem.dram.copy()
     init_spm = mem.spm.copy()
     dram_alloc = Alloc(0x1000, 0x30000)
     load_spm = Alloc(0, 3584)
-    if perf:
+    if hol:
+        ops = hol_ops()
+    elif perf:
         ops = perf_ops()
     else:
         ops = make_ops(rng, nops, mem, dram_alloc, load_spm, SPM_WORDS)
@@ -325,7 +337,7 @@ def write_case(out, seed, nops, perf=False):
         fetches.append((WIN_BASE + start, beats))
     fetches.append((WIN_BASE + SLV_LO + 0x100, 4))
     fetches.append((WIN_BASE + WIN_SIZE + 0x1000, 2))
-    if perf:
+    if perf or hol:
         fetches = fetches[:1]
     fills = []
     for i in range(10):
@@ -336,7 +348,7 @@ def write_case(out, seed, nops, perf=False):
         fills.append((WIN_BASE + start, spm))
     if load_spm.take(8) is not None:
         fills.append((WIN_BASE + SLV_LO + 0x200, load_spm.next - 8))
-    if perf:
+    if perf or hol:
         fills = []
 
     # Record-stream bursts write their own region.
@@ -351,7 +363,7 @@ def write_case(out, seed, nops, perf=False):
         wr_bursts.append((WIN_BASE + start, beats, data, strb))
     wr_bursts.append((WIN_BASE + SLV_LO + 0x400, 2,
                       [np.zeros(32, dtype=np.uint8)] * 2, [0xFFFFFFFF] * 2))
-    if perf:
+    if perf or hol:
         wr_bursts = []
 
     # Reference results. Operations touch disjoint ranges, so order is free.
@@ -461,8 +473,10 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--ops", type=int, default=40)
     parser.add_argument("--perf", action="store_true", help="one long load and one long store")
+    parser.add_argument("--hol", action="store_true",
+                        help="one long load, then short loads on another stream")
     args = parser.parse_args()
-    n = write_case(args.out, args.seed, args.ops, args.perf)
+    n = write_case(args.out, args.seed, args.ops, args.perf, args.hol)
     print("case {}: {} operations".format(args.out, n))
 
 

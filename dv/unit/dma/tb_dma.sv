@@ -17,6 +17,7 @@ module tb_dma;
   int stall_pct = 20;
   int spm_stall_pct = 20;
   int reorder_pct = 100;
+  bit interleave = 1'b0;
   int failures = 0;
   int checks = 0;
   longint cycle = 0;
@@ -216,6 +217,7 @@ module tb_dma;
       .lat_max(lat_max),
       .stall_pct(stall_pct),
       .reorder_pct(reorder_pct),
+      .interleave(interleave),
       .awid(axi_awid),
       .awaddr(axi_awaddr),
       .awlen(axi_awlen),
@@ -326,6 +328,8 @@ module tb_dma;
   int stream_q[4][$];
   int retired = 0;
   int issued = 0;
+  bit hol = 1'b0;
+  longint short_done = 0;
 
   int op_index;
   task automatic issue_ops();
@@ -367,6 +371,16 @@ module tb_dma;
           fail($sformatf("operation %0d retired out of order on stream %0d", i, s));
         end else begin
           void'(stream_q[s].pop_front());
+        end
+        // The first operation is the long load of a head-of-line run, and
+        // every load of the other stream must retire ahead of it.
+        if (hol) begin
+          checks++;
+          if (i == 0 && retired != counts[0] - 1)
+            fail($sformatf("long load retired with %0d short loads still open", counts[0] - 1 - retired));
+          if (i == 0) $display("head of line: long load retired at cycle %0d, short loads by cycle %0d",
+                               cycle, short_done);
+          else short_done = cycle;
         end
         if (ret_fault != ops_mem[i][264:260]) begin
           fail($sformatf("operation %0d fault %b, expected %b", i, ret_fault, ops_mem[i][264:260]));
@@ -647,6 +661,8 @@ module tb_dma;
     void'($value$plusargs("stall=%d", stall_pct));
     void'($value$plusargs("spm_stall=%d", spm_stall_pct));
     void'($value$plusargs("reorder=%d", reorder_pct));
+    interleave = $test$plusargs("interleave");
+    hol = $test$plusargs("hol");
     void'($urandom(seed));
     $readmemh({dir, "/counts.hex"}, counts);
     $readmemh({dir, "/ops.hex"}, ops_mem);

@@ -227,31 +227,87 @@ Throughput
 ^^^^^^^^^^
 
 The sampler interpolates one 32-channel slice per cycle when its lines hit.
-The fill stream reads one line per 16 cycles of a 32-byte AXI channel, so a
+The fill stream reads one line per 16 cycles of a 32-byte AXI channel. A
 batch of 8 by 8 pixels whose taps move by about one pixel per hypothesis
-stays below half of that bandwidth. With ``SEQF`` set the reference slices
-are hashed before the search starts, which adds ``K S`` cycles per pixel (see
-the depth cache).
+needs about 40 percent of that bandwidth, and one whose taps move by 1.6
+pixels about 70 percent.
 
-We measure the rate at the unit with a fill responder of 200 cycles latency
-that returns one line every 16 cycles, no scratchpad backpressure, and a
-cache region of 4,096 words. The batch is 8 by 8 pixels of a 64 by 64 map,
-with 128 hypotheses, 4 views (3 sampled) and 128 channels, so one operation
-interpolates 98,304 slices. The plane sweep moves each tap by 1.3 to 1.9
-pixels per hypothesis, along the rows or down the columns.
+The next operation is checked, its pixels and reference slices are loaded and
+its lookups are made while the previous operation runs. It starts once the
+previous one has drained. With ``SEQF`` set the hash takes ``K S`` cycles per
+pixel (see the depth cache) and a pixel that hits searches ``(D / R) NV S``
+slices, so over a stream of hitting batches the hash is hidden when ``K <=
+(D / R) NV / 0.9``. Outside that condition the sampler runs at about ``(D /
+R) NV / K`` slices per cycle. The first batch after the sampler was idle
+waits for its own hash, ``NPIX K S`` cycles.
+
+A tap that reads the same word as the tap before it takes that word without a
+second read, and result writes wait in a small buffer per bank group, so a
+sample-mode write holds up only its own group.
+
+We measure the rate at the unit (``make perf-smp``) with a fill responder of
+200 cycles latency that returns one line every 16 cycles, no scratchpad
+backpressure, and a cache region of 4,096 words. The batch is 8 by 8 pixels
+of a 64 by 64 map with 4 views (3 sampled) and 128 channels, and the plane
+sweep moves each tap by 1.3 to 1.9 pixels per hypothesis.
+
+* The full sweeps are one cost operation over 128 hypotheses, timed from
+  issue to retire. Their sweep starts at the pixel and moves off the map early
+  in the sweep, so most of their taps read nothing.
+* The hashed rows are four cost operations with ``SEQF``, issued back to back
+  with ``K = 32``, ``R = 8`` and every lookup hitting. Windows start at
+  hypotheses 44 to 49, and the sweep is centred on them so that every tap
+  lands on the map.
+* The sample row is sixteen sample operations of two hypotheses each on one
+  batch, centred on the map in the same way.
+
+Rows of several operations are timed from the first retire to the last, and
+their slices are counted over the same span. Fills count every operation.
 
 .. list-table::
    :header-rows: 1
 
-   * - Sweep
+   * - Row
+     - Slices
      - Cycles
      - Fills
      - Slices per cycle
-   * - along rows
-     - 102,549
+   * - full sweep along rows
+     - 98,304
+     - 102,438
      - 520
-     - 0.959
-   * - down columns
-     - 103,244
+     - 0.960
+   * - full sweep down columns
+     - 98,304
+     - 103,131
      - 832
-     - 0.952
+     - 0.953
+   * - hashed, 4 views
+     - 36,864
+     - 49,925
+     - 2,832
+     - 0.738
+   * - hashed, 2 views
+     - 12,288
+     - 24,431
+     - 780
+     - 0.503
+   * - sample, 16 operations
+     - 23,040
+     - 33,430
+     - 1,112
+     - 0.689
+
+The 2-view row is held to 0.9 of its stated rate of 0.5. The 4-view hashed row
+and the sample row are below 0.9, and both are bound by the fill stream:
+
+* Each hitting batch starts on a new footprint of about 290 lines (12 slices
+  of the three views, four quarter maps, about six lines each), which takes
+  about 4,600 cycles to fill. The 4,096-word region cannot hold a batch's
+  window sweep, so the next batch finds few of its lines.
+* Each sample operation covers two hypotheses, and its first fills are
+  requested only after the previous operation has drained.
+
+When the testbench returns fills without the 16-cycle gap, the 4-view hashed
+row runs at 0.91 and the sample row at 0.85, or 0.93 with the latency also cut
+to 20 cycles.

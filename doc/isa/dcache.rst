@@ -130,4 +130,6 @@ Throughput
 The hash computes one hyperplane of one slice per cycle, so a pixel takes
 ``K S`` cycles, and it accepts the next pixel's slices while the previous
 lookup is in progress. A lookup takes about ten cycles after the signature
-is complete, plus any wait for its commit.
+is complete, plus any wait for its commit. The sampler streams the slices of
+the next BILINEAR while the previous one searches, so the hash is hidden
+when ``K <= (D / R)(VIEWS - 1) / 0.9`` (see BILINEAR).

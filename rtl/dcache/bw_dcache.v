@@ -146,11 +146,11 @@ module bw_dcache (
       assign win_hit = 1'b0;
       assign win_start = 8'd0;
       assign commit_ready = ~flush;
-      assign perf_lookup = 1'b0;
+      assign perf_lookup = take & ~slice_null;  // a lookup that misses, as in the full build
       assign perf_hit = 1'b0;
 
       // verilator lint_off UNUSEDSIGNAL
-      wire unused = ^{slice_data, slice_seq, slice_null, commit_valid, commit_seq, commit_depth, commit_null,
+      wire unused = ^{slice_data, slice_seq, commit_valid, commit_seq, commit_depth, commit_null,
                       hyp_wr_valid, hyp_wr_addr, hyp_wr_data, sig_k, slices, lag, ham_thresh, hyps, log2r,
                       invd_scale, invd_offset};
       // verilator lint_on UNUSEDSIGNAL

@@ -25,7 +25,7 @@ module bw_dcache_hash (
   `include "bw_defs.vh"
   `include "bw_fp.vh"
 
-  localparam DOT_LAT = BW_FP16_MAC_LAT + 5 * BW_FP32_ADD_LAT;
+  localparam DOT_LAT = 1 + BW_FP16_MAC_LAT + 5 * BW_FP32_ADD_LAT;  // table register, then the dot product
   localparam TAG_LEN = DOT_LAT + BW_FP32_ADD_LAT;
   localparam TAG_W = 1 + 1 + 5 + 1 + 1 + 17;  // valid, null, k, first slice, last slice, seq
   localparam OUT_DEPTH = 4;
@@ -122,12 +122,25 @@ module bw_dcache_hash (
   assign table_rd_addr = row_base[7:0] + {5'd0, sweep_s};
   assign table_rd = busy & ~sweep_null;
 
+  // The table words are registered once more before the multipliers, off the macro output mux.
+  reg [511:0] table_q;
   reg [511:0] feature_d;
+  reg [511:0] feature_q;
+  reg table_valid;
   reg dot_in_valid;
-  always @(posedge clk) feature_d <= sweep_data;
+  always @(posedge clk) begin
+    feature_d <= sweep_data;
+    feature_q <= feature_d;
+    table_q   <= {table_odd, table_even};
+  end
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) dot_in_valid <= 1'b0;
-    else dot_in_valid <= table_rd & ~flush;
+    if (!rst_n) begin
+      table_valid  <= 1'b0;
+      dot_in_valid <= 1'b0;
+    end else begin
+      table_valid  <= table_rd & ~flush;
+      dot_in_valid <= table_valid & ~flush;
+    end
   end
 
   wire dot_valid;
@@ -137,8 +150,8 @@ module bw_dcache_hash (
       .rst_n    (rst_n),
       .en       (1'b1),
       .in_valid (dot_in_valid),
-      .a        ({table_odd, table_even}),
-      .b        (feature_d),
+      .a        (table_q),
+      .b        (feature_q),
       .out_valid(dot_valid),
       .y        (dot_value)
   );
@@ -159,14 +172,18 @@ module bw_dcache_hash (
   end
 
   // SLICE ACCUMULATION
+  // The running sum is read a cycle ahead of the adder. The same hyperplane comes back K cycles
+  // later, and K >= 8 leaves room for the adder's latency plus this cycle.
   // verilator lint_off UNUSEDSIGNAL
-  wire [TAG_W-1:0] tag_dot = tag_pipe[DOT_LAT];
+  wire [TAG_W-1:0] tag_before = tag_pipe[DOT_LAT-1];
   // verilator lint_on UNUSEDSIGNAL
-  wire [4:0] dot_k = tag_dot[TAG_W-3:TAG_W-7];
-  wire dot_first = tag_dot[18];
+  wire [4:0] before_k = tag_before[TAG_W-3:TAG_W-7];
+  wire before_first = tag_before[18];
   reg [31:0] accum[0:31];
-  wire [31:0] accum_in = dot_first ? 32'h0000_0000 : accum[dot_k];
+  reg [31:0] accum_in;
   wire [31:0] accum_value;
+
+  always @(posedge clk) accum_in <= before_first ? 32'h0000_0000 : accum[before_k];
 
   bw_fp32_add u_accum (
       .clk      (clk),

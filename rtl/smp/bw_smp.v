@@ -102,8 +102,8 @@ module bw_smp (
   output perf_slice;
 
   localparam TAG_W = 22;
-  localparam ENTRY_W = 172;
-  localparam INFO_W = 92;
+  localparam ENTRY_W = 136;
+  localparam INFO_W = 96;
   localparam HOMO_DEPTH = 32;
   localparam HOMO_W = TAG_W + 17 + 17 + 1 + 64;
   localparam TAP_DEPTH = 512;
@@ -146,7 +146,8 @@ module bw_smp (
   wire ctl_rsp_valid;
   wire [511:0] ctl_rsp_data;
   wire ref_wr_en;
-  wire [8:0] ref_wr_addr;
+  wire [9:0] ref_wr_addr;
+  wire ref_rd_bank;
   wire [511:0] ref_wr_data;
   wire fault_range_tag;
   wire fault_range_exec;
@@ -195,6 +196,7 @@ module bw_smp (
       .ref_wr_en       (ref_wr_en),
       .ref_wr_addr     (ref_wr_addr),
       .ref_wr_data     (ref_wr_data),
+      .ref_rd_bank     (ref_rd_bank),
       .dc_slice_valid  (dc_slice_valid),
       .dc_slice_ready  (dc_slice_ready),
       .dc_slice_data   (dc_slice_data),
@@ -268,6 +270,27 @@ module bw_smp (
   wire homo_zero;
   wire [63:0] homo_weights;
 
+  // The generator's pick and pixel select are registered before the homography.
+  reg tap_valid;
+  reg [15:0] tap_x;
+  reg [15:0] tap_y;
+  reg [7:0] tap_k;
+  reg [1:0] tap_view;
+  reg [TAG_W-1:0] tap_tag;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) tap_valid <= 1'b0;
+    else tap_valid <= gen_valid;
+  end
+
+  always @(posedge clk) begin
+    tap_x <= gen_x;
+    tap_y <= gen_y;
+    tap_k <= gen_k;
+    tap_view <= gen_view;
+    tap_tag <= {gen_marker, gen_last, gen_first, gen_slice, gen_pixel, gen_view, gen_k};
+  end
+
   bw_smp_homo #(
       .TAG_W(TAG_W)
   ) u_homo (
@@ -277,12 +300,12 @@ module bw_smp (
       .homo_b     (homo_b),
       .invd_base  (invd_base),
       .invd_step  (invd_step),
-      .in_valid   (gen_valid),
-      .in_x       (gen_x),
-      .in_y       (gen_y),
-      .in_k       (gen_k),
-      .in_view    (gen_view),
-      .in_tag     ({gen_marker, gen_last, gen_first, gen_slice, gen_pixel, gen_view, gen_k}),
+      .in_valid   (tap_valid),
+      .in_x       (tap_x),
+      .in_y       (tap_y),
+      .in_k       (tap_k),
+      .in_view    (tap_view),
+      .in_tag     (tap_tag),
       .out_valid  (homo_valid),
       .out_tag    (homo_tag),
       .out_x0     (homo_x0),
@@ -370,9 +393,24 @@ module bw_smp (
   );
 
   // TAP QUEUE
+  // Entries are registered once before the queue RAM, which cuts the lookup from its write data.
   wire head_valid;
   wire head_ready;
   wire [ENTRY_W-1:0] head;
+  wire stage_ready;
+  reg stage_valid;
+  reg [ENTRY_W-1:0] stage_entry;
+  assign entry_ready = ~stage_valid | stage_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stage_valid <= 1'b0;
+    else if (abort) stage_valid <= 1'b0;
+    else if (entry_ready) stage_valid <= entry_valid;
+  end
+
+  always @(posedge clk) begin
+    if (entry_ready) stage_entry <= entry;
+  end
 
   bw_smp_queue #(
       .W    (ENTRY_W),
@@ -381,9 +419,9 @@ module bw_smp (
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (abort),
-      .in_valid (entry_valid),
-      .in_ready (entry_ready),
-      .in_data  (entry),
+      .in_valid (stage_valid),
+      .in_ready (stage_ready),
+      .in_data  (stage_entry),
       .out_valid(head_valid),
       .out_ready(head_ready),
       .out_data (head),
@@ -409,6 +447,7 @@ module bw_smp (
       .clk          (clk),
       .rst_n        (rst_n),
       .abort        (abort),
+      .rb_base      (rb_base),
       .tap_valid    (head_valid),
       .tap_ready    (head_ready),
       .tap_entry    (head),
@@ -468,7 +507,7 @@ module bw_smp (
   wire [511:0] ref_rd_data;
 
   bw_ram_1r1w #(
-      .DEPTH(512),
+      .DEPTH(1024),
       .WIDTH(512)
   ) u_ref (
       .clk    (clk),
@@ -476,7 +515,7 @@ module bw_smp (
       .wr_addr(ref_wr_addr),
       .wr_data(ref_wr_data),
       .rd_en  (ref_rd_en),
-      .rd_addr(ref_rd_addr),
+      .rd_addr({ref_rd_bank, ref_rd_addr}),
       .rd_data(ref_rd_data)
   );
 
@@ -520,8 +559,8 @@ module bw_smp (
   );
 
   // STATUS
-  assign pipe_busy = (homo_flight != 6'd0) | tap_in_valid | tag_busy | head_valid | lanes_busy | info_valid
-      | exec_busy;
+  assign pipe_busy = (homo_flight != 6'd0) | tap_in_valid | tag_busy | stage_valid | head_valid | lanes_busy
+      | info_valid | exec_busy;
   assign idle = ctl_idle & ~gen_busy & ~pipe_busy;
 
 endmodule

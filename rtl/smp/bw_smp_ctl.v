@@ -43,7 +43,8 @@ module bw_smp_ctl (
     input               rsp_valid,
     input      [ 511:0] rsp_data,
     output              ref_wr_en,
-    output     [   8:0] ref_wr_addr,
+    output     [   9:0] ref_wr_addr,
+    output reg          ref_rd_bank,
     output     [ 511:0] ref_wr_data,
     // depth cache
     output              dc_slice_valid,
@@ -74,9 +75,12 @@ module bw_smp_ctl (
   localparam [2:0] ST_CHECK = 3'd1;
   localparam [2:0] ST_PIXELS = 3'd2;
   localparam [2:0] ST_LOAD = 3'd3;
-  localparam [2:0] ST_RUN = 3'd4;
-  localparam [2:0] ST_DRAIN = 3'd5;
-  localparam [2:0] ST_RETIRE = 3'd6;
+  localparam [2:0] ST_HOLD = 3'd4;
+
+  localparam [1:0] RUN_IDLE = 2'd0;
+  localparam [1:0] RUN_START = 2'd1;
+  localparam [1:0] RUN_DRAIN = 2'd2;
+  localparam [1:0] RUN_RETIRE = 2'd3;
 
   localparam SLICE_DEPTH = 4;
 
@@ -178,7 +182,15 @@ module bw_smp_ctl (
   wire note_dram = (wnote_dram_bytes != 32'd0) & ({1'b0, wnote_dram_base} < cache_dram_end)
       & ({1'b0, map_base} < note_dram_end);
   wire check_pass = (state == ST_CHECK) & ~illegal & ~skip;
-  assign invalidate = check_pass & (~key_same | inval_pending);
+
+  // HAND-OVER
+  // The next operation is checked and loaded, and its lookups made, while the previous one still
+  // runs. It takes over the outputs below only once the previous operation has drained.
+  reg [1:0] run_state;
+  reg held_illegal;
+  wire promote = (state == ST_HOLD) & (run_state == RUN_IDLE) & ~abort;
+  wire promote_run = promote & ~held_illegal & ~skip;
+  assign invalidate = promote_run & (~key_same | inval_pending);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -198,7 +210,7 @@ module bw_smp_ctl (
   end
 
   always @(posedge clk) begin
-    if (check_pass) begin
+    if (promote_run) begin
       cost_mode <= instr[BW_I_BL_MODE];
       npix <= instr_npix;
       k_first <= ext[BW_X_BL_K0+:8];
@@ -271,13 +283,17 @@ module bw_smp_ctl (
   reg [6:0] rect_index;
   integer p;
 
+  reg [1151:0] next_xy;
+  reg [63:0] next_hit;
+  reg [511:0] next_start;
+
   always @(posedge clk) begin
     if ((state == ST_PIXELS) & ~list & (rect_index < 7'd64)) begin
-      pixel_xy[18*rect_index[5:0]+:18] <= {rect_y0 + rect_y, rect_x0 + rect_x};
+      next_xy[18*rect_index[5:0]+:18] <= {rect_y0 + rect_y, rect_x0 + rect_x};
     end
     if (rsp_valid & coords_phase) begin
       for (p = 0; p < 32; p = p + 1) begin
-        pixel_xy[18*(p+32*answer_index[0])+:18] <= {
+        next_xy[18*(p+32*answer_index[0])+:18] <= {
           1'b0, answer_data[16*p+8+:8], 1'b0, answer_data[16*p+:8]
         };
       end
@@ -285,8 +301,20 @@ module bw_smp_ctl (
   end
 
   // REFERENCE WORDS
+  // Two banks, so that the next operation loads while the running one reads.
+  reg ref_wr_bank;
   assign ref_wr_en   = rsp_valid & ~coords_phase;
-  assign ref_wr_addr = {answer_pixel, answer_slice};
+  assign ref_wr_addr = {ref_wr_bank, answer_pixel, answer_slice};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_wr_bank <= 1'b0;
+      ref_rd_bank <= 1'b0;
+    end else if (promote_run) begin
+      ref_wr_bank <= ~ref_wr_bank;
+      ref_rd_bank <= ref_wr_bank;
+    end
+  end
   assign ref_wr_data = answer_data;
 
   // DEPTH-CACHE SLICES
@@ -334,10 +362,18 @@ module bw_smp_ctl (
   wire win_take = dc_win_valid & (state == ST_LOAD) & seqf & (win_count != npix_all);
 
   always @(posedge clk) begin
-    if (check_pass) pixel_hit <= 64'd0;
+    if (check_pass) next_hit <= 64'd0;
     else if (win_take) begin
-      pixel_hit[win_count[5:0]] <= dc_win_hit;
-      pixel_start[8*win_count[5:0]+:8] <= dc_win_start;
+      next_hit[win_count[5:0]] <= dc_win_hit;
+      next_start[8*win_count[5:0]+:8] <= dc_win_start;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (promote_run) begin
+      pixel_xy <= next_xy;
+      pixel_hit <= next_hit;
+      pixel_start <= next_start;
     end
   end
 
@@ -345,35 +381,51 @@ module bw_smp_ctl (
   wire load_done = ~reads_left & (reads_out == 4'd0) & (slice_count == 3'd0)
       & (~seqf | (win_count == npix_all)) & (~skip | (null_count == npix_all));
   wire pixels_done = list ? (~reads_left & (reads_out == 4'd0)) : (rect_index == npix_all);
-  assign gen_start = (state == ST_LOAD) & load_done & ~skip;
+  assign gen_start = run_state == RUN_START;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state <= ST_IDLE;
-      ret_valid <= 1'b0;
+      held_illegal <= 1'b0;
     end else if (abort) begin
       state <= ST_IDLE;
-      ret_valid <= 1'b0;
+      held_illegal <= 1'b0;
     end else begin
-      ret_valid <= 1'b0;
       case (state)
-        ST_IDLE: if (start_op) state <= ST_CHECK;
+        ST_IDLE:   if (start_op) state <= ST_CHECK;
         ST_CHECK: begin
-          if (illegal) state <= ST_RETIRE;
-          else if (skip) state <= seqf ? ST_LOAD : ST_RETIRE;
+          held_illegal <= illegal;
+          if (illegal) state <= ST_HOLD;
+          else if (skip) state <= seqf ? ST_LOAD : ST_HOLD;
           else state <= ST_PIXELS;
         end
         ST_PIXELS: if (pixels_done) state <= ST_LOAD;
-        ST_LOAD: begin
-          if (load_done) state <= skip ? ST_RETIRE : ST_RUN;
-        end
-        ST_RUN: state <= ST_DRAIN;
-        ST_DRAIN: if (~gen_busy & ~pipe_busy) state <= ST_RETIRE;
-        ST_RETIRE: begin
+        ST_LOAD:   if (load_done) state <= ST_HOLD;
+        ST_HOLD:   if (promote) state <= ST_IDLE;
+        default:   state <= ST_IDLE;
+      endcase
+    end
+  end
+
+  // RUN AND RETIRE
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_state <= RUN_IDLE;
+      ret_valid <= 1'b0;
+    end else if (abort) begin
+      run_state <= RUN_IDLE;
+      ret_valid <= 1'b0;
+    end else begin
+      ret_valid <= 1'b0;
+      case (run_state)
+        RUN_IDLE:  if (promote) run_state <= promote_run ? RUN_START : RUN_RETIRE;
+        RUN_START: run_state <= RUN_DRAIN;
+        RUN_DRAIN: if (~gen_busy & ~pipe_busy) run_state <= RUN_RETIRE;
+        RUN_RETIRE: begin
           ret_valid <= 1'b1;
-          state <= ST_IDLE;
+          run_state <= RUN_IDLE;
         end
-        default: state <= ST_IDLE;
+        default:   run_state <= RUN_IDLE;
       endcase
     end
   end
@@ -438,26 +490,39 @@ module bw_smp_ctl (
   end
 
   // FAULTS
-  reg [4:0] fault;
+  // Faults of the loading operation, then of the running one.
+  reg [4:0] load_fault;
+  reg [4:0] run_fault;
+  reg [2:0] run_tag;
+
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) fault <= 5'd0;
-    else if (start_op) fault <= 5'd0;
+    if (!rst_n) load_fault <= 5'd0;
+    else if (start_op) load_fault <= 5'd0;
     else begin
-      if ((state == ST_CHECK) & illegal) fault[BW_FAULT_ILLEGAL] <= 1'b1;
-      if ((read_go & ~read_inside) | fault_range_tag | fault_range_exec)
-        fault[BW_FAULT_RANGE] <= 1'b1;
-      if (fault_resp == BW_RESP_SLVERR) fault[BW_FAULT_SLVERR] <= 1'b1;
-      if (fault_resp == BW_RESP_DECERR) fault[BW_FAULT_DECERR] <= 1'b1;
+      if ((state == ST_CHECK) & illegal) load_fault[BW_FAULT_ILLEGAL] <= 1'b1;
+      if (read_go & ~read_inside) load_fault[BW_FAULT_RANGE] <= 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) run_fault <= 5'd0;
+    else if (promote) run_fault <= load_fault;
+    else begin
+      if (fault_range_tag | fault_range_exec) run_fault[BW_FAULT_RANGE] <= 1'b1;
+      if (fault_resp == BW_RESP_SLVERR) run_fault[BW_FAULT_SLVERR] <= 1'b1;
+      if (fault_resp == BW_RESP_DECERR) run_fault[BW_FAULT_DECERR] <= 1'b1;
     end
   end
 
   always @(posedge clk) begin
-    if (state == ST_RETIRE) begin
-      ret_tag   <= tag;
-      ret_fault <= fault;
+    if (promote) run_tag <= tag;
+    if (run_state == RUN_RETIRE) begin
+      ret_tag   <= run_tag;
+      ret_fault <= run_fault;
     end
   end
 
-  assign idle = ~buf_valid & (state == ST_IDLE) & (reads_out == 4'd0) & (slice_count == 3'd0);
+  assign idle = ~buf_valid & (state == ST_IDLE) & (run_state == RUN_IDLE) & (reads_out == 4'd0)
+      & (slice_count == 3'd0);
 
 endmodule

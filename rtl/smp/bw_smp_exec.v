@@ -56,6 +56,7 @@ module bw_smp_exec #(
   wire x_odd = info_data[68];
   wire y_odd = info_data[69];
   wire [TAG_W-1:0] tag = info_data[91:70];
+  wire [3:0] share_lane = info_data[95:92];  // word of the previous tap, not popped
   wire tag_marker = tag[21];
   wire tag_last = tag[20];
   wire [5:0] tag_pixel = tag[15:10];
@@ -71,17 +72,17 @@ module bw_smp_exec #(
   integer r;
   always @(*) begin
     hazard = 1'b0;
-    for (r = 0; r < L_ADD - 1; r = r + 1)
+    for (r = 0; r < L_ADD; r = r + 1)
     if (recent_valid[r] & (recent_pixel[6*r+:6] == tag_pixel)) hazard = 1'b1;
   end
 
-  wire lanes_ready = ((~use_lane | ret_valid) == 4'hF);
+  wire lanes_ready = ((~use_lane | share_lane | ret_valid) == 4'hF);
   wire gate = drain_pending & (tag_marker | tag_last);
   wire room = cost_mode | (({1'b0, sample_flight} + {1'b0, out_count}) < OUT_DEPTH);
   wire combine = info_valid & lanes_ready & ~(cost_mode & ~tag_marker & hazard) & ~(cost_mode & gate)
       & room & ~abort;
   assign info_ready = combine;
-  assign ret_pop = combine ? use_lane : 4'd0;
+  assign ret_pop = combine ? (use_lane & ~share_lane) : 4'd0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) recent_valid <= {L_ADD{1'b0}};
@@ -95,7 +96,10 @@ module bw_smp_exec #(
   genvar g;
   generate
     for (g = 0; g < 4; g = g + 1) begin : g_word
-      assign lane_word[g] = use_lane[g] ? ret_data[512*g+:512] : 512'd0;
+      reg  [511:0] last_word;
+      wire [511:0] fresh = share_lane[g] ? last_word : ret_data[512*g+:512];
+      assign lane_word[g] = use_lane[g] ? fresh : 512'd0;
+      always @(posedge clk) if (combine & use_lane[g]) last_word <= fresh;
     end
   endgenerate
 
@@ -229,12 +233,15 @@ module bw_smp_exec #(
   // verilator lint_on UNUSEDSIGNAL
   wire smp_marker = smp_tag[21];
   // verilator lint_off UNUSEDSIGNAL
-  wire [TAG_W-1:0] pre_tag = pipe_tag[T_SMP-1];
+  wire [TAG_W-1:0] pre_tag = pipe_tag[T_SMP-2];
   // verilator lint_on UNUSEDSIGNAL
 
   // REFERENCE READ
-  assign ref_rd_en   = pipe_valid[T_SMP-1] & cost_mode;
+  // Read two cycles ahead and register the word, off the macro output mux.
+  reg [511:0] ref_word;
+  assign ref_rd_en   = pipe_valid[T_SMP-2] & cost_mode;
   assign ref_rd_addr = {pre_tag[15:10], pre_tag[18:16]};
+  always @(posedge clk) ref_word <= ref_rd_data;
 
   // MATCHING SCORE
   wire [31:0] partial;
@@ -243,19 +250,23 @@ module bw_smp_exec #(
       .rst_n    (rst_n),
       .en       (1'b1),
       .in_valid (1'b1),
-      .a        (ref_rd_data),
+      .a        (ref_word),
       .b        (sample),
       .out_valid(),
       .y        (partial)
   );
 
+  // The running score is read a cycle ahead of the adder, so the hazard check above keeps the same
+  // pixel L_ADD + 1 cycles apart.
   wire dot_valid = pipe_valid[T_DOT];
   // verilator lint_off UNUSEDSIGNAL
-  wire [TAG_W-1:0] dot_tag = pipe_tag[T_DOT];
+  wire [TAG_W-1:0] before_tag = pipe_tag[T_DOT-1];
   // verilator lint_on UNUSEDSIGNAL
   reg [31:0] accum[0:63];
-  wire [31:0] accum_in = dot_tag[19] ? 32'h0000_0000 : accum[dot_tag[15:10]];
+  reg [31:0] accum_in;
   wire [31:0] accum_sum;
+
+  always @(posedge clk) accum_in <= before_tag[19] ? 32'h0000_0000 : accum[before_tag[15:10]];
 
   bw_fp32_add u_accum (
       .clk      (clk),
@@ -282,7 +293,8 @@ module bw_smp_exec #(
 
   // STAGING
   wire [511:0] staged;
-  reg [5:0] drain_pixel;
+  reg [6:0] drain_next;  // next pixel to read
+  reg [5:0] drain_pixel;  // pixel at the staging output
   wire drain_read;
   generate
     for (g = 0; g < 16; g = g + 1) begin : g_stage
@@ -295,18 +307,16 @@ module bw_smp_exec #(
           .wr_addr(acc_tag[15:10]),
           .wr_data(accum_sum),
           .rd_en  (drain_read),
-          .rd_addr(drain_pixel),
+          .rd_addr(drain_next[5:0]),
           .rd_data(staged[32*g+:32])
       );
     end
   endgenerate
 
   // DRAIN
-  localparam [1:0] DR_IDLE = 2'd0;
-  localparam [1:0] DR_READ = 2'd1;
-  localparam [1:0] DR_WRITE = 2'd2;
-
-  reg [1:0] drain_state;
+  // One score word a cycle: the staging read of the next pixel overlaps the write of this one.
+  reg drain_busy;
+  reg drain_have;
   reg [3:0] drain_block;
   // verilator lint_off UNUSEDSIGNAL
   wire [8:0] window_full = hyps >> log2r;
@@ -328,41 +338,40 @@ module bw_smp_exec #(
     end
   end
 
-  assign drain_read = drain_state == DR_READ;
-  wire drain_write = (drain_state == DR_WRITE) & drain_inside;
-  wire drain_step = (drain_state == DR_WRITE) & (~drain_inside | wr_ready);
+  wire drain_write = drain_have & drain_inside;
+  wire drain_step = drain_have & (~drain_inside | wr_ready);
+  wire drain_more = drain_next != npix;
+  assign drain_read = drain_busy & drain_more & (~drain_have | drain_step);
+  wire drain_end = drain_busy & ~drain_more & (~drain_have | drain_step);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      drain_state   <= DR_IDLE;
+      drain_busy    <= 1'b0;
+      drain_have    <= 1'b0;
       drain_pending <= 1'b0;
     end else if (abort) begin
-      drain_state   <= DR_IDLE;
+      drain_busy    <= 1'b0;
+      drain_have    <= 1'b0;
       drain_pending <= 1'b0;
     end else begin
       if (combine & tag_marker & cost_mode) drain_pending <= 1'b1;
-      case (drain_state)
-        DR_IDLE: begin
-          if (acc_marker) begin
-            drain_state <= DR_READ;
-            drain_pixel <= 6'd0;
-            drain_block <= acc_tag[7:4];
-          end
-        end
-        DR_READ: drain_state <= DR_WRITE;
-        DR_WRITE: begin
-          if (drain_step) begin
-            if ({1'b0, drain_pixel} == npix - 7'd1) begin
-              drain_state   <= DR_IDLE;
-              drain_pending <= 1'b0;
-            end else begin
-              drain_pixel <= drain_pixel + 6'd1;
-              drain_state <= DR_READ;
-            end
-          end
-        end
-        default: drain_state <= DR_IDLE;
-      endcase
+      if (~drain_busy & acc_marker) drain_busy <= 1'b1;
+      else if (drain_end) begin
+        drain_busy    <= 1'b0;
+        drain_pending <= 1'b0;
+      end
+      if (drain_read) drain_have <= 1'b1;
+      else if (drain_step) drain_have <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (~drain_busy & acc_marker) begin
+      drain_next  <= 7'd0;
+      drain_block <= acc_tag[7:4];
+    end else if (drain_read) begin
+      drain_next  <= drain_next + 7'd1;
+      drain_pixel <= drain_next[5:0];
     end
   end
 
@@ -406,9 +415,9 @@ module bw_smp_exec #(
   assign wr_addr = cost_mode ? drain_addr : out_head[524:512];
   assign wr_data = cost_mode ? drain_word : out_head[511:0];
 
-  assign fault_range = ((drain_state == DR_WRITE) & ~drain_inside & cost_mode)
+  assign fault_range = (drain_have & ~drain_inside & cost_mode)
       | (out_valid & ~out_head[525] & ~cost_mode);
   assign perf_slice = smp_valid & ~smp_marker;
-  assign busy = (pipe_valid != {(T_ACC + 1) {1'b0}}) | (drain_state != DR_IDLE) | drain_pending | out_valid;
+  assign busy = (pipe_valid != {(T_ACC + 1) {1'b0}}) | drain_busy | drain_pending | out_valid;
 
 endmodule

@@ -85,7 +85,13 @@ module bw_smp_gen (
           remaining <= mask;
           view <= 2'd1;
           slice <= 3'd0;
-          state <= (mask == 64'd0) ? ST_END : ST_RUN;
+          // A hypothesis with no pixel and no marker to send takes one cycle.
+          if ((mask == 64'd0) & ~(cost_mode & (k[3:0] == 4'hF))) begin
+            k <= k + 9'd1;
+            if (k_done) state <= ST_IDLE;
+          end else begin
+            state <= (mask == 64'd0) ? ST_END : ST_RUN;
+          end
         end
         ST_RUN: begin
           if (emit) begin

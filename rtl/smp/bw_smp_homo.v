@@ -33,7 +33,7 @@ module bw_smp_homo #(
   localparam T_Q0 = (T_E > L_MADD) ? T_E : L_MADD;
   localparam T_R = T_Q0 + L_MADD + L_RECIP;
   localparam T_U = T_R + L_MUL;
-  localparam T_F = T_U + 1;
+  localparam T_F = T_U + 2;  // floor, then its conversion back to FP32
   localparam T_G = T_F + 2 * L_ADD;
   localparam T_OUT = T_G + L_MUL + 1;
 
@@ -267,13 +267,27 @@ module bw_smp_homo #(
   wire [31:0] floor_u_fp;
   wire [31:0] floor_w_fp;
 
+  reg [31:0] pos_u_q;
+  reg [31:0] pos_w_q;
+  reg [16:0] floor_u_q;
+  reg [16:0] floor_w_q;
+  reg zero_q;
+
+  always @(posedge clk) begin
+    pos_u_q <= pos_u;
+    pos_w_q <= pos_w;
+    floor_u_q <= floor_u;
+    floor_w_q <= floor_w;
+    zero_q <= ~front_u | nan_u | nan_w | far_u | far_w;
+  end
+
   bw_int32_to_fp32 u_floor_u_fp (
-      .a({{15{floor_u[16]}}, floor_u}),
+      .a({{15{floor_u_q[16]}}, floor_u_q}),
       .y(floor_u_fp)
   );
 
   bw_int32_to_fp32 u_floor_w_fp (
-      .a({{15{floor_w[16]}}, floor_w}),
+      .a({{15{floor_w_q[16]}}, floor_w_q}),
       .y(floor_w_fp)
   );
 
@@ -286,13 +300,13 @@ module bw_smp_homo #(
   reg tap_zero;
 
   always @(posedge clk) begin
-    tap_u <= pos_u;
-    tap_w <= pos_w;
+    tap_u <= pos_u_q;
+    tap_w <= pos_w_q;
     neg_floor_u <= {~floor_u_fp[31], floor_u_fp[30:0]};
     neg_floor_w <= {~floor_w_fp[31], floor_w_fp[30:0]};
-    tap_x0 <= floor_u;
-    tap_y0 <= floor_w;
-    tap_zero <= ~front_u | nan_u | nan_w | far_u | far_w;
+    tap_x0 <= floor_u_q;
+    tap_y0 <= floor_w_q;
+    tap_zero <= zero_q;
   end
 
   wire [31:0] frac_u;

@@ -1,11 +1,12 @@
 // Four scratchpad lanes, one per feature bank group: tap reads, reference reads and result writes.
 module bw_smp_lanes #(
-    parameter ENTRY_W = 172,
-    parameter INFO_W  = 92
+    parameter ENTRY_W = 136,
+    parameter INFO_W  = 96
 ) (
     input                clk,
     input                rst_n,
     input                abort,
+    input  [       12:0] rb_base,
     // tap queue head
     input                tap_valid,
     output               tap_ready,
@@ -50,13 +51,17 @@ module bw_smp_lanes #(
   `include "bw_smp.vh"
 
   localparam RET_DEPTH = 8;
+  localparam WRITE_DEPTH = 4;
 
   // ENTRY FIELDS
   wire [ 3:0] tap_use = tap_entry[3:0];
   wire [27:0] tap_slot = tap_entry[31:4];
-  wire [51:0] tap_addr = tap_entry[83:32];
+  wire [ 3:0] tap_share = tap_entry[35:32];
+  wire [11:0] tap_offset = tap_entry[47:36];
+  wire [ 3:0] tap_read = tap_use & ~tap_share;
+  wire [51:0] tap_addr;
   assign query_slot = tap_slot;
-  assign info_data  = {tap_entry[ENTRY_W-1:84], tap_use};
+  assign info_data  = {tap_share, tap_entry[ENTRY_W-1:48], tap_use};
 
   wire [1:0] wr_group = wr_addr[BW_SMP_GROUP_LSB+:2];
   wire [1:0] ctl_group = ctl_rd_addr[BW_SMP_GROUP_LSB+:2];
@@ -72,8 +77,9 @@ module bw_smp_lanes #(
   wire [3:0] fifo_nonempty;
   wire [3:0] delay_busy;
   wire [3:0] ctl_arrive;
+  wire [3:0] tap_wants;
 
-  wire entry_complete = ((tap_done | grant_tap | ~tap_use) == 4'hF);
+  wire entry_complete = ((tap_done | grant_tap | ~tap_read) == 4'hF);
   assign tap_ready  = tap_valid & entry_complete & info_ready & ~abort;
   assign info_valid = tap_ready;
 
@@ -83,9 +89,11 @@ module bw_smp_lanes #(
     else tap_done <= tap_done | grant_tap;
   end
 
-  assign wr_ready = wr_valid & lane_free[wr_group];
-  assign ctl_rd_ready = ctl_rd_valid & lane_free[ctl_group] & ~(wr_valid & (wr_group == ctl_group))
-      & (ctl_waiting == 4'd0);
+  // Each lane buffers its own result writes, so that a write waits only for its own lane.
+  wire [3:0] write_room;
+  wire [3:0] write_held;
+  assign wr_ready = wr_valid & write_room[wr_group];
+  assign ctl_rd_ready = ctl_rd_valid & lane_free[ctl_group] & (ctl_waiting == 4'd0);
 
   genvar g;
   generate
@@ -107,12 +115,48 @@ module bw_smp_lanes #(
       reg [BW_SPM_RD_LAT-1:0] delay_read;
       reg [BW_SPM_RD_LAT-1:0] delay_ctl;
 
+      assign tap_addr[13*g+:13] = rb_base + {1'b0, tap_slot[7*g+:7], g[1:0], tap_offset[3*g+:3]};
       assign lane_free[g] = ~rq_valid | spm_req_ready[g];
-      assign grant_write[g] = lane_free[g] & wr_valid & (wr_group == g);
+      assign tap_wants[g] = tap_valid & tap_read[g] & ~tap_done[g] & ~query_pending[g] & credit[g] & ~abort;
+      // WRITE BUFFER
+      // A buffered write yields to the head tap until the buffer is full.
+      reg [511:0] wb_data[0:WRITE_DEPTH-1];
+      reg [12:0] wb_addr[0:WRITE_DEPTH-1];
+      reg [1:0] wb_wr;
+      reg [1:0] wb_rd;
+      reg [2:0] wb_count;
+      wire wb_push = wr_valid & wr_ready & (wr_group == g);
+      wire wb_full = wb_count == WRITE_DEPTH;
+      assign write_room[g] = ~wb_full;
+      assign write_held[g] = wb_count != 3'd0;
+
       assign grant_ctl[g] = ctl_rd_ready & (ctl_group == g);
+      assign grant_write[g] = lane_free[g] & write_held[g] & ~grant_ctl[g] & (~tap_wants[g] | wb_full);
       assign credit[g] = ({1'b0, reserved} + {1'b0, ret_count}) < RET_DEPTH;
-      assign grant_tap[g] = lane_free[g] & ~grant_write[g] & ~grant_ctl[g] & tap_valid & tap_use[g]
-          & ~tap_done[g] & ~query_pending[g] & credit[g] & ~abort;
+      assign grant_tap[g] = lane_free[g] & ~grant_write[g] & ~grant_ctl[g] & tap_wants[g];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          wb_wr <= 2'd0;
+          wb_rd <= 2'd0;
+          wb_count <= 3'd0;
+        end else if (abort) begin
+          wb_wr <= 2'd0;
+          wb_rd <= 2'd0;
+          wb_count <= 3'd0;
+        end else begin
+          if (wb_push) wb_wr <= wb_wr + 2'd1;
+          if (grant_write[g]) wb_rd <= wb_rd + 2'd1;
+          wb_count <= wb_count + {2'd0, wb_push} - {2'd0, grant_write[g]};
+        end
+      end
+
+      always @(posedge clk) begin
+        if (wb_push) begin
+          wb_data[wb_wr] <= wr_data;
+          wb_addr[wb_wr] <= wr_addr;
+        end
+      end
       assign accept[g] = rq_valid & spm_req_ready[g];
       assign ctl_waiting[g] = rq_valid & rq_ctl;
 
@@ -126,8 +170,8 @@ module bw_smp_lanes #(
         if (grant_write[g]) begin
           rq_write <= 1'b1;
           rq_ctl   <= 1'b0;
-          rq_addr  <= wr_addr;
-          rq_wdata <= wr_data;
+          rq_addr  <= wb_addr[wb_rd];
+          rq_wdata <= wb_data[wb_rd];
         end else if (grant_ctl[g]) begin
           rq_write <= 1'b0;
           rq_ctl   <= 1'b1;
@@ -180,7 +224,7 @@ module bw_smp_lanes #(
       assign ret_valid[g] = ret_count != 4'd0;
       assign ret_data[512*g+:512] = ret_word[ret_rd];
       assign fifo_nonempty[g] = ret_count != 4'd0;
-      assign delay_busy[g] = (delay_read != {BW_SPM_RD_LAT{1'b0}}) | rq_valid;
+      assign delay_busy[g] = (delay_read != {BW_SPM_RD_LAT{1'b0}}) | rq_valid | write_held[g];
 
       assign spm_req_valid[g] = rq_valid;
       assign spm_req_write[g] = rq_write;

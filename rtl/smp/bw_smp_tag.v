@@ -74,6 +74,8 @@ module bw_smp_tag #(
   reg [26:0] t_line[0:3];  // line number including the view offset
   reg [6:0] t_slot[0:3];
   reg [3:0] t_use;
+  reg [3:0] t_same;  // lane word equal to the previous tap's
+  reg [3:0] last_use;  // lanes that the previous tap read or shared
 
   wire t_finish;
   assign in_ready = ~t_valid | t_finish;
@@ -103,10 +105,13 @@ module bw_smp_tag #(
       wire [17:0] line = row * lines_w + {13'd0, line_x};
       wire [25:0] view_lines = view_stride * in_view;
 
+      // A tap whose word equals the previous tap's, in the same line, takes it from the previous read.
+      // The line cannot change in between, because no other lookup comes between the two.
       always @(posedge clk) begin
         if (take) begin
+          t_same[g] <= ({in_view, in_slice, line_y, line_x} == t_key[g]) & ({qy[0], qx[1:0]} == t_offset[g]);
           t_key[g] <= {in_view, in_slice, line_y, line_x};
-          t_set[g] <= {view_slice[2:0], line_y[1:0], line_x[0]};
+          t_set[g] <= {view_slice[2:0], line_y[1:0], line_x[0]} & set_mask;
           t_offset[g] <= {qy[0], qx[1:0]};
           t_line[g] <= {1'b0, view_lines} + {9'd0, line};
         end
@@ -165,6 +170,7 @@ module bw_smp_tag #(
   wire fill_push = can_allocate & pick_inside;
 
   wire [3:0] done_next = t_done | acquire | allocate;
+  wire [3:0] share = t_same & last_use;  // a hit that needs no pin and no read
   wire [3:0] alloc_zero = allocate & {4{~pick_inside}};
   assign t_finish = t_valid & ((done_next & t_need) == t_need) & queue_ready;
 
@@ -180,7 +186,6 @@ module bw_smp_tag #(
           .rst_n           (rst_n),
           .invalidate      (invalidate),
           .clear_pins      (clear_pins),
-          .set_mask        (set_mask),
           .look_set        (t_set[g]),
           .look_key        (t_key[g]),
           .look_hit        (hit[g]),
@@ -189,6 +194,7 @@ module bw_smp_tag #(
           .look_victim_ok  (victim_ok[g]),
           .look_victim_slot(victim_slot[7*g+:7]),
           .acquire         (acquire[g]),
+          .share           (share[g]),
           .allocate        (allocate[g]),
           .allocate_zero   (alloc_zero[g]),
           .release_valid   (release_valid[g]),
@@ -225,16 +231,26 @@ module bw_smp_tag #(
   endgenerate
 
   // QUEUE ENTRY
+  // The entry carries slots and word offsets. The lanes add the region base after the queue.
   wire [ 3:0] use_now;
   wire [27:0] slot_now;
-  wire [51:0] addr_now;
+  wire [11:0] offset_now;
   generate
     for (g = 0; g < 4; g = g + 1) begin : g_entry
       assign use_now[g] = acquire[g] ? ~hit_zero[g] : allocate[g] ? pick_inside : t_use[g];
       assign slot_now[7*g+:7] = acquire[g] ? hit_slot[7*g+:7] : allocate[g] ? victim_slot[7*g+:7] : t_slot[g];
-      assign addr_now[13*g+:13] = rb_base + {1'b0, slot_now[7*g+:7], g[1:0], t_offset[g]};
+      assign offset_now[3*g+:3] = t_offset[g];
     end
   endgenerate
+
+  wire [3:0] entry_use = use_now & t_need;
+  wire [3:0] entry_share = entry_use & share;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) last_use <= 4'd0;
+    else if (abort | invalidate) last_use <= 4'd0;
+    else if (t_finish) last_use <= entry_use;
+  end
 
   assign queue_valid = t_finish;
   assign queue_entry = {
@@ -242,9 +258,10 @@ module bw_smp_tag #(
     t_y_odd,
     t_x_odd,
     t_weights,
-    addr_now,
+    offset_now,
+    entry_share,
     slot_now,
-    use_now & t_need
+    entry_use
   };
 
   // FILL REQUESTS

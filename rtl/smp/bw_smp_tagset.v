@@ -4,9 +4,8 @@ module bw_smp_tagset (
     input         rst_n,
     input         invalidate,
     input         clear_pins,
-    input  [ 5:0] set_mask,
     // lookup
-    input  [ 5:0] look_set,
+    input  [ 5:0] look_set,          // masked to the region's sets
     input  [15:0] look_key,
     output        look_hit,
     output [ 6:0] look_hit_slot,
@@ -15,6 +14,7 @@ module bw_smp_tagset (
     output [ 6:0] look_victim_slot,
     // updates
     input         acquire,           // pin the hit line
+    input         share,             // unless the word comes from the previous tap
     input         allocate,          // take the victim for a new line
     input         allocate_zero,
     input         release_valid,
@@ -37,13 +37,18 @@ module bw_smp_tagset (
   reg [63:0] set_lru;  // way that was used least recently
 
   // LOOKUP
-  wire [5:0] set = look_set & set_mask;
+  wire [5:0] set = look_set;
   wire [6:0] slot0 = {set, 1'b0};
   wire [6:0] slot1 = {set, 1'b1};
   wire hit0 = line_valid[slot0] & (line_key[slot0] == look_key);
   wire hit1 = line_valid[slot1] & (line_key[slot1] == look_key);
-  wire free0 = ~line_valid[slot0] | (~line_pending[slot0] & (line_refs[slot0] == {REF_W{1'b0}}));
-  wire free1 = ~line_valid[slot1] | (~line_pending[slot1] & (line_refs[slot1] == {REF_W{1'b0}}));
+  // A pin counts a cycle late, so the slot pinned last cycle is not free yet.
+  reg pin_q;
+  reg [6:0] pin_slot_q;
+  wire held0 = pin_q & (pin_slot_q == slot0);
+  wire held1 = pin_q & (pin_slot_q == slot1);
+  wire free0 = ~line_valid[slot0] | (~line_pending[slot0] & ~held0 & (line_refs[slot0] == {REF_W{1'b0}}));
+  wire free1 = ~line_valid[slot1] | (~line_pending[slot1] & ~held1 & (line_refs[slot1] == {REF_W{1'b0}}));
   wire lru_way = set_lru[set];
 
   reg victim_way;
@@ -62,7 +67,7 @@ module bw_smp_tagset (
 
   wire use_valid = acquire | allocate;
   wire [6:0] use_slot = allocate ? look_victim_slot : look_hit_slot;
-  wire pin = (acquire & ~look_hit_zero) | (allocate & ~allocate_zero);
+  wire pin = (acquire & ~look_hit_zero & ~share) | (allocate & ~allocate_zero);
 
   // SLOT STATE
   integer i;
@@ -70,15 +75,17 @@ module bw_smp_tagset (
     if (!rst_n) begin
       line_valid   <= {SLOTS{1'b0}};
       line_pending <= {SLOTS{1'b0}};
+      pin_q        <= 1'b0;
       for (i = 0; i < SLOTS; i = i + 1) line_refs[i] <= {REF_W{1'b0}};
     end else begin
       if (invalidate) line_valid <= {SLOTS{1'b0}};
       else if (allocate) line_valid[use_slot] <= 1'b1;
 
+      pin_q <= pin & ~clear_pins;
       for (i = 0; i < SLOTS; i = i + 1) begin
         if (clear_pins) line_refs[i] <= {REF_W{1'b0}};
         else
-          line_refs[i] <= line_refs[i] + {{(REF_W - 1) {1'b0}}, pin & (use_slot == i[6:0])}
+          line_refs[i] <= line_refs[i] + {{(REF_W - 1) {1'b0}}, pin_q & (pin_slot_q == i[6:0])}
             - {{(REF_W - 1) {1'b0}}, release_valid & (release_slot == i[6:0])};
       end
 
@@ -88,6 +95,7 @@ module bw_smp_tagset (
   end
 
   always @(posedge clk) begin
+    pin_slot_q <= use_slot;
     if (allocate) begin
       line_key[use_slot]  <= look_key;
       line_zero[use_slot] <= allocate_zero;

@@ -74,6 +74,15 @@ def build(seed):
         p.add(list(np.float16(feat).view(np.uint16)), depth_for(rng.uniform(1, 70), rng), rng.random() < 0.05)
     phases.append(p)
 
+    # The smallest K over four slices, so that each running sum comes back after K cycles.
+    p = Phase(0, 8, 128, 2, 2, 64, 2, np.float32(1.0), np.float32(0.0))
+    p.random_table(rng)
+    centres = [np.float16(rng.normal(size=128)) for _ in range(4)]
+    for _ in range(40):
+        feat = centres[rng.integers(4)] + np.float16(rng.normal(scale=0.2, size=128))
+        p.add(list(np.float16(feat).view(np.uint16)), depth_for(rng.uniform(1, 60), rng))
+    phases.append(p)
+
     # Eviction order: fill 64 entries, touch a pattern, then evict with new signatures.
     p = Phase(0, 16, 32, 1, 0, 128, 1, np.float32(1.0), np.float32(0.0))
     p.identity_table()

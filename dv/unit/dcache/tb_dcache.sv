@@ -198,6 +198,29 @@ module tb_dcache;
     win_ready <= 0;
   endtask
 
+  // PERFORMANCE COUNTERS
+  // Every lookup that is not null counts, in both builds, and only the full build counts hits.
+  integer perf_lookups = 0;
+  integer perf_hits = 0;
+  always @(posedge clk) begin
+    if (rst_n && perf_lookup) perf_lookups = perf_lookups + 1;
+    if (rst_n && perf_hit) perf_hits = perf_hits + 1;
+  end
+
+  task automatic check_counters();
+    integer i, want_lookups, want_hits;
+    want_lookups = 0;
+    want_hits = 0;
+    for (i = 0; i < nslices; i = i + 1) if (sl_last[i][0] && !sl_null[i][0]) want_lookups = want_lookups + 1;
+    for (i = 0; i < nexpect; i = i + 1) if (!nocache && ex_hit[i][0]) want_hits = want_hits + 1;
+    checks = checks + 2;
+    if (perf_lookups != want_lookups || perf_hits != want_hits) begin
+      errors = errors + 1;
+      $display("FAIL counters: %0d lookups and %0d hits, want %0d and %0d", perf_lookups, perf_hits, want_lookups,
+               want_hits);
+    end
+  endtask
+
   // PHASES
   integer ph, t, guard;
   initial begin
@@ -245,6 +268,7 @@ module tb_dcache;
       repeat (4) @(posedge clk);
     end
 
+    check_counters();
     $display("dcache: %0d checks, %0d mismatches", checks, errors);
     if (errors != 0 || checks == 0) $fatal(1, "dcache test failed");
     $finish;

@@ -19,8 +19,8 @@ def f32bits(x):
     return int(np.array(x, dtype=np.float32).view(np.uint32))
 
 
-def sweep_homographies(rng, views, width, height, step, vertical=False):
-    """Camera pairs with a baseline: p = K R K^-1 x + inv K t, one pixel of motion per hypothesis."""
+def sweep_homographies(rng, views, width, height, step, vertical=False, motion=1.0):
+    """Camera pairs with a baseline: p = K R K^-1 x + inv K t, `motion` (1.3 to 1.9) pixels per hypothesis."""
     f = 0.9 * width
     cx, cy = width / 2, height / 2
     kmat = np.array([[f, 0, cx], [0, f, cy], [0, 0, 1]])
@@ -30,7 +30,7 @@ def sweep_homographies(rng, views, width, height, step, vertical=False):
         rx = np.array([[1, 0, 0], [0, np.cos(angle[0]), -np.sin(angle[0])], [0, np.sin(angle[0]), np.cos(angle[0])]])
         ry = np.array([[np.cos(angle[1]), 0, np.sin(angle[1])], [0, 1, 0], [-np.sin(angle[1]), 0, np.cos(angle[1])]])
         rot = rx @ ry
-        base = (1.0 + 0.3 * v) / (f * step)
+        base = motion * (1.0 + 0.3 * v) / (f * step)
         t = np.array([0.0, base, 0.0]) if vertical else np.array([base * (-1) ** v, 0.1 * base, 0.0])
         ms[v] = kmat @ rot @ np.linalg.inv(kmat)
         bs[v] = kmat @ t
@@ -61,7 +61,7 @@ class Case:
         return self.view_stride() * self.job.views
 
     def op(self, mode, npix, xs, ys, ref, list_mode=False, seqf=False, windows=None, k0=0, kn=0, skip=False,
-           w_len=None, rb_len=None, fault=0, rect=None, expect=True, load=True):
+           w_len=None, rb_len=None, fault=0, rect=None, expect=True, load=True, ra_base=RA_BASE, w_base=W_BASE):
         job = self.job
         s_count = job.slices
         cw = 2 if list_mode else 0
@@ -70,12 +70,14 @@ class Case:
             coords = np.zeros(64, dtype=np.uint16)
             for p in range(npix):
                 coords[p] = xs[p] | (ys[p] << 8)
-            spm[RA_BASE] = coords[:32].astype("<u2").tobytes()
-            spm[RA_BASE + 1] = coords[32:].astype("<u2").tobytes()
+            spm[ra_base] = coords[:32].astype("<u2").tobytes()
+            spm[ra_base + 1] = coords[32:].astype("<u2").tobytes()
         for p in range(npix):
             for s in range(s_count):
-                spm[RA_BASE + cw + s_count * p + s] = ref[p, 32 * s:32 * s + 32].astype("<f2").tobytes()
-        if load:
+                spm[ra_base + cw + s_count * p + s] = ref[p, 32 * s:32 * s + 32].astype("<f2").tobytes()
+        if load == "preload":
+            self.spm.update(spm)
+        elif load:
             self.cmds.append("wait")
             for addr, data in sorted(spm.items()):
                 self.cmds.append(f"spmw {addr:x} {data[::-1].hex()}")
@@ -85,8 +87,8 @@ class Case:
             w_len = out_words
         rb_len = self.rb_len if rb_len is None else rb_len
         x0, y0, rw = rect if rect else (0, 0, 0)
-        instr = 0x06 | (1 << 13) | (RA_BASE << 16) | (ra_len << 29) | (self.rb_base << 42) | (rb_len << 55)
-        instr |= (W_BASE << 68) | (w_len << 81) | (npix << 94) | (int(seqf) << 101) | (mode << 102)
+        instr = 0x06 | (1 << 13) | (ra_base << 16) | (ra_len << 29) | (self.rb_base << 42) | (rb_len << 55)
+        instr |= (w_base << 68) | (w_len << 81) | (npix << 94) | (int(seqf) << 101) | (mode << 102)
         instr |= (int(list_mode) << 103) | (x0 << 104) | (y0 << 112) | (rw << 120)
         ext = MAP_BASE | (self.map_bytes() << 40) | ((self.view_stride() // 512) << 72) | (k0 << 96) | (kn << 104)
         tag = self.tag
@@ -108,11 +110,12 @@ class Case:
         op = dict(mode=mode, npix=npix, xs=xs, ys=ys, seqf=seqf, k0=k0, kn=kn)
         return bilinear(job, self.maps, op, ref, windows if seqf else None)
 
-    def expect(self, words, limit=None):
-        self.cmds.append("wait")
+    def expect(self, words, limit=None, w_base=W_BASE, wait=True):
+        if wait:
+            self.cmds.append("wait")
         for offset, data in sorted(words.items()):
             if limit is None or offset < limit:
-                self.cmds.append(f"check {W_BASE + offset:x} {data[::-1].hex()}")
+                self.cmds.append(f"check {w_base + offset:x} {data[::-1].hex()}")
 
     def write(self, out):
         os.makedirs(out, exist_ok=True)
@@ -138,10 +141,10 @@ class Case:
                 f.write(f"{hit} {start:x}\n")
 
 
-def make_job(rng, views, width, height, channels, hyps, log2r, vertical=False):
+def make_job(rng, views, width, height, channels, hyps, log2r, vertical=False, invd_base=0.05, motion=1.0):
     step = 1.0 / hyps
-    ms, bs = sweep_homographies(rng, views, width, height, step, vertical)
-    return Job(views, width, height, channels, hyps, log2r, 0.05, step, ms.ravel(), bs.ravel())
+    ms, bs = sweep_homographies(rng, views, width, height, step, vertical, motion)
+    return Job(views, width, height, channels, hyps, log2r, invd_base, step, ms.ravel(), bs.ravel())
 
 
 def make_maps(rng, job):
@@ -226,6 +229,31 @@ def functional(seed, out):
     case.cmds.append(f"wnote 0 0 {MAP_BASE + case.view_stride():x} 40")
     case.expect(case.op(1, npix, xs, ys, ref, rect=(4, 5, 3)))
 
+    # Operations back to back, so that each is checked, loaded and looked up while the one before runs.
+    # A skipped lookup, a sample op and an illegal op sit between them.
+    batch = []
+    count = 12
+    bxs = rng.integers(0, job.width, size=count)
+    bys = rng.integers(0, job.height, size=count)
+    bref = np.float16(rng.normal(size=(count, job.channels)))
+    bwins = [(int(rng.random() < 0.7), int(rng.integers(0, job.hyps - nw + 1))) for _ in range(count)]
+    batch.append((case.op(1, count, bxs, bys, bref, list_mode=True, seqf=True, windows=bwins, load="preload",
+                          ra_base=0x1100, w_base=0x1900), 0x1900))
+    case.op(1, 4, bxs[:4], bys[:4], bref[:4], seqf=True, skip=True, load=False)
+    bxs = np.array([3 + p % 5 for p in range(10)])
+    bys = np.array([6 + p // 5 for p in range(10)])
+    bref = np.float16(rng.normal(size=(10, job.channels)))
+    batch.append((case.op(0, 10, bxs, bys, bref, rect=(3, 6, 4), k0=20, kn=2, load="preload", ra_base=0x1140,
+                          w_base=0x1940), 0x1940))
+    bwins = [(int(rng.random() < 0.7), int(rng.integers(0, job.hyps - nw + 1))) for _ in range(10)]
+    batch.append((case.op(1, 10, bxs, bys, bref, rect=(3, 6, 4), seqf=True, windows=bwins, load="preload",
+                          ra_base=0x1180, w_base=0x1A00), 0x1A00))
+    case.op(1, 4, bxs[:4], bys[:4], bref[:4], rb_len=100, fault=1, load=False)
+    batch.append((case.op(1, 10, bxs, bys, bref, rect=(3, 6, 4), load="preload", ra_base=0x11C0, w_base=0x1A40),
+                  0x1A40))
+    for index, (words, w_base) in enumerate(batch):
+        case.expect(words, w_base=w_base, wait=index == 0)
+
     # Abort in mid-operation, then a reset in mid-operation with an issue in the first cycle after it.
     case.op(1, npix, xs, ys, ref, rect=(4, 5, 3), expect=False)
     case.cmds.append("abort 12c")
@@ -251,13 +279,71 @@ def throughput(seed, out, vertical):
     case.write(out)
 
 
+def hashed(seed, out, views, motion):
+    """Four 8 by 8 cost batches issued back to back, depth cache on and every lookup hitting.
+
+    The sweep is centred on the windows (hypothesis 55 projects onto the pixel itself), so that every
+    tap of a window lands on the map.
+    """
+    rng = np.random.default_rng(seed)
+    job = make_job(rng, views, 64, 64, 128, 128, 3, invd_base=-55 / 128, motion=motion)
+    maps = make_maps(rng, job)
+    case = Case(job, maps, 0x0000, 4096)
+    nw = job.hyps >> job.log2r
+    results = []
+    for batch in range(4):
+        x0, y0 = 24 + 8 * (batch % 2), 20 + 8 * (batch // 2)
+        xs = np.array([x0 + p % 8 for p in range(64)])
+        ys = np.array([y0 + p // 8 for p in range(64)])
+        ref = np.float16(rng.normal(size=(64, job.channels)))
+        wins = [(1, int(44 + rng.integers(0, 6))) for _ in range(64)]
+        assert all(0 <= w[1] <= job.hyps - nw for w in wins)
+        ra_base, w_base = 0x1000 + 0x100 * batch, 0x1400 + 0x200 * batch
+        words = case.op(1, 64, xs, ys, ref, rect=(x0, y0, 7), seqf=True, windows=wins, load="preload",
+                        ra_base=ra_base, w_base=w_base)
+        results.append((words, w_base))
+    for index, (words, w_base) in enumerate(results):
+        case.expect(words, w_base=w_base, wait=index == 0)
+    case.write(out)
+
+
+def sample_stream(seed, out, motion):
+    """Sample mode on one 8 by 8 batch, 16 operations of two hypotheses each, issued back to back.
+
+    Results alternate between two W regions, so only the last two operations are checked here. The
+    functional cases check sample mode in full.
+    """
+    rng = np.random.default_rng(seed)
+    job = make_job(rng, 4, 64, 64, 128, 128, 2, invd_base=-64 / 128, motion=motion)
+    maps = make_maps(rng, job)
+    case = Case(job, maps, 0x0000, 4096)
+    xs = np.array([28 + p % 8 for p in range(64)])
+    ys = np.array([28 + p // 8 for p in range(64)])
+    ref = np.float16(rng.normal(size=(64, job.channels)))
+    results = []
+    for index in range(16):
+        w_base = 0x1000 if index % 2 == 0 else 0x1600
+        words = case.op(0, 64, xs, ys, ref, rect=(28, 28, 7), k0=48 + 2 * index, kn=1, load="preload",
+                        ra_base=0x1C00, w_base=w_base)
+        results.append((words, w_base))
+    for index, (words, w_base) in enumerate(results[-2:]):
+        case.expect(words, w_base=w_base, wait=index == 0)
+    case.write(out)
+
+
 if __name__ == "__main__":
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", required=True)
-    parser.add_argument("--kind", choices=["functional", "throughput", "vertical"], default="functional")
+    parser.add_argument("--kind", choices=["functional", "throughput", "vertical", "hashed", "hashed_v2", "sample"],
+                        default="functional")
+    parser.add_argument("--motion", type=float, default=1.0, help="scale of the tap motion per hypothesis")
     args = parser.parse_args()
     if args.kind == "functional":
         functional(args.seed, args.out)
+    elif args.kind == "sample":
+        sample_stream(args.seed, args.out, args.motion)
+    elif args.kind.startswith("hashed"):
+        hashed(args.seed, args.out, 2 if args.kind == "hashed_v2" else 4, args.motion)
     else:
         throughput(args.seed, args.out, args.kind == "vertical")

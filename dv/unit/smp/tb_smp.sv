@@ -98,6 +98,35 @@ module tb_smp;
       .perf_slice      (perf_slice)
   );
 
+  // PERFORMANCE
+  longint slices_seen = 0;
+  always @(posedge clk) if (perf_slice && rst_n) slices_seen <= slices_seen + 1;
+
+  // Cycles in which the next operation loads (ST_LOAD) while the previous one runs (not RUN_IDLE).
+  longint overlap_cycles = 0;
+  integer min_overlap = 0;
+  always @(posedge clk)
+    if (rst_n && dut.u_ctl.state == 3 && dut.u_ctl.run_state != 0) overlap_cycles <= overlap_cycles + 1;
+
+  // PROFILE (printed with +debug)
+  longint prof_combine = 0, prof_shared = 0, prof_reads = 0, prof_head_wait = 0, prof_info_full = 0;
+  longint prof_writes = 0, prof_pending = 0, prof_tail = 0, prof_credit = 0, prof_between = 0;
+  always @(posedge clk) if (rst_n) begin
+    if (dut.u_exec.combine) prof_combine <= prof_combine + 1;
+    if (dut.u_lanes.tap_ready) begin
+      prof_shared <= prof_shared + $countones(dut.u_lanes.tap_share);
+      prof_reads <= prof_reads + $countones(dut.u_lanes.tap_read);
+    end
+    if (dut.head_valid && !dut.u_lanes.tap_ready) prof_head_wait <= prof_head_wait + 1;
+    if (dut.head_valid && !dut.info_push_ready) prof_info_full <= prof_info_full + 1;
+    if (dut.head_valid && (dut.u_lanes.query_pending & dut.u_lanes.tap_read & ~dut.u_lanes.tap_done) != 0)
+      prof_pending <= prof_pending + 1;
+    if (dut.wr_valid && dut.wr_ready) prof_writes <= prof_writes + 1;
+    if (dut.u_ctl.run_state == 2 && !dut.gen_busy) prof_tail <= prof_tail + 1;  // RUN_DRAIN
+    if (dut.u_ctl.run_state != 2) prof_between <= prof_between + 1;
+    if (dut.u_gen.state == 2 && !dut.credit_ok) prof_credit <= prof_credit + 1;
+  end
+
   // SETTINGS
   integer seed = 1;
   integer pressure = 20;  // percent of cycles a ready is low
@@ -105,6 +134,8 @@ module tb_smp;
   integer fill_jitter = 40;
   integer fill_gap = 16;  // cycles per line on the memory side
   integer perf = 0;
+  integer hash_k = 0;  // cycles per slice of the depth-cache hash, 0 for no limit
+  real min_rate = 0.9;
   integer debug = 0;
   integer errors = 0;
   integer checks = 0;
@@ -190,11 +221,17 @@ module tb_smp;
   reg sl_null[$];
   reg win_hit_q[$];
   reg [7:0] win_start_q[$];
+  longint win_due_q[$];
   integer lookups_done = 0;
   integer windows_sent = 0;
+  integer hash_wait = 0;
 
+  // With +hash_k the responder takes one slice every K cycles, like the hash, and answers a lookup
+  // K + 40 cycles after its last slice.
   always @(posedge clk) begin
+    if (hash_wait > 0) hash_wait = hash_wait - 1;
     if (dc_slice_valid && dc_slice_ready && rst_n) begin
+      if (hash_k > 0) hash_wait = hash_k - 1;
       checks = checks + 1;
       if (sl_data.size() == 0) begin
         errors = errors + 1;
@@ -206,21 +243,25 @@ module tb_smp;
           $display("FAIL slice: got seq %0d null %0d last %0d, want seq %0d null %0d last %0d", dc_slice_seq,
                    dc_slice_null, dc_slice_last, sl_seq[0], sl_null[0], sl_last[0]);
         end
-        if (sl_last[0]) lookups_done = lookups_done + 1;
+        if (sl_last[0]) begin
+          lookups_done = lookups_done + 1;
+          win_due_q.push_back(cycle + (hash_k > 0 ? hash_k + 40 : 0));
+        end
         void'(sl_data.pop_front());
         void'(sl_seq.pop_front());
         void'(sl_last.pop_front());
         void'(sl_null.pop_front());
       end
     end
-    dc_slice_ready <= !chance(pressure);
+    dc_slice_ready <= !chance(pressure) && hash_wait == 0;
     if (dc_win_valid && dc_win_ready) begin
       windows_sent = windows_sent + 1;
       void'(win_hit_q.pop_front());
       void'(win_start_q.pop_front());
+      void'(win_due_q.pop_front());
     end
     if ((!dc_win_valid || dc_win_ready) && windows_sent + (dc_win_valid && dc_win_ready) < lookups_done
-        && win_hit_q.size() > 0 && !chance(pressure)) begin
+        && win_hit_q.size() > 0 && win_due_q.size() > 0 && win_due_q[0] <= cycle && !chance(pressure)) begin
       dc_win_valid <= 1'b1;
       dc_win_hit <= win_hit_q[(dc_win_valid && dc_win_ready) ? 1 : 0];
       dc_win_start <= win_start_q[(dc_win_valid && dc_win_ready) ? 1 : 0];
@@ -233,9 +274,23 @@ module tb_smp;
   integer ret_expect_tag[$];
   integer ret_expect_fault[$];
   integer outstanding = 0;
+  integer retires = 0;
+  longint first_retire_cycle = 0;
+  longint first_retire_slices = 0;
+  longint last_retire_cycle = 0;
+  longint last_retire_slices = 0;
   always @(posedge clk) begin
     if (ret_valid && rst_n) begin
-      if (debug) $display("%0d retire tag %0d fault %b", cycle, ret_tag, ret_fault);
+      if (retires == 0) begin
+        first_retire_cycle = cycle;
+        first_retire_slices = slices_seen;
+      end
+      last_retire_cycle = cycle;
+      last_retire_slices = slices_seen;
+      retires = retires + 1;
+      if (debug)
+        $display("%0d retire tag %0d fault %b, %0d slices, %0d fills", cycle, ret_tag, ret_fault, slices_seen,
+                 fills);
       checks = checks + 1;
       if (ret_expect_tag.size() == 0) begin
         errors = errors + 1;
@@ -253,9 +308,6 @@ module tb_smp;
     end
   end
 
-  // PERFORMANCE
-  longint slices_seen = 0;
-  always @(posedge clk) if (perf_slice && rst_n) slices_seen <= slices_seen + 1;
 
   // COMMAND STREAM
   task automatic load_files(input string dir);
@@ -435,6 +487,10 @@ module tb_smp;
     void'($value$plusargs("latency=%d", fill_latency));
     void'($value$plusargs("jitter=%d", fill_jitter));
     if ($test$plusargs("perf")) perf = 1;
+    void'($value$plusargs("hash_k=%d", hash_k));
+    void'($value$plusargs("fill_gap=%d", fill_gap));
+    void'($value$plusargs("min_overlap=%d", min_overlap));
+    void'($value$plusargs("min_rate=%f", min_rate));
     if ($test$plusargs("debug")) debug = 1;
     load_files(dir);
     repeat (4) @(posedge clk);
@@ -452,14 +508,36 @@ module tb_smp;
       errors = errors + 1;
       $display("FAIL %0d retires missing", ret_expect_tag.size());
     end
+    // One operation is timed from its issue. A stream of operations is timed from the first retire to
+    // the last, so that the first batch's own hash, which nothing hides, is left out.
     if (perf) begin
-      $display("smp throughput: %0d slices in %0d cycles, %0d fills, %f slices per cycle", slices_seen, op_cycles,
-               fills, real'(slices_seen) / real'(op_cycles));
-      if (real'(slices_seen) / real'(op_cycles) < 0.9) begin
+      real rate;
+      longint measured;
+      measured = slices_seen;
+      if (retires > 1) begin
+        op_cycles = last_retire_cycle - first_retire_cycle;
+        measured = last_retire_slices - first_retire_slices;
+      end
+      rate = real'(measured) / real'(op_cycles);
+      $display("smp throughput: %0d slices in %0d cycles over %0d operations, %0d fills, %f slices per cycle",
+               measured, op_cycles, retires, fills, rate);
+      if (rate < min_rate) begin
         errors = errors + 1;
-        $display("FAIL throughput below 0.9 slices per cycle");
+        $display("FAIL throughput below %f slices per cycle", min_rate);
       end
     end
+    if (min_overlap > 0) begin
+      checks = checks + 1;
+      $display("smp: %0d cycles of loading under a running operation", overlap_cycles);
+      if (overlap_cycles < min_overlap) begin
+        errors = errors + 1;
+        $display("FAIL no operation loaded while another ran");
+      end
+    end
+    if (debug)
+      $display("profile: %0d combines, %0d shared, %0d reads, %0d head waits (%0d info full, %0d on fills), %0d writes, %0d tail, %0d between, %0d credit",
+               prof_combine, prof_shared, prof_reads, prof_head_wait, prof_info_full, prof_pending, prof_writes,
+               prof_tail, prof_between, prof_credit);
     $display("smp: %0d checks, %0d mismatches", checks, errors);
     if (errors != 0 || checks == 0) $fatal(1, "smp test failed");
     $finish;

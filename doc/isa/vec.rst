@@ -256,7 +256,54 @@ illegal-instruction fault and no access:
 Timing
 ^^^^^^
 
-The unit runs one micro-operation at a time: a word read, one 32-lane FP32
-operation, a reduction level or a write. Every function is a short
-micro-program over the pixels and words of its operation, so throughput is
-set by the latency of the operators. Results do not depend on it.
+The unit is a pipeline that accepts one beat a cycle. A beat is one
+scratchpad word, or one value the unit holds (a sum, a scalar of a pixel),
+and it carries the configuration of its step through a fixed chain of
+stages: multiply, add, exponential, add, reciprocal or root, multiply,
+multiply, add. A stage that the step does not use passes the value on with
+the same latency, so beats leave the chain in the order they entered it. At
+the end of the chain a beat is written, added into a lane accumulator, or
+kept as a scalar of its pixel. A completed sum goes through a pipelined
+five-level tree in the order of the reduction above.
+
+Every function is a short list of steps for a group of two pixels:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Function
+     - Steps for each group
+   * - LayerNorm
+     - sum, mean, squared deviations, ``rsqrt``, output
+   * - softmax
+     - maximum, exponentials and their sum, reciprocal, output
+   * - depth expectation
+     - products and their sum, result and commit
+   * - sum, max and mean over channels
+     - sum or maximum, result
+   * - elementwise functions and BatchNorm
+     - one step over every word
+
+BatchNorm and LayerNorm first load their parameters into the unit. The
+reductions over pixels and the tile statistics run as one sequence of
+steps over the whole operation.
+
+Two groups are in progress at the same time. A step that needs a result of
+an earlier step of its group (the maximum before the exponentials, the
+mean before the deviations) waits until the beats of that group have left
+the pipeline, and the other group issues in the meantime. A beat may enter
+an accumulator only five cycles after the previous beat of the same
+accumulator, when that sum has been written back, so the two pixels of a
+group, and the two groups, take turns word by word. Results and commits of
+different groups are written in pixel order.
+
+The scratchpad lane carries one word a cycle, reads and writes together,
+and bounds the rate in steady state. FP32 data (softmax, expectation) hold
+16 values per word and FP16 data 32. We count throughput in 32-lane vector
+passes: softmax reads its scores in three passes (maximum, sum, output) and
+the expectation in one, and LayerNorm reads its input in three. With every
+score read three times and the probabilities read once more, the lane
+alone limits softmax with expectation to 0.4 vector passes a cycle, and
+LayerNorm to 0.75.
+
+Results do not depend on the timing.

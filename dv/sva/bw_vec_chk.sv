@@ -13,7 +13,11 @@ module bw_vec_chk (
     input logic [16:0] commit_seq,
     input logic [31:0] commit_depth,
     input logic        commit_null,
-    input logic        ret_valid
+    input logic        ret_valid,
+    input logic        wq_push,
+    input logic [ 5:0] wq_count,
+    input logic        cq_push,
+    input logic [ 2:0] cq_count
 );
 
   // LANE HANDSHAKE
@@ -55,6 +59,13 @@ module bw_vec_chk (
   assert property (@(posedge clk) disable iff (!rst_n || abort)
     commit_valid && seen |-> commit_seq == last_seq + 17'd1);
 
+  // QUEUES
+  // Results and commits are pushed without a ready, on the room reserved when their beat issued.
+  a_wq_room :
+  assert property (@(posedge clk) disable iff (!rst_n) wq_push |-> wq_count < 6'd32);
+  a_cq_room :
+  assert property (@(posedge clk) disable iff (!rst_n) cq_push |-> cq_count < 3'd4);
+
   // IDLE
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -77,5 +88,9 @@ bind bw_vec bw_vec_chk u_chk (
     .commit_seq(commit_seq),
     .commit_depth(commit_depth),
     .commit_null(commit_null),
-    .ret_valid(ret_valid)
+    .ret_valid(ret_valid),
+    .wq_push(wq_push),
+    .wq_count(wq_count),
+    .cq_push(cq_push),
+    .cq_count(cq_count)
 );

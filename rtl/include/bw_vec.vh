@@ -1,4 +1,4 @@
-// Vector unit fields: NORM, ACTIVATION and REDUCE bits and the micro-program encoding.
+// Vector unit fields: NORM, ACTIVATION and REDUCE bits and the beat encoding of the pipeline.
 // Every module includes the whole file and reads only some of its fields.
 // verilator lint_off UNUSEDPARAM
 
@@ -19,88 +19,115 @@ localparam BW_VEC_R_CW = 106;  // 4 bits
 localparam BW_VEC_R_PIX = 110;  // 12 bits
 localparam BW_VEC_R_RSVD = 122;  // 6 bits
 
-// MICRO-INSTRUCTION KINDS
-localparam [3:0] BW_VEC_K_RD = 4'd0;
-localparam [3:0] BW_VEC_K_ALU = 4'd1;
-localparam [3:0] BW_VEC_K_ACC = 4'd2;
-localparam [3:0] BW_VEC_K_MAXACC = 4'd3;
-localparam [3:0] BW_VEC_K_TREE = 4'd4;
-localparam [3:0] BW_VEC_K_TREEMAX = 4'd5;
-localparam [3:0] BW_VEC_K_WR = 4'd6;
-localparam [3:0] BW_VEC_K_OUTPIX = 4'd7;
-localparam [3:0] BW_VEC_K_COMMIT = 4'd8;
-localparam [3:0] BW_VEC_K_WRSTATS = 4'd9;
-localparam [3:0] BW_VEC_K_LOOPS = 4'd10;
-localparam [3:0] BW_VEC_K_LOOPP = 4'd11;
-localparam [3:0] BW_VEC_K_INIT = 4'd12;
-localparam [3:0] BW_VEC_K_ZNONE = 4'd13;  // softmax with no score in window
-localparam [3:0] BW_VEC_K_ZZERO = 4'd14;  // deviation of a zero variance
-localparam [3:0] BW_VEC_K_END = 4'd15;
-
-// ALU OPERATIONS
-localparam [2:0] BW_VEC_OP_ADD = 3'd0;
-localparam [2:0] BW_VEC_OP_SUB = 3'd1;
-localparam [2:0] BW_VEC_OP_MUL = 3'd2;
-localparam [2:0] BW_VEC_OP_EXP = 3'd3;
-localparam [2:0] BW_VEC_OP_RECIP = 3'd4;
-localparam [2:0] BW_VEC_OP_RSQRT = 3'd5;
-localparam [2:0] BW_VEC_OP_RELU = 3'd6;
-localparam [2:0] BW_VEC_OP_MOV = 3'd7;
-
-// OPERANDS
-localparam [4:0] BW_VEC_S_X = 5'd0;
-localparam [4:0] BW_VEC_S_T = 5'd1;
-localparam [4:0] BW_VEC_S_U = 5'd2;
-localparam [4:0] BW_VEC_S_ACC = 5'd3;
-localparam [4:0] BW_VEC_S_P = 5'd4;
-localparam [4:0] BW_VEC_S_S0 = 5'd5;
-localparam [4:0] BW_VEC_S_S1 = 5'd6;
-localparam [4:0] BW_VEC_S_S2 = 5'd7;
-localparam [4:0] BW_VEC_S_S3 = 5'd8;
-localparam [4:0] BW_VEC_S_ONE = 5'd9;
-localparam [4:0] BW_VEC_S_GELU = 5'd10;
-localparam [4:0] BW_VEC_S_K = 5'd11;
-localparam [4:0] BW_VEC_S_STEP = 5'd12;
-localparam [4:0] BW_VEC_S_BASE = 5'd13;
-localparam [4:0] BW_VEC_S_EPS = 5'd14;
-localparam [4:0] BW_VEC_S_INVC = 5'd15;
-localparam [4:0] BW_VEC_S_INVN = 5'd16;
-localparam [4:0] BW_VEC_S_NONE = 5'd17;
-
-// DESTINATIONS
-localparam [2:0] BW_VEC_D_T = 3'd0;
-localparam [2:0] BW_VEC_D_U = 3'd1;
-localparam [2:0] BW_VEC_D_S0 = 3'd2;
-localparam [2:0] BW_VEC_D_S1 = 3'd3;
-localparam [2:0] BW_VEC_D_S2 = 3'd4;
-localparam [2:0] BW_VEC_D_S3 = 3'd5;
-
-// ADDRESS MODES
-localparam [2:0] BW_VEC_AM_PS = 3'd0;  // RA, pixel p word s
-localparam [2:0] BW_VEC_AM_GAM = 3'd1;  // RB, scale half h of word s
-localparam [2:0] BW_VEC_AM_BET = 3'd2;  // RB, bias half h of word s
-localparam [2:0] BW_VEC_AM_DEP = 3'd3;  // RB, depth word s
-localparam [2:0] BW_VEC_AM_WPS = 3'd4;  // W, pixel p word s
-localparam [2:0] BW_VEC_AM_W2S = 3'd5;  // W, half h of channel word s
-
-// PROGRAM ENTRY POINTS
-localparam [7:0] BW_VEC_P_RELU = 8'd0;
-localparam [7:0] BW_VEC_P_SIGMOID = 8'd6;
-localparam [7:0] BW_VEC_P_GELU = 8'd14;
-localparam [7:0] BW_VEC_P_BN = 8'd24;
-localparam [7:0] BW_VEC_P_LN = 8'd35;
-localparam [7:0] BW_VEC_P_SOFTMAX = 8'd64;
-localparam [7:0] BW_VEC_P_SUM_C = 8'd86;
-localparam [7:0] BW_VEC_P_MAX_C = 8'd94;
-localparam [7:0] BW_VEC_P_MEAN_C = 8'd102;
-localparam [7:0] BW_VEC_P_SUM_P = 8'd111;
-localparam [7:0] BW_VEC_P_MAX_P = 8'd120;
-localparam [7:0] BW_VEC_P_MEAN_P = 8'd129;
-localparam [7:0] BW_VEC_P_EXPECT = 8'd138;
-localparam [7:0] BW_VEC_P_STATS = 8'd151;
-
-localparam BW_VEC_MI_W = 34;
 localparam [31:0] BW_VEC_GELU_SCALE = 32'h3FD9_DB23;  // 1.702
 localparam [31:0] BW_VEC_ONE = 32'h3F80_0000;
 localparam [31:0] BW_VEC_NEG_INF = 32'hFF80_0000;
+
+// STEP CONFIGURATION CARRIED BY EVERY BEAT
+localparam BW_VEC_C_SRC = 0;  // 3 bits
+localparam BW_VEC_C_M1 = 3;  // 3 bits
+localparam BW_VEC_C_A1 = 6;  // 3 bits
+localparam BW_VEC_C_KEEP = 9;  // keep the first add's result, else the input
+localparam BW_VEC_C_E = 10;  // 2 bits
+localparam BW_VEC_C_ZWIN = 12;
+localparam BW_VEC_C_A2 = 13;
+localparam BW_VEC_C_R = 14;  // 2 bits
+localparam BW_VEC_C_M2 = 16;  // 2 bits
+localparam BW_VEC_C_ZNONE = 18;
+localparam BW_VEC_C_ZZERO = 19;
+localparam BW_VEC_C_M3 = 20;  // 2 bits
+localparam BW_VEC_C_A3 = 22;
+localparam BW_VEC_C_RELU = 23;
+localparam BW_VEC_C_DST = 24;  // 4 bits
+localparam BW_VEC_C_TSB = 28;  // tree result goes to sb instead of sa
+localparam BW_VEC_CFG_W = 29;
+
+// BEAT TAG
+localparam BW_VEC_T_J = 29;  // 2 bits, accumulator and scalar slot
+localparam BW_VEC_T_S = 31;  // 5 bits, word
+localparam BW_VEC_T_P = 36;  // 13 bits, pixel
+localparam BW_VEC_T_MASK = 49;  // 32 bits
+localparam BW_VEC_T_FIRST = 81;
+localparam BW_VEC_T_LAST = 82;
+localparam BW_VEC_T_FLUSH = 83;
+localparam BW_VEC_T_WOK = 84;  // 2 bits, one per written word
+localparam BW_VEC_T_WADDR = 86;  // 13 bits
+localparam BW_VEC_T_ZERO = 99;  // read outside its range
+localparam BW_VEC_T_H = 100;  // 2 bits, parameter quarter
+localparam BW_VEC_TAG_W = 102;
+
+// SOURCES
+localparam [2:0] BW_VEC_SRC_RA = 3'd0;
+localparam [2:0] BW_VEC_SRC_RB = 3'd1;
+localparam [2:0] BW_VEC_SRC_ACC = 3'd2;
+localparam [2:0] BW_VEC_SRC_SA = 3'd3;
+localparam [2:0] BW_VEC_SRC_SB = 3'd4;
+
+// STAGE OPERATIONS
+localparam [2:0] BW_VEC_M1_BYP = 3'd0;
+localparam [2:0] BW_VEC_M1_GELU = 3'd1;
+localparam [2:0] BW_VEC_M1_INVC = 3'd2;
+localparam [2:0] BW_VEC_M1_INVN = 3'd3;
+localparam [2:0] BW_VEC_M1_STEP = 3'd4;  // hypothesis index times the step
+localparam [2:0] BW_VEC_A1_BYP = 3'd0;
+localparam [2:0] BW_VEC_A1_SUBA = 3'd1;
+localparam [2:0] BW_VEC_A1_BASE = 3'd2;
+localparam [2:0] BW_VEC_A1_EPS = 3'd3;
+localparam [2:0] BW_VEC_A1_SUBV = 3'd4;
+localparam [1:0] BW_VEC_E_BYP = 2'd0;
+localparam [1:0] BW_VEC_E_POS = 2'd1;
+localparam [1:0] BW_VEC_E_NEG = 2'd2;
+localparam [1:0] BW_VEC_R_BYP = 2'd0;
+localparam [1:0] BW_VEC_R_RECIP = 2'd1;
+localparam [1:0] BW_VEC_R_RSQRT = 2'd2;
+localparam [1:0] BW_VEC_M2_BYP = 2'd0;
+localparam [1:0] BW_VEC_M2_KEEP = 2'd1;
+localparam [1:0] BW_VEC_M2_SB = 2'd2;
+localparam [1:0] BW_VEC_M3_BYP = 2'd0;
+localparam [1:0] BW_VEC_M3_GAMMA = 2'd1;
+localparam [1:0] BW_VEC_M3_INVC = 2'd2;
+
+// DESTINATIONS OF A BEAT
+localparam [3:0] BW_VEC_DST_NONE = 4'd0;
+localparam [3:0] BW_VEC_DST_WR = 4'd1;
+localparam [3:0] BW_VEC_DST_WR2 = 4'd2;  // 32 FP32 lanes as two words
+localparam [3:0] BW_VEC_DST_ACC = 4'd3;
+localparam [3:0] BW_VEC_DST_MAX = 4'd4;
+localparam [3:0] BW_VEC_DST_SA = 4'd5;
+localparam [3:0] BW_VEC_DST_SB = 4'd6;
+localparam [3:0] BW_VEC_DST_OUTPIX = 4'd7;
+localparam [3:0] BW_VEC_DST_VREG = 4'd8;
+localparam [3:0] BW_VEC_DST_PARAM = 4'd9;
+localparam [3:0] BW_VEC_DST_ST0 = 4'd10;
+localparam [3:0] BW_VEC_DST_ST1 = 4'd11;  // also sa
+localparam [3:0] BW_VEC_DST_ST2 = 4'd12;
+
+// FUNCTIONS OF AN OPERATION
+localparam [3:0] BW_VEC_F_RELU = 4'd0;
+localparam [3:0] BW_VEC_F_SIGMOID = 4'd1;
+localparam [3:0] BW_VEC_F_GELU = 4'd2;
+localparam [3:0] BW_VEC_F_BN = 4'd3;
+localparam [3:0] BW_VEC_F_LN = 4'd4;
+localparam [3:0] BW_VEC_F_SOFTMAX = 4'd5;
+localparam [3:0] BW_VEC_F_SUM_C = 4'd6;
+localparam [3:0] BW_VEC_F_MAX_C = 4'd7;
+localparam [3:0] BW_VEC_F_MEAN_C = 4'd8;
+localparam [3:0] BW_VEC_F_SUM_P = 4'd9;
+localparam [3:0] BW_VEC_F_MAX_P = 4'd10;
+localparam [3:0] BW_VEC_F_MEAN_P = 4'd11;
+localparam [3:0] BW_VEC_F_EXPECT = 4'd12;
+localparam [3:0] BW_VEC_F_STATS = 4'd13;
+
+localparam BW_VEC_ADD_LAT = 4;
+localparam BW_VEC_MUL_LAT = 3;
+localparam BW_VEC_ROOT_LAT = 8;  // reciprocal and root stage
+localparam BW_VEC_GROUP = 2;  // pixels of a context interleaved, one per accumulator slot
+localparam BW_VEC_CONTEXTS = 2;
+localparam BW_VEC_SLOTS = BW_VEC_GROUP * BW_VEC_CONTEXTS;
+localparam BW_VEC_ACC_SPACING = BW_VEC_ADD_LAT + 1;  // cycles between beats into one accumulator
+localparam BW_VEC_EXP_LAT = 7;
+localparam BW_VEC_CHAIN_LAT = 3 * BW_VEC_MUL_LAT + 3 * BW_VEC_ADD_LAT + BW_VEC_EXP_LAT +
+    BW_VEC_ROOT_LAT + 1;
+localparam BW_VEC_WQ_DEPTH = 32;
+localparam BW_VEC_CQ_DEPTH = 4;
 // verilator lint_on UNUSEDPARAM

@@ -100,6 +100,7 @@ module tb_vec;
     cycle <= cycle + 1;
     if (rst_n && ret_valid) begin
       $fdisplay(rfile, "%0d %0d", ret_tag, ret_fault);
+      $display("retire %0d at cycle %0d", ret_tag, cycle);
       retired <= retired + 1;
     end
   end
@@ -157,6 +158,10 @@ module tb_vec;
       op_valid = 1'b0;
       if (i == 0 && abort_at >= 0) begin
         repeat (abort_at) @(negedge clk);
+        if (retired != 0) begin
+          $display("ERROR: operation 0 retired before the abort at cycle %0d", abort_at);
+          errors++;
+        end
         abort = 1'b1;
         repeat (3) @(negedge clk);
         while (!idle) @(negedge clk);

@@ -406,11 +406,64 @@ def gen_op(rng, cls, alloc, mem):
     return op
 
 
+def perf_ops(rng, alloc, mem):
+    """A ReLU to start from, softmax with expectation at D = 128 and 256, and LayerNorm."""
+    def place(length):
+        base = alloc[0]
+        alloc[0] += length
+        return (base, length)
+
+    ops = []
+    warm = dict(cls="act", skip=False, seqf=False, p=dict(func=0, f32=0, neg=0, cw=1, pix=1))
+    warm["ra"], warm["rb"], warm["w"] = place(1), (0, 0), place(1)
+    mem[warm["ra"][0]:warm["ra"][0] + 1] = f16_words(rng, 1)
+    ops.append(warm)
+    for cw in (8, 16):
+        soft = dict(cls="act", skip=False, seqf=False, p=dict(func=3, f32=1, neg=0, cw=cw, pix=64))
+        soft["ra"], soft["rb"], soft["w"] = place(cw * 64), (0, 0), place(cw * 64)
+        words = f32_words(rng, cw * 64, 4.0)
+        vals = words.view(np.uint32)
+        for pixel in range(64):
+            start = int(rng.integers(0, 16 * cw))
+            for k in range(start, min(16 * cw, start + 8)):
+                vals[pixel * cw + k // 16, k % 16] = NEG_INF
+        mem[soft["ra"][0]:soft["ra"][0] + cw * 64] = words
+        ops.append(soft)
+        expect = dict(cls="reduce", skip=False, seqf=True, npix=64, p=dict(func=3, cw=cw))
+        expect["ra"], expect["rb"], expect["w"] = soft["w"], (0, 0), place(4)
+        ops.append(expect)
+    norm = dict(cls="norm", skip=False, seqf=False, p=dict(mode=0, cw=8, pix=64))
+    norm["ra"], norm["rb"], norm["w"] = place(8 * 64), place(32), place(8 * 64)
+    mem[norm["ra"][0]:norm["ra"][0] + 8 * 64] = f16_words(rng, 8 * 64, 2.0)
+    mem[norm["rb"][0]:norm["rb"][0] + 32] = f32_words(rng, 32)
+    ops.append(norm)
+    return ops
+
+
+def inverse_ops(rng, alloc, mem, first):
+    """Means over 1 to 256 pixels, 64 per case, so that every entry of the 1/n table is read."""
+    src = (alloc[0], 256)
+    alloc[0] += 256
+    mem[src[0]:src[0] + 256] = f16_words(rng, 256, 2.0)
+    ops = []
+    for n in range(first, first + 64):
+        op = dict(cls="reduce", skip=False, seqf=False, p=dict(func=2, cw=1, pix=n, axis=1))
+        op["ra"], op["rb"], op["w"] = (src[0], n), (0, 0), (alloc[0], 2)
+        alloc[0] += 2
+        ops.append(op)
+    return ops
+
+
 def make_case(seed, kind, n_ops):
     rng = np.random.default_rng(seed)
     mem = np.zeros((MEM_WORDS, 64), np.uint8)
     alloc = [0]
     ops = []
+    if kind in ("perf", "inverse"):
+        ops = perf_ops(rng, alloc, mem) if kind == "perf" else inverse_ops(rng, alloc, mem, 1 + 64 * (seed % 4))
+        n_ops = 0
+        for i, op in enumerate(ops):
+            op["tag"] = i % 8
     classes = {"norm": ["norm"], "act": ["act"], "reduce": ["reduce"]}.get(kind, ["norm", "act", "reduce"])
     for i in range(n_ops):
         op = gen_op(rng, classes[int(rng.integers(0, len(classes)))], alloc, mem)

@@ -1,0 +1,439 @@
+// Operator chain of the vector unit: every beat passes every stage, bypassed or not.
+/* verilator lint_off PINCONNECTEMPTY */  // unused outputs of shared blocks are left open
+module bw_vec_chain #(
+    parameter TW = 1
+) (
+    input  wire          clk,
+    input  wire          rst_n,
+    input  wire          flush,
+    input  wire          in_valid,
+    input  wire [TW-1:0] in_tag,
+    input  wire [1023:0] in_x,
+    input  wire [ 127:0] sa_all,
+    input  wire [ 127:0] sb_all,
+    input  wire [1023:0] vreg,
+    input  wire [  31:0] inv_c,
+    input  wire [  31:0] inv_n,
+    input  wire [  31:0] invd_base,
+    input  wire [  31:0] invd_step,
+    input  wire [  31:0] epsilon,
+    input  wire          param_we,
+    input  wire [   2:0] param_addr,
+    input  wire [   1:0] param_quarter,
+    input  wire [ 511:0] param_data,
+    output wire          out_valid,
+    output wire [TW-1:0] out_tag,
+    output reg  [1023:0] out_y,
+    output wire          busy
+);
+
+  `include "bw_fp.vh"
+  `include "bw_vec.vh"
+
+  localparam LAST = BW_VEC_CHAIN_LAT;
+  localparam C_A1 = BW_VEC_MUL_LAT;
+  localparam C_E = C_A1 + BW_VEC_ADD_LAT;
+  localparam C_A2 = C_E + BW_VEC_EXP_LAT;
+  localparam C_R = C_A2 + BW_VEC_ADD_LAT;
+  localparam C_M2 = C_R + BW_VEC_ROOT_LAT;
+  localparam C_M3 = C_M2 + BW_VEC_MUL_LAT;
+  localparam C_A3 = C_M3 + BW_VEC_MUL_LAT;
+  localparam C_O = C_A3 + BW_VEC_ADD_LAT;
+
+  // TAG AND VALID PIPELINE
+  reg [TW-1:0] tag_pipe[0:LAST];
+  reg [LAST:0] valid_pipe;
+  integer k;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) valid_pipe <= {(LAST + 1) {1'b0}};
+    else if (flush) valid_pipe <= {(LAST + 1) {1'b0}};
+    else valid_pipe <= {valid_pipe[LAST-1:0], in_valid};
+  end
+
+  always @(posedge clk) begin
+    tag_pipe[0] <= in_tag;
+    for (k = 1; k <= LAST; k = k + 1) tag_pipe[k] <= tag_pipe[k-1];
+  end
+
+  assign out_valid = valid_pipe[LAST];
+  assign out_tag = tag_pipe[LAST];
+  assign busy = |valid_pipe;
+
+  function [1023:0] broadcast(input [31:0] v);
+    broadcast = {32{v}};
+  endfunction
+
+  function [1023:0] negate(input [1023:0] v);
+    integer i;
+    begin
+      negate = v;
+      for (i = 0; i < 32; i = i + 1) negate[i*32+31] = ~v[i*32+31];
+    end
+  endfunction
+
+  function [31:0] slot(input [127:0] all, input [1:0] j);
+    slot = all[j*32+:32];
+  endfunction
+
+  // INPUT REGISTER
+  reg [1023:0] x0;
+  reg [  31:0] in_window;
+
+  always @(posedge clk) x0 <= in_x;
+
+  integer l;
+  always @(*) begin
+    for (l = 0; l < 32; l = l + 1) in_window[l] = (x0[l*32+:32] != BW_VEC_NEG_INF);
+  end
+
+  wire [31:0] window_e;
+
+  bw_vec_delay #(
+      .W(32),
+      .N(C_A2)
+  ) u_window (
+      .clk(clk),
+      .d  (in_window),
+      .q  (window_e)
+  );
+
+  // HYPOTHESIS INDEX
+  wire [1023:0] hyp_index;
+  wire [4:0] word0 = tag_pipe[0][BW_VEC_T_S+:5];
+
+  genvar g;
+  generate
+    for (g = 0; g < 16; g = g + 1) begin : g_index
+      bw_int32_to_fp32 u_k (
+          .a({23'd0, word0, 4'd0} + g),
+          .y(hyp_index[g*32+:32])
+      );
+    end
+  endgenerate
+  assign hyp_index[1023:512] = {512{1'b0}};
+
+  // FIRST MULTIPLY
+  wire [2:0] m1_op = tag_pipe[0][BW_VEC_C_M1+:3];
+  wire [1023:0] m1_a = (m1_op == BW_VEC_M1_STEP) ? hyp_index : x0;
+  reg [31:0] m1_scalar;
+
+  always @(*) begin
+    case (m1_op)
+      BW_VEC_M1_GELU: m1_scalar = BW_VEC_GELU_SCALE;
+      BW_VEC_M1_INVC: m1_scalar = inv_c;
+      BW_VEC_M1_INVN: m1_scalar = inv_n;
+      default: m1_scalar = invd_step;
+    endcase
+  end
+
+  wire [1023:0] m1_product;
+  wire [1023:0] x0_a1;
+  wire [1023:0] x0_e;
+
+  bw_vec_lanes_mul u_m1 (
+      .clk(clk),
+      .a  (m1_a),
+      .b  (broadcast(m1_scalar)),
+      .y  (m1_product)
+  );
+
+  bw_vec_delay #(
+      .W(1024),
+      .N(C_A1)
+  ) u_x0_a1 (
+      .clk(clk),
+      .d  (x0),
+      .q  (x0_a1)
+  );
+
+  bw_vec_delay #(
+      .W(1024),
+      .N(C_E - C_A1)
+  ) u_x0_e (
+      .clk(clk),
+      .d  (x0_a1),
+      .q  (x0_e)
+  );
+
+  wire [1023:0] v_a1 = (tag_pipe[C_A1][BW_VEC_C_M1+:3] == BW_VEC_M1_BYP) ? x0_a1 : m1_product;
+
+  // FIRST ADD
+  wire [2:0] a1_op = tag_pipe[C_A1][BW_VEC_C_A1+:3];
+  wire [1:0] j_a1 = tag_pipe[C_A1][BW_VEC_T_J+:2];
+  reg [1023:0] a1_b;
+
+  always @(*) begin
+    case (a1_op)
+      BW_VEC_A1_SUBA: a1_b = negate(broadcast(slot(sa_all, j_a1)));
+      BW_VEC_A1_BASE: a1_b = broadcast(invd_base);
+      BW_VEC_A1_EPS: a1_b = broadcast(epsilon);
+      default: a1_b = negate(vreg);
+    endcase
+  end
+
+  // No score in window leaves the maximum at -inf, and the whole pixel is written as +0.
+  wire none_m2;
+
+  bw_vec_delay #(
+      .W(1),
+      .N(C_M2 - C_A1)
+  ) u_none (
+      .clk(clk),
+      .d  (slot(sa_all, j_a1) == BW_VEC_NEG_INF),
+      .q  (none_m2)
+  );
+
+  wire [1023:0] a1_sum;
+  wire [1023:0] m1_bypass;
+
+  bw_vec_lanes_add u_a1 (
+      .clk(clk),
+      .a  (v_a1),
+      .b  (a1_b),
+      .y  (a1_sum)
+  );
+
+  bw_vec_delay #(
+      .W(1024),
+      .N(BW_VEC_ADD_LAT)
+  ) u_m1_bypass (
+      .clk(clk),
+      .d  (v_a1),
+      .q  (m1_bypass)
+  );
+
+  wire [1023:0] v_e = (tag_pipe[C_E][BW_VEC_C_A1+:3] == BW_VEC_A1_BYP) ? m1_bypass : a1_sum;
+  wire [1023:0] keep_e = tag_pipe[C_E][BW_VEC_C_KEEP] ? v_e : x0_e;
+  wire [1023:0] keep_m2;
+
+  bw_vec_delay #(
+      .W(1024),
+      .N(C_M2 - C_E)
+  ) u_keep (
+      .clk(clk),
+      .d  (keep_e),
+      .q  (keep_m2)
+  );
+
+  // EXPONENTIAL
+  wire [1:0] e_op = tag_pipe[C_E][BW_VEC_C_E+:2];
+  wire [1023:0] e_a = (e_op == BW_VEC_E_NEG) ? negate(v_e) : v_e;
+  wire [1023:0] e_y;
+  wire [1023:0] a1_bypass;
+
+  generate
+    for (g = 0; g < 32; g = g + 1) begin : g_exp
+      bw_vec_exp u_exp (
+          .clk(clk),
+          .a  (e_a[g*32+:32]),
+          .y  (e_y[g*32+:32])
+      );
+    end
+  endgenerate
+
+  bw_vec_delay #(
+      .W(1024),
+      .N(BW_VEC_EXP_LAT)
+  ) u_a1_bypass (
+      .clk(clk),
+      .d  (v_e),
+      .q  (a1_bypass)
+  );
+
+  reg [1023:0] v_a2;
+  always @(*) begin
+    v_a2 = (tag_pipe[C_A2][BW_VEC_C_E+:2] == BW_VEC_E_BYP) ? a1_bypass : e_y;
+    if (tag_pipe[C_A2][BW_VEC_C_ZWIN]) begin
+      for (l = 0; l < 32; l = l + 1) if (!window_e[l]) v_a2[l*32+:32] = 32'd0;
+    end
+  end
+
+  // ONE PLUS
+  wire [1023:0] a2_sum;
+  wire [1023:0] e_bypass;
+
+  bw_vec_lanes_add u_a2 (
+      .clk(clk),
+      .a  (v_a2),
+      .b  (broadcast(BW_VEC_ONE)),
+      .y  (a2_sum)
+  );
+
+  bw_vec_delay #(
+      .W(1024),
+      .N(BW_VEC_ADD_LAT)
+  ) u_e_bypass (
+      .clk(clk),
+      .d  (v_a2),
+      .q  (e_bypass)
+  );
+
+  wire [1023:0] v_r = tag_pipe[C_R][BW_VEC_C_A2] ? a2_sum : e_bypass;
+
+  // RECIPROCAL AND ROOT
+  wire [1023:0] r_y;
+  wire [  31:0] root_y;
+  reg  [  31:0] root_y_late;  // the root is a cycle shorter than the reciprocal
+
+  always @(posedge clk) root_y_late <= root_y;
+  wire [1023:0] a2_bypass;
+
+  generate
+    for (g = 0; g < 32; g = g + 1) begin : g_recip
+      bw_vec_recip u_recip (
+          .clk(clk),
+          .a  (v_r[g*32+:32]),
+          .y  (r_y[g*32+:32])
+      );
+    end
+  endgenerate
+
+  bw_vec_rsqrt u_rsqrt (
+      .clk(clk),
+      .a  (v_r[31:0]),
+      .y  (root_y)
+  );
+
+  bw_vec_delay #(
+      .W(1024),
+      .N(BW_VEC_ROOT_LAT)
+  ) u_a2_bypass (
+      .clk(clk),
+      .d  (v_r),
+      .q  (a2_bypass)
+  );
+
+  wire [1:0] r_op = tag_pipe[C_M2][BW_VEC_C_R+:2];
+  wire [1023:0] v_m2 = (r_op == BW_VEC_R_RECIP) ? r_y :
+      ((r_op == BW_VEC_R_RSQRT) ? {992'd0, root_y_late} : a2_bypass);
+
+  // SECOND MULTIPLY
+  wire [1:0] m2_op = tag_pipe[C_M2][BW_VEC_C_M2+:2];
+  wire [1:0] j_m2 = tag_pipe[C_M2][BW_VEC_T_J+:2];
+  wire [1023:0] m2_b = (m2_op == BW_VEC_M2_KEEP) ? keep_m2 : broadcast(slot(sb_all, j_m2));
+  wire [1023:0] m2_product;
+  wire [1023:0] r_bypass;
+  wire zero_m3;
+
+  bw_vec_delay #(
+      .W(1),
+      .N(BW_VEC_MUL_LAT)
+  ) u_zero (
+      .clk(clk),
+      .d((tag_pipe[C_M2][BW_VEC_C_ZZERO] && (keep_m2[30:0] == 31'd0)) ||
+         (tag_pipe[C_M2][BW_VEC_C_ZNONE] && none_m2)),
+      .q(zero_m3)
+  );
+
+  bw_vec_lanes_mul u_m2 (
+      .clk(clk),
+      .a  (v_m2),
+      .b  (m2_b),
+      .y  (m2_product)
+  );
+
+  bw_vec_delay #(
+      .W(1024),
+      .N(BW_VEC_MUL_LAT)
+  ) u_r_bypass (
+      .clk(clk),
+      .d  (v_m2),
+      .q  (r_bypass)
+  );
+
+  wire [1023:0] v_m3 = zero_m3 ? {1024{1'b0}} :
+      ((tag_pipe[C_M3][BW_VEC_C_M2+:2] == BW_VEC_M2_BYP) ? r_bypass : m2_product);
+
+  // PARAMETERS
+  wire [511:0] param_q[0:3];
+  wire [1023:0] beta_a3;
+
+  generate
+    for (g = 0; g < 4; g = g + 1) begin : g_param
+      bw_ram_1r1w #(
+          .DEPTH(8),
+          .WIDTH(512)
+      ) u_param (
+          .clk    (clk),
+          .wr_en  (param_we && (param_quarter == g)),
+          .wr_addr(param_addr),
+          .wr_data(param_data),
+          .rd_en  (valid_pipe[C_M3-1]),
+          .rd_addr(tag_pipe[C_M3-1][BW_VEC_T_S+:3]),
+          .rd_data(param_q[g])
+      );
+    end
+  endgenerate
+
+  bw_vec_delay #(
+      .W(1024),
+      .N(BW_VEC_MUL_LAT)
+  ) u_beta (
+      .clk(clk),
+      .d  ({param_q[3], param_q[2]}),
+      .q  (beta_a3)
+  );
+
+  // THIRD MULTIPLY
+  wire [1:0] m3_op = tag_pipe[C_M3][BW_VEC_C_M3+:2];
+  wire [1023:0] m3_b = (m3_op == BW_VEC_M3_GAMMA) ? {param_q[1], param_q[0]} : broadcast(inv_c);
+  wire [1023:0] m3_product;
+  wire [1023:0] m2_bypass;
+
+  bw_vec_lanes_mul u_m3 (
+      .clk(clk),
+      .a  (v_m3),
+      .b  (m3_b),
+      .y  (m3_product)
+  );
+
+  bw_vec_delay #(
+      .W(1024),
+      .N(BW_VEC_MUL_LAT)
+  ) u_m2_bypass (
+      .clk(clk),
+      .d  (v_m3),
+      .q  (m2_bypass)
+  );
+
+  wire [1023:0] v_a3 = (tag_pipe[C_A3][BW_VEC_C_M3+:2] == BW_VEC_M3_BYP) ? m2_bypass : m3_product;
+
+  // LAST ADD
+  wire [1023:0] a3_sum;
+  wire [1023:0] m3_bypass;
+
+  bw_vec_lanes_add u_a3 (
+      .clk(clk),
+      .a  (v_a3),
+      .b  (beta_a3),
+      .y  (a3_sum)
+  );
+
+  bw_vec_delay #(
+      .W(1024),
+      .N(BW_VEC_ADD_LAT)
+  ) u_m3_bypass (
+      .clk(clk),
+      .d  (v_a3),
+      .q  (m3_bypass)
+  );
+
+  wire [1023:0] v_o = tag_pipe[C_O][BW_VEC_C_A3] ? a3_sum : m3_bypass;
+
+  // OUTPUT REGISTER WITH RELU
+  reg  [1023:0] relu_y;
+  reg  [  31:0] lane;
+
+  always @(*) begin
+    for (l = 0; l < 32; l = l + 1) begin
+      lane = v_o[l*32+:32];
+      if ((lane[30:23] == 8'hFF) && (lane[22:0] != 23'd0)) relu_y[l*32+:32] = BW_FP32_QNAN;
+      else if (lane[31]) relu_y[l*32+:32] = 32'd0;
+      else relu_y[l*32+:32] = lane;
+    end
+  end
+
+  always @(posedge clk) out_y <= tag_pipe[C_O][BW_VEC_C_RELU] ? relu_y : v_o;
+
+endmodule

@@ -1,0 +1,622 @@
+// Step sequencer of one vector-unit context: loops, beat configuration and addresses.
+module bw_vec_seq #(
+    parameter CONTEXT = 0
+) (
+    clk,
+    rst_n,
+    start,
+    enable,
+    func,
+    fmt32,
+    seqf,
+    cw,
+    pixels,
+    dwords,
+    ra_base,
+    ra_len,
+    rb_base,
+    rb_len,
+    w_base,
+    w_len,
+    hold,
+    busy,
+    issue,
+    stats_ack,
+    ready,
+    beat_tag,
+    beat_port,
+    beat_addr,
+    beat_wneed,
+    beat_writes,
+    beat_commits,
+    beat_fault,
+    beat_accumulates,
+    beat_slot,
+    stats_step,
+    outpix_step,
+    outpix_end,
+    params_done,
+    done,
+    w_ok
+);
+
+  `include "bw_defs.vh"
+  `include "bw_vec.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire start;  // first cycle of an operation
+  input wire enable;  // this context takes part
+  input wire [3:0] func;
+  input wire fmt32;
+  input wire seqf;
+  input wire [4:0] cw;
+  input wire [12:0] pixels;
+  input wire [2:0] dwords;
+  input wire [BW_SPM_AW-1:0] ra_base;
+  input wire [BW_SPM_AW-1:0] ra_len;
+  input wire [BW_SPM_AW-1:0] rb_base;
+  input wire [BW_SPM_AW-1:0] rb_len;
+  input wire [BW_SPM_AW-1:0] w_base;
+  input wire [BW_SPM_AW-1:0] w_len;
+  input wire hold;
+  input wire busy;  // beats of this context in flight
+  input wire issue;
+  input wire stats_ack;  // the statistics word has been queued
+  output wire ready;
+  output wire [BW_VEC_TAG_W-1:0] beat_tag;
+  output wire beat_port;
+  output wire [BW_SPM_AW-1:0] beat_addr;
+  output wire [1:0] beat_wneed;
+  output wire beat_writes;
+  output wire beat_commits;
+  output wire beat_fault;
+  output wire beat_accumulates;
+  output wire [1:0] beat_slot;
+  output wire stats_step;
+  output wire outpix_step;
+  output wire outpix_end;
+  output wire params_done;
+  output wire done;
+  output wire w_ok;
+
+  // STEPS
+  localparam [4:0] P_ELEM = 5'd0;
+  localparam [4:0] P_PARAM = 5'd1;
+  localparam [4:0] P_LN1 = 5'd2;
+  localparam [4:0] P_LN2 = 5'd3;
+  localparam [4:0] P_LN3 = 5'd4;
+  localparam [4:0] P_LN4 = 5'd5;
+  localparam [4:0] P_LN5 = 5'd6;
+  localparam [4:0] P_SM1 = 5'd7;
+  localparam [4:0] P_SM2 = 5'd8;
+  localparam [4:0] P_SM3 = 5'd9;
+  localparam [4:0] P_SM4 = 5'd10;
+  localparam [4:0] P_RC1 = 5'd11;
+  localparam [4:0] P_RC2 = 5'd12;
+  localparam [4:0] P_RP1 = 5'd13;
+  localparam [4:0] P_RP2 = 5'd14;
+  localparam [4:0] P_EX1 = 5'd15;
+  localparam [4:0] P_EX2 = 5'd16;
+  localparam [4:0] P_ST1 = 5'd17;
+  localparam [4:0] P_ST2 = 5'd18;
+  localparam [4:0] P_ST3 = 5'd19;
+  localparam [4:0] P_ST4 = 5'd20;
+  localparam [4:0] P_ST5 = 5'd21;
+  localparam [4:0] P_ST6 = 5'd22;
+  localparam [4:0] P_ST7 = 5'd23;
+  localparam [4:0] P_ST8 = 5'd24;
+  localparam [4:0] P_ST9 = 5'd25;
+  localparam [4:0] P_END = 5'd26;
+
+  // LOOP KINDS
+  localparam [2:0] L_ELEM = 3'd0;
+  localparam [2:0] L_PARAM = 3'd1;
+  localparam [2:0] L_GROUP = 3'd2;
+  localparam [2:0] L_POST = 3'd3;
+  localparam [2:0] L_COLUMN = 3'd4;
+  localparam [2:0] L_ONE = 3'd5;
+  localparam [2:0] L_DEPTH = 3'd6;
+  localparam [2:0] L_NONE = 3'd7;
+
+  // STATE
+  localparam [12:0] FIRST_PIXEL = CONTEXT * BW_VEC_GROUP;
+  localparam [12:0] STRIDE = BW_VEC_CONTEXTS * BW_VEC_GROUP;
+  localparam [1:0] FIRST_SLOT = CONTEXT * BW_VEC_GROUP;
+
+  reg [4:0] step;
+  reg wait_drain;
+  reg [4:0] cnt_s;
+  reg [1:0] cnt_g;
+  reg [1:0] cnt_h;
+  reg [12:0] cnt_p;
+  reg [19:0] cnt_pw;  // cnt_p words
+  reg [19:0] cnt_gw;  // cnt_g words
+  reg [12:0] group_base;
+  reg [19:0] group_words;
+  reg [4:0] slice;
+
+  wire [19:0] first_words = {15'd0, cw} * FIRST_PIXEL;
+  wire [19:0] stride_words = {15'd0, cw} * STRIDE;
+  wire [12:0] group_left = pixels - group_base;
+  wire [2:0] group_size = (group_left >= BW_VEC_GROUP) ? BW_VEC_GROUP : group_left[2:0];
+  wire group_more = (group_base + STRIDE) < pixels;
+  wire slice_more = ({1'b0, slice} + 6'd1) < {1'b0, cw};
+  wire s_last = ({1'b0, cnt_s} + 6'd1) >= {1'b0, cw};
+  wire g_last = ({1'b0, cnt_g} + 3'd1) >= group_size;
+  wire p_last = (cnt_p + 13'd1) >= pixels;
+  wire dw_last = ({1'b0, cnt_s} + 6'd1) >= {3'd0, dwords};
+
+  reg [2:0] loop;
+  always @(*) begin
+    case (step)
+      P_ELEM: loop = L_ELEM;
+      P_PARAM: loop = L_PARAM;
+      P_LN1, P_LN3, P_LN5, P_SM1, P_SM2, P_SM4, P_RC1, P_EX1: loop = L_GROUP;
+      P_LN2, P_LN4, P_SM3, P_RC2, P_EX2: loop = L_POST;
+      P_RP1, P_ST1, P_ST3: loop = L_COLUMN;
+      P_RP2, P_ST2, P_ST4, P_ST6, P_ST8: loop = L_ONE;
+      P_ST5, P_ST7: loop = L_DEPTH;
+      default: loop = L_NONE;
+    endcase
+  end
+
+  // BEAT CONFIGURATION
+  reg [2:0] c_src;
+  reg [2:0] c_m1;
+  reg [2:0] c_a1;
+  reg c_keep;
+  reg [1:0] c_e;
+  reg c_zwin;
+  reg c_a2;
+  reg [1:0] c_r;
+  reg [1:0] c_m2;
+  reg c_znone;
+  reg c_zzero;
+  reg [1:0] c_m3;
+  reg c_a3;
+  reg c_relu;
+  reg [3:0] c_dst;
+  reg c_tsb;
+
+  wire is_max = (func == BW_VEC_F_MAX_C) || (func == BW_VEC_F_MAX_P);
+  wire is_mean = (func == BW_VEC_F_MEAN_C) || (func == BW_VEC_F_MEAN_P);
+
+  always @(*) begin
+    c_src = BW_VEC_SRC_RA;
+    c_m1 = BW_VEC_M1_BYP;
+    c_a1 = BW_VEC_A1_BYP;
+    c_keep = 1'b0;
+    c_e = BW_VEC_E_BYP;
+    c_zwin = 1'b0;
+    c_a2 = 1'b0;
+    c_r = BW_VEC_R_BYP;
+    c_m2 = BW_VEC_M2_BYP;
+    c_znone = 1'b0;
+    c_zzero = 1'b0;
+    c_m3 = BW_VEC_M3_BYP;
+    c_a3 = 1'b0;
+    c_relu = 1'b0;
+    c_dst = BW_VEC_DST_ACC;
+    c_tsb = 1'b0;
+    case (step)
+      P_ELEM: begin
+        c_dst = BW_VEC_DST_WR;
+        case (func)
+          BW_VEC_F_RELU: c_relu = 1'b1;
+          BW_VEC_F_SIGMOID: begin
+            c_e  = BW_VEC_E_NEG;
+            c_a2 = 1'b1;
+            c_r  = BW_VEC_R_RECIP;
+          end
+          BW_VEC_F_GELU: begin
+            c_m1 = BW_VEC_M1_GELU;
+            c_e  = BW_VEC_E_NEG;
+            c_a2 = 1'b1;
+            c_r  = BW_VEC_R_RECIP;
+            c_m2 = BW_VEC_M2_KEEP;
+          end
+          default: begin
+            c_m3 = BW_VEC_M3_GAMMA;
+            c_a3 = 1'b1;
+          end
+        endcase
+      end
+      P_PARAM: begin
+        c_src = BW_VEC_SRC_RB;
+        c_dst = BW_VEC_DST_PARAM;
+      end
+      P_LN2: begin
+        c_src = BW_VEC_SRC_SA;
+        c_m1  = BW_VEC_M1_INVC;
+        c_dst = BW_VEC_DST_SA;
+      end
+      P_LN3: begin
+        c_a1   = BW_VEC_A1_SUBA;
+        c_keep = 1'b1;
+        c_m2   = BW_VEC_M2_KEEP;
+        c_tsb  = 1'b1;
+      end
+      P_LN4: begin
+        c_src = BW_VEC_SRC_SB;
+        c_m1  = BW_VEC_M1_INVC;
+        c_a1  = BW_VEC_A1_EPS;
+        c_r   = BW_VEC_R_RSQRT;
+        c_dst = BW_VEC_DST_SB;
+      end
+      P_LN5: begin
+        c_a1  = BW_VEC_A1_SUBA;
+        c_m2  = BW_VEC_M2_SB;
+        c_m3  = BW_VEC_M3_GAMMA;
+        c_a3  = 1'b1;
+        c_dst = BW_VEC_DST_WR;
+      end
+      P_SM1: c_dst = BW_VEC_DST_MAX;
+      P_SM2: begin
+        c_a1   = BW_VEC_A1_SUBA;
+        c_e    = BW_VEC_E_POS;
+        c_zwin = 1'b1;
+        c_tsb  = 1'b1;
+      end
+      P_SM3: begin
+        c_src = BW_VEC_SRC_SB;
+        c_r   = BW_VEC_R_RECIP;
+        c_dst = BW_VEC_DST_SB;
+      end
+      P_SM4: begin
+        c_a1 = BW_VEC_A1_SUBA;
+        c_e = BW_VEC_E_POS;
+        c_zwin = 1'b1;
+        c_m2 = BW_VEC_M2_SB;
+        c_znone = 1'b1;
+        c_dst = BW_VEC_DST_WR;
+      end
+      P_RC1, P_RP1: c_dst = is_max ? BW_VEC_DST_MAX : BW_VEC_DST_ACC;
+      P_RC2: begin
+        c_src = BW_VEC_SRC_SA;
+        c_m1  = is_mean ? BW_VEC_M1_INVC : BW_VEC_M1_BYP;
+        c_dst = BW_VEC_DST_OUTPIX;
+      end
+      P_RP2: begin
+        c_src = BW_VEC_SRC_ACC;
+        c_m1  = is_mean ? BW_VEC_M1_INVN : BW_VEC_M1_BYP;
+        c_dst = BW_VEC_DST_WR2;
+      end
+      P_EX1: begin
+        c_m1 = BW_VEC_M1_STEP;
+        c_a1 = BW_VEC_A1_BASE;
+        c_r  = BW_VEC_R_RECIP;
+        c_m2 = BW_VEC_M2_KEEP;
+      end
+      P_EX2: begin
+        c_src = BW_VEC_SRC_SA;
+        c_dst = BW_VEC_DST_OUTPIX;
+      end
+      P_ST2: begin
+        c_src = BW_VEC_SRC_ACC;
+        c_m1  = BW_VEC_M1_INVN;
+        c_dst = BW_VEC_DST_VREG;
+      end
+      P_ST3: begin
+        c_a1   = BW_VEC_A1_SUBV;
+        c_keep = 1'b1;
+        c_m2   = BW_VEC_M2_KEEP;
+      end
+      P_ST4: begin
+        c_src = BW_VEC_SRC_SA;
+        c_m1  = BW_VEC_M1_INVN;
+        c_m3  = BW_VEC_M3_INVC;
+        c_dst = BW_VEC_DST_ST0;
+      end
+      P_ST5: c_src = BW_VEC_SRC_RB;
+      P_ST6: begin
+        c_src = BW_VEC_SRC_SA;
+        c_m1  = BW_VEC_M1_INVN;
+        c_dst = BW_VEC_DST_ST1;
+      end
+      P_ST7: begin
+        c_src  = BW_VEC_SRC_RB;
+        c_a1   = BW_VEC_A1_SUBA;
+        c_keep = 1'b1;
+        c_m2   = BW_VEC_M2_KEEP;
+        c_tsb  = 1'b1;
+      end
+      P_ST8: begin
+        c_src = BW_VEC_SRC_SB;
+        c_m1 = BW_VEC_M1_INVN;
+        c_keep = 1'b1;
+        c_r = BW_VEC_R_RSQRT;
+        c_m2 = BW_VEC_M2_KEEP;
+        c_zzero = 1'b1;
+        c_dst = BW_VEC_DST_ST2;
+      end
+      default: ;
+    endcase
+  end
+
+  wire [BW_VEC_CFG_W-1:0] beat_cfg = {
+    c_tsb,
+    c_dst,
+    c_relu,
+    c_a3,
+    c_m3,
+    c_zzero,
+    c_znone,
+    c_m2,
+    c_r,
+    c_a2,
+    c_zwin,
+    c_e,
+    c_keep,
+    c_a1,
+    c_m1,
+    c_src
+  };
+
+  // BEAT FIELDS AND ADDRESSES
+  reg [1:0] b_j;
+  reg [4:0] b_s;
+  reg [12:0] b_p;
+  reg [31:0] b_mask;
+  reg b_first;
+  reg b_last;
+  reg b_end;  // last beat of the step
+  reg [19:0] b_offset;  // read offset in its range
+  reg b_from_rb;
+  reg [19:0] b_woffset;
+
+  wire [12:0] depth_left = pixels - {4'd0, cnt_s, 4'd0};
+  wire [31:0] depth_mask = (depth_left >= 13'd16) ? 32'h0000_FFFF :
+      ((32'd1 << depth_left[3:0]) - 32'd1);
+  wire [31:0] data_mask = fmt32 ? 32'h0000_FFFF : 32'hFFFF_FFFF;
+
+  always @(*) begin
+    b_j = 2'd0;
+    b_s = cnt_s;
+    b_p = cnt_p;
+    b_mask = data_mask;
+    b_first = 1'b0;
+    b_last = 1'b0;
+    b_end = 1'b0;
+    b_offset = cnt_pw + {15'd0, cnt_s};
+    b_from_rb = 1'b0;
+    b_woffset = cnt_pw + {15'd0, cnt_s};
+    case (loop)
+      L_ELEM:  b_end = p_last && s_last;
+      L_PARAM: begin
+        b_from_rb = 1'b1;
+        b_offset = cnt_h[1] ? {14'd0, cw, 1'b0} + {14'd0, cnt_s, cnt_h[0]} :
+            {14'd0, cnt_s, cnt_h[0]};
+        b_end = s_last && (cnt_h == 2'd3);
+      end
+      L_GROUP: begin
+        b_j = FIRST_SLOT + cnt_g;
+        b_p = group_base + {11'd0, cnt_g};
+        b_offset = group_words + cnt_gw + {15'd0, cnt_s};
+        b_woffset = b_offset;
+        b_first = (cnt_s == 5'd0);
+        b_last = s_last;
+        b_end = s_last && g_last;
+      end
+      L_POST: begin
+        b_j = FIRST_SLOT + cnt_g;
+        b_p = group_base + {11'd0, cnt_g};
+        b_mask = 32'hFFFF_FFFF;
+        b_woffset = {11'd0, b_p[12:4]};
+        b_end = g_last;
+      end
+      L_COLUMN: begin
+        b_j = (step == P_ST1) ? 2'd1 : 2'd0;
+        b_s = slice;
+        b_offset = cnt_pw + {15'd0, slice};
+        b_first = (cnt_p == 13'd0) && ((step != P_ST3) || (slice == 5'd0));
+        b_last = (step == P_ST3) && p_last && !slice_more;
+        b_end = p_last;
+      end
+      L_ONE: begin
+        b_j = (step == P_ST2) ? 2'd1 : 2'd0;
+        b_s = slice;
+        b_mask = 32'hFFFF_FFFF;
+        b_woffset = {14'd0, slice, 1'b0};
+        b_end = 1'b1;
+      end
+      L_DEPTH: begin
+        b_from_rb = 1'b1;
+        b_mask = depth_mask;
+        b_offset = {15'd0, cnt_s};
+        b_first = (cnt_s == 5'd0);
+        b_last = dw_last;
+        b_end = dw_last;
+      end
+      default: b_end = 1'b1;
+    endcase
+  end
+
+  wire [BW_SPM_AW-1:0] b_base = b_from_rb ? rb_base : ra_base;
+  wire [BW_SPM_AW-1:0] b_len = b_from_rb ? rb_len : ra_len;
+  wire [19:0] b_top = {7'd0, b_base} + b_offset;
+  wire b_read = (c_src == BW_VEC_SRC_RA) || (c_src == BW_VEC_SRC_RB);
+  wire b_read_ok = (b_offset < {7'd0, b_len}) && (b_top < BW_SPM_WORDS);
+  wire [19:0] b_wtop = {7'd0, w_base} + b_woffset;
+  wire b_wok0 = (b_woffset < {7'd0, w_len}) && (b_wtop < BW_SPM_WORDS);
+  wire b_wok1 = ((b_woffset + 20'd1) < {7'd0, w_len}) && ((b_wtop + 20'd1) < BW_SPM_WORDS);
+  wire b_flush = (b_p[3:0] == 4'd15) || ((b_p + 13'd1) >= pixels);
+  wire b_outpix = (c_dst == BW_VEC_DST_OUTPIX);
+  wire b_writes = (c_dst == BW_VEC_DST_WR) || (c_dst == BW_VEC_DST_WR2) || (b_outpix && b_flush);
+  wire b_commits = b_outpix && seqf;
+  wire [1:0] b_wok = {b_wok1, b_wok0};
+  wire [1:0] b_wneed = (c_dst == BW_VEC_DST_WR2) ? {1'b0, b_wok0} + {1'b0, b_wok1} :
+      {1'b0, b_writes && b_wok0};
+  wire b_fault = (b_read && !b_read_ok) || (b_writes && !b_wok0) ||
+      ((c_dst == BW_VEC_DST_WR2) && !b_wok1);
+
+  assign beat_tag = {
+    cnt_h,
+    b_read && !b_read_ok,
+    b_wtop[BW_SPM_AW-1:0],
+    b_wok,
+    b_flush,
+    b_last,
+    b_first,
+    b_mask,
+    b_p,
+    b_s,
+    b_j,
+    beat_cfg
+  };
+
+  assign ready = (loop != L_NONE) && !(wait_drain && busy) && !hold;
+  assign beat_port = b_read && b_read_ok;
+  assign beat_addr = b_top[BW_SPM_AW-1:0];
+  assign beat_wneed = b_wneed;
+  assign beat_writes = b_writes;
+  assign beat_commits = b_commits;
+  assign beat_fault = b_fault;
+  assign beat_accumulates = (c_dst == BW_VEC_DST_ACC) || (c_dst == BW_VEC_DST_MAX);
+  assign beat_slot = b_j;
+  assign stats_step = (step == P_ST9) && !wait_drain && !busy;
+  assign outpix_step = b_outpix && (loop == L_POST);
+  assign outpix_end = outpix_step && b_end;
+  assign params_done = (step != P_PARAM) && !wait_drain;
+  assign done = (step == P_END);
+  assign w_ok = b_wok0;
+
+  // STEP ORDER
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step <= P_END;
+      wait_drain <= 1'b0;
+      cnt_s <= 5'd0;
+      cnt_g <= 2'd0;
+      cnt_h <= 2'd0;
+      cnt_p <= 13'd0;
+      cnt_pw <= 20'd0;
+      cnt_gw <= 20'd0;
+      group_base <= 13'd0;
+      group_words <= 20'd0;
+      slice <= 5'd0;
+    end else if (start) begin
+      cnt_s <= 5'd0;
+      cnt_g <= 2'd0;
+      cnt_h <= 2'd0;
+      cnt_p <= 13'd0;
+      cnt_pw <= 20'd0;
+      cnt_gw <= 20'd0;
+      group_base <= FIRST_PIXEL;
+      group_words <= first_words;
+      slice <= 5'd0;
+      wait_drain <= 1'b0;
+      if (!enable) step <= P_END;
+      else begin
+        case (func)
+          BW_VEC_F_BN: step <= P_PARAM;
+          BW_VEC_F_LN: step <= (CONTEXT == 0) ? P_PARAM : P_LN1;
+          BW_VEC_F_SOFTMAX: step <= P_SM1;
+          BW_VEC_F_SUM_C, BW_VEC_F_MAX_C, BW_VEC_F_MEAN_C: step <= P_RC1;
+          BW_VEC_F_SUM_P, BW_VEC_F_MAX_P, BW_VEC_F_MEAN_P: step <= P_RP1;
+          BW_VEC_F_EXPECT: step <= P_EX1;
+          BW_VEC_F_STATS: step <= P_ST1;
+          default: step <= P_ELEM;
+        endcase
+      end
+    end else begin
+      if (wait_drain && !busy) wait_drain <= 1'b0;
+      if (stats_ack) step <= P_END;
+      if (issue) begin
+        if (!b_end) begin
+          case (loop)
+            L_ELEM, L_PARAM: begin
+              if (loop == L_PARAM) cnt_h <= cnt_h + 2'd1;
+              if (loop == L_ELEM || cnt_h == 2'd3) begin
+                if (s_last) begin
+                  cnt_s  <= 5'd0;
+                  cnt_p  <= cnt_p + 13'd1;
+                  cnt_pw <= cnt_pw + {15'd0, cw};
+                end else cnt_s <= cnt_s + 5'd1;
+              end
+            end
+            L_GROUP: begin
+              if (g_last) begin
+                cnt_g  <= 2'd0;
+                cnt_gw <= 20'd0;
+                cnt_s  <= cnt_s + 5'd1;
+              end else begin
+                cnt_g  <= cnt_g + 2'd1;
+                cnt_gw <= cnt_gw + {15'd0, cw};
+              end
+            end
+            L_POST:  cnt_g <= cnt_g + 2'd1;
+            L_COLUMN: begin
+              cnt_p  <= cnt_p + 13'd1;
+              cnt_pw <= cnt_pw + {15'd0, cw};
+            end
+            default: cnt_s <= cnt_s + 5'd1;
+          endcase
+        end else begin
+          cnt_s <= 5'd0;
+          cnt_g <= 2'd0;
+          cnt_gw <= 20'd0;
+          cnt_h <= 2'd0;
+          cnt_p <= 13'd0;
+          cnt_pw <= 20'd0;
+          wait_drain <= 1'b1;
+          case (step)
+            P_PARAM: step <= (func == BW_VEC_F_BN) ? P_ELEM : P_LN1;
+            P_LN1:   step <= P_LN2;
+            P_LN2:   step <= P_LN3;
+            P_LN3:   step <= P_LN4;
+            P_LN4:   step <= P_LN5;
+            P_SM1:   step <= P_SM2;
+            P_SM2:   step <= P_SM3;
+            P_SM3:   step <= P_SM4;
+            P_RC1:   step <= P_RC2;
+            P_RP1:   step <= P_RP2;
+            P_EX1:   step <= P_EX2;
+            P_ST1:   step <= P_ST2;
+            P_ST2:   step <= P_ST3;
+            P_ST4: begin
+              step <= P_ST5;
+              wait_drain <= 1'b0;
+            end
+            P_ST5:   step <= P_ST6;
+            P_ST6:   step <= P_ST7;
+            P_ST7:   step <= P_ST8;
+            P_ST8:   step <= P_ST9;
+            P_ST3: begin
+              if (slice_more) begin
+                slice <= slice + 5'd1;
+                step <= P_ST1;
+                wait_drain <= 1'b0;
+              end else step <= P_ST4;
+            end
+            P_RP2: begin
+              wait_drain <= 1'b0;
+              if (slice_more) begin
+                slice <= slice + 5'd1;
+                step  <= P_RP1;
+              end else step <= P_END;
+            end
+            P_LN5, P_SM4, P_RC2, P_EX2: begin
+              wait_drain <= 1'b0;
+              if (group_more) begin
+                group_base  <= group_base + STRIDE;
+                group_words <= group_words + stride_words;
+                case (step)
+                  P_LN5:   step <= P_LN1;
+                  P_SM4:   step <= P_SM1;
+                  P_RC2:   step <= P_RC1;
+                  default: step <= P_EX1;
+                endcase
+              end else step <= P_END;
+            end
+            default: begin
+              wait_drain <= 1'b0;
+              step <= P_END;
+            end
+          endcase
+        end
+      end
+    end
+  end
+
+endmodule

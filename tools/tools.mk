@@ -30,10 +30,8 @@ SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYN_THREADS ?= 8
 SYN_EFFORT ?= medium
 
-# Arrays that bypass the RAM wrapper are built from flops. Two of them are over the default
-# limit of 4,096 bits: the activation buffer of bw_mx (DIM read ports, 131,072 bits at full
-# size) and the result queue of bw_ggu (4,424 bits). The limit is raised to let both through.
-SYN_MEM_MAX_BITS ?= 131072
+# Every array over 4,096 bits must go through a RAM wrapper, so synthesis refuses a larger flop array.
+SYN_MEM_MAX_BITS ?= 4096
 SYN_KEEP ?=
 
 # $(call synth_run,FILELIST,TOP,PARAMS,OUTDIR,SDC[,EXTRA]): netlist and reports in OUTDIR

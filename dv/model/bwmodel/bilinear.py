@@ -177,6 +177,7 @@ def _run(machine, op):
         pairs = [(p, k) for p in range(len(pixels)) for k in sets[p]]
     else:
         pairs = [(p, op.slot.k0 + j) for p in range(len(pixels)) for j in range(op.slot.kn + 1)]
+    machine.counters["smp_slices"] += len(pairs) * views * slices
 
     xs = np.array([pixels[p][0] for p, k in pairs], dtype=np.float32)
     ys = np.array([pixels[p][1] for p, k in pairs], dtype=np.float32)

@@ -34,12 +34,61 @@ def sh_rotation(rotation, band):
     return solution
 
 
-def rotate_sh(coefficients, rotation, degree):
-    """coefficients: 48 floats in record order. Returns 48 floats."""
+def recurrence_bands(rotation, degree):
+    """Ivanic-Ruedenberg recurrence in float64, signs turned to the renderer
+    basis. For a matrix that is not exactly orthogonal, such as an FP32 view
+    rotation, this is the map the hardware is specified to apply, and the
+    least-squares fit is not."""
+    r = np.asarray(rotation, dtype=np.float64)
+    order = {-1: 1, 0: 2, 1: 0}
+    d1 = {(m, n): r[order[m], order[n]] for m in (-1, 0, 1) for n in (-1, 0, 1)}
+    bands = {1: d1}
+    for l in range(2, degree + 1):
+        prev = bands[l - 1]
+
+        def p(i, a, b):
+            if abs(a) > l - 1:
+                return 0.0
+            if abs(b) < l:
+                return d1[(i, 0)] * prev[(a, b)]
+            if b == l:
+                return d1[(i, 1)] * prev[(a, l - 1)] - d1[(i, -1)] * prev[(a, 1 - l)]
+            return d1[(i, 1)] * prev[(a, 1 - l)] + d1[(i, -1)] * prev[(a, l - 1)]
+
+        band = {}
+        for m in range(-l, l + 1):
+            for n in range(-l, l + 1):
+                delta = 1.0 if m == 0 else 0.0
+                den = 2 * l * (2 * l - 1) if abs(n) == l else (l + n) * (l - n)
+                u = np.sqrt((l + m) * (l - m) / den)
+                v = (1 - 2 * delta) * np.sqrt((1 + delta) * (l + abs(m) - 1) * (l + abs(m)) / den) / 2
+                w = -(1 - delta) * np.sqrt(max(l - abs(m) - 1, 0) * (l - abs(m)) / den) / 2
+                if m == 0:
+                    big_v, big_w = p(1, 1, n) + p(-1, -1, n), 0.0
+                elif m == 1:
+                    big_v, big_w = np.sqrt(2) * p(1, 0, n), p(1, 2, n) + p(-1, -2, n)
+                elif m == -1:
+                    big_v, big_w = np.sqrt(2) * p(-1, 0, n), p(1, -2, n) - p(-1, 2, n)
+                elif m > 1:
+                    big_v, big_w = p(1, m - 1, n) - p(-1, 1 - m, n), p(1, m + 1, n) + p(-1, -m - 1, n)
+                else:
+                    big_v, big_w = p(1, m + 1, n) + p(-1, -m - 1, n), p(1, m - 1, n) - p(-1, 1 - m, n)
+                band[(m, n)] = u * p(0, m, n) + v * big_v + w * big_w
+        bands[l] = band
+    out = {}
+    for l, band in bands.items():
+        out[l] = np.array([[band[(m, n)] * (-1) ** (m + n) for n in range(-l, l + 1)] for m in range(-l, l + 1)])
+    return out
+
+
+def rotate_sh(coefficients, rotation, degree, fit=False):
+    """coefficients: 48 floats in record order. Returns 48 floats. The band
+    matrices come from the recurrence, or from the least-squares fit."""
     out = np.zeros(48)
     out[0:3] = coefficients[0:3]
+    bands = {} if fit else recurrence_bands(rotation, degree)
     for band in range(1, degree + 1):
-        d = sh_rotation(rotation, band)
+        d = sh_rotation(rotation, band) if fit else bands[band]
         for colour in range(3):
             index = [3 * (band * band + band + n) + colour for n in range(-band, band + 1)]
             out[index] = d @ np.asarray(coefficients)[index]

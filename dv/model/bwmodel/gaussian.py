@@ -6,10 +6,10 @@ import numpy as np
 
 from . import fp
 
-Q_FRACTION = 44
-Q_ONE = 1 << Q_FRACTION
-Q_MAX = (8 << Q_FRACTION) - 1
-Q_MIN = -(8 << Q_FRACTION)
+ROTATION_FRACTION = 39  # B, G, R, D^1 and the constants K
+BAND_FRACTION = {1: 39, 2: 38, 3: 37}
+SUM_FRACTION = 41  # U, V' and W' before their constants
+ONE = 1 << ROTATION_FRACTION
 F32_NAN = fp.F32_QNAN
 F16_NAN = fp.F16_QNAN
 
@@ -82,50 +82,43 @@ def mul(a, b):
     return a[0] * b[0], a[1] + b[1]
 
 
-def _saturate(value):
-    return max(Q_MIN, min(Q_MAX, value))
-
-
-def rnd44(value):
-    """Q44 integer nearest to value, ties away from zero, saturated."""
+def rnd_fixed(value, fraction):
+    """Integer of the Qk value nearest to value, ties away from zero,
+    saturated to [-2, 2 - 2^-k]."""
     if isinstance(value, (Fraction, int)):
         value = _from_fraction(Fraction(value))
     number, exponent = value
-    shift = -(exponent + Q_FRACTION)
+    shift = -(exponent + fraction)
     magnitude = abs(number)
     if shift <= 0:
         whole = magnitude << -shift
     else:
         whole = (magnitude + (1 << (shift - 1))) >> shift
-    return _saturate(-whole if number < 0 else whole)
+    whole = -whole if number < 0 else whole
+    return max(-(2 << fraction), min((2 << fraction) - 1, whole))
 
 
-def rnd44_quotient(numerator, denominator):
-    """rnd44 of the exact quotient of two integers."""
-    if denominator < 0:
-        numerator, denominator = -numerator, -denominator
-    magnitude = abs(numerator) << Q_FRACTION
-    whole, rest = divmod(magnitude, denominator)
-    if 2 * rest >= denominator:
-        whole += 1
-    return _saturate(-whole if numerator < 0 else whole)
+def trunc_fixed(value, fraction):
+    """Largest multiple of 2^-k not above value, as an integer."""
+    number, exponent = value
+    shift = -(exponent + fraction)
+    return number << -shift if shift <= 0 else number >> shift
 
 
-def rnd44_scaled(numerator, shift):
-    """rnd44 of the integer numerator / 2^shift, shift >= 44."""
-    return rnd44((numerator, -shift))
-
-
-def rnd44_sqrt(sign, numerator, denominator, halve):
-    """rnd44(sign * sqrt(numerator / denominator) / (2 if halve else 1))."""
+def rnd_sqrt(sign, numerator, denominator, halve, fraction=ROTATION_FRACTION):
+    """rnd_fixed(sign * sqrt(numerator / denominator) / (2 if halve else 1))."""
     if numerator == 0:
         return 0
     extra = 32
-    scale = Q_FRACTION + extra
+    scale = fraction + extra
     root = math.isqrt((numerator << (2 * scale)) // denominator)
     drop = extra + (1 if halve else 0)
     whole = (root + (1 << (drop - 1))) >> drop
-    return _saturate(sign * whole)
+    return max(-(2 << fraction), min((2 << fraction) - 1, sign * whole))
+
+
+def _shift_floor(value, shift):
+    return value << shift if shift >= 0 else value >> -shift
 
 
 def f32_dyadic(bits):
@@ -176,42 +169,63 @@ def position(x, y, depth_bits, camera):
 
 # ROTATION
 
+def identity():
+    return [[ONE if i == j else 0 for j in range(3)] for i in range(3)]
+
+
+def reciprocal_of_norm(n):
+    """Steps 1 to 4: N and rho for the integer squared norm n (units 2^-48)."""
+    s = n.bit_length() - 1
+    big_n = _shift_floor(n, 47 - s)
+    leading = big_n >> 24
+    y_bits = fp.recip_bits((127 << 23) | (leading & 0x7FFFFF))
+    number, exponent = f32_dyadic(y_bits)
+    big_y = number << (exponent + 24)
+    error = ((1 << 72) - big_n * big_y) >> 24
+    rho = (big_y * error) >> 24
+    return s, big_n, rho
+
+
 def quaternion_rotation(q_bits, threshold_bits):
-    """Returns (B as Q44 rows, degenerate)."""
-    identity = [[Q_ONE if i == j else 0 for j in range(3)] for i in range(3)]
+    """Returns (B as Q39 rows, degenerate)."""
     if not all(f16_finite(b) for b in q_bits):
-        return identity, True
+        return identity(), True
     # FP16 values as integers over 2^24
     w, x, y, z = (f16_dyadic(b)[0] << (f16_dyadic(b)[1] + 24) for b in q_bits)
     n = w * w + x * x + y * y + z * z
+    if n == 0:
+        return identity(), True
     threshold = np.uint32(threshold_bits).view(np.float32)
     norm32 = np.uint32(rnd32_bits((n, -48))).view(np.float32)
     if not np.isnan(threshold) and norm32 <= threshold:
-        return identity, True
+        return identity(), True
     forms = [
         [w * w + x * x - y * y - z * z, 2 * (x * y - w * z), 2 * (x * z + w * y)],
         [2 * (x * y + w * z), w * w - x * x + y * y - z * z, 2 * (y * z - w * x)],
         [2 * (x * z - w * y), 2 * (y * z + w * x), w * w - x * x - y * y + z * z],
     ]
-    return [[rnd44_quotient(forms[i][j], n) for j in range(3)] for i in range(3)], False
+    s, _, rho = reciprocal_of_norm(n)
+    return [[rnd_fixed((_shift_floor(forms[i][j], 47 - s) * rho, -94), ROTATION_FRACTION)
+             for j in range(3)] for i in range(3)], False
 
 
-def camera_q44(rot_bits):
+def camera_fixed(rot_bits):
+    top, bottom = (2 << ROTATION_FRACTION) - 1, -(2 << ROTATION_FRACTION)
     out = []
     for bits in rot_bits:
         value = np.uint32(bits).view(np.float32)
         if np.isnan(value):
             out.append(0)
         elif np.isinf(value):
-            out.append(Q_MAX if value > 0 else Q_MIN)
+            out.append(top if value > 0 else bottom)
         else:
-            out.append(rnd44(f32_dyadic(int(bits))))
+            out.append(rnd_fixed(f32_dyadic(int(bits)), ROTATION_FRACTION))
     return [out[0:3], out[3:6], out[6:9]]
 
 
 def world_rotation(g, b):
-    return [[rnd44_scaled(sum(g[i][k] * b[k][j] for k in range(3)), 88) for j in range(3)]
-            for i in range(3)]
+    return [[rnd_fixed((sum(g[i][k] * b[k][j] for k in range(3)), -2 * ROTATION_FRACTION), ROTATION_FRACTION)
+             for j in range(3)] for i in range(3)]
 
 
 # COVARIANCE
@@ -227,7 +241,7 @@ def covariance(r, scale_bits):
     for i, j in PAIRS:
         total = (0, 0)
         for k in range(3):
-            total = add(total, mul((r[i][k] * r[j][k], -88), squares[k]))
+            total = add(total, mul((r[i][k] * r[j][k], -2 * ROTATION_FRACTION), squares[k]))
         out.append(rnd32_bits(total))
     return out
 
@@ -238,22 +252,23 @@ def covariance(r, scale_bits):
 def _coefficients(l, m, n):
     delta = 1 if m == 0 else 0
     den = 2 * l * (2 * l - 1) if abs(n) == l else (l + n) * (l - n)
-    ku = rnd44_sqrt(1, (l + m) * (l - m), den, False)
+    ku = rnd_sqrt(1, (l + m) * (l - m), den, False)
     v_num = (1 + delta) * (l + abs(m) - 1) * (l + abs(m))
     if abs(m) == 1:
         v_num *= 2
-    kv = rnd44_sqrt(1 - 2 * delta, v_num, den, True)
-    kw = rnd44_sqrt(-(1 - delta), (l - abs(m) - 1) * (l - abs(m)) if l - abs(m) - 1 >= 0 else 0, den, True)
+    kv = rnd_sqrt(1 - 2 * delta, v_num, den, True)
+    kw = rnd_sqrt(-(1 - delta), (l - abs(m) - 1) * (l - abs(m)) if l - abs(m) - 1 >= 0 else 0, den, True)
     return ku, kv, kw
 
 
 def wigner(r):
-    """D^1 to D^3 as dicts d[l][(m, n)] of Q44 integers."""
+    """D^1 to D^3 as dicts d[l][(m, n)] of integers in BAND_FRACTION[l]."""
     order = {-1: 1, 0: 2, 1: 0}
     d1 = {(m, n): r[order[m]][order[n]] for m in (-1, 0, 1) for n in (-1, 0, 1)}
     bands = {1: d1}
     for l in (2, 3):
         prev = bands[l - 1]
+        product = -(ROTATION_FRACTION + BAND_FRACTION[l - 1])
 
         def p(i, a, b):
             if abs(b) < l:
@@ -262,13 +277,16 @@ def wigner(r):
                 return d1[(i, 1)] * prev[(a, l - 1)] - d1[(i, -1)] * prev[(a, 1 - l)]
             return d1[(i, 1)] * prev[(a, 1 - l)] + d1[(i, -1)] * prev[(a, l - 1)]
 
+        def cut(total):
+            return trunc_fixed((total, product), SUM_FRACTION)
+
         band = {}
         for m in range(-l, l + 1):
             for n in range(-l, l + 1):
                 ku, kv, kw = _coefficients(l, m, n)
                 total = 0
                 if ku:
-                    total += ku * p(0, m, n)
+                    total += ku * cut(p(0, m, n))
                 if kv:
                     if m == 0:
                         v = p(1, 1, n) + p(-1, -1, n)
@@ -280,7 +298,7 @@ def wigner(r):
                         v = p(1, m - 1, n) - p(-1, 1 - m, n)
                     else:
                         v = p(1, m + 1, n) + p(-1, -m - 1, n)
-                    total += kv * v
+                    total += kv * cut(v)
                 if kw:
                     if m == 1:
                         wt = p(1, 2, n) + p(-1, -2, n)
@@ -290,8 +308,8 @@ def wigner(r):
                         wt = p(1, m + 1, n) + p(-1, -m - 1, n)
                     else:
                         wt = p(1, m - 1, n) - p(-1, 1 - m, n)
-                    total += kw * wt
-                band[(m, n)] = rnd44_scaled(total, 132)
+                    total += kw * cut(wt)
+                band[(m, n)] = rnd_fixed((total, -(ROTATION_FRACTION + SUM_FRACTION)), BAND_FRACTION[l])
         bands[l] = band
     return bands
 
@@ -317,23 +335,27 @@ def rotate_sh(sh_bits, r, degree):
                     number, exponent = f16_dyadic(sh_bits[index[n]])
                     term = d[(m, n)] * (number << (exponent + 24))
                     total += -term if (m + n) % 2 else term
-                out[index[m]] = rnd16_bits((total, -24 - Q_FRACTION))
+                out[index[m]] = rnd16_bits((total, -24 - BAND_FRACTION[l]))
     return out
 
 
 # ONE GAUSSIAN
 
-def convert(x, y, depth_bits, raw_words, job):
-    """raw_words: 64 FP16 bit patterns (two scratchpad words). Returns (record dict, fault)."""
-    camera = {
+def camera_of(job):
+    return {
         "inv_fx": job.raw["REF_INV_FX"], "inv_fy": job.raw["REF_INV_FY"],
         "cx": job.raw["REF_CX"], "cy": job.raw["REF_CY"],
         "rot": [job.raw[f"REF_ROT{i}"] for i in range(9)],
         "trans": [job.raw[f"REF_TRANS{i}"] for i in range(3)],
     }
+
+
+def convert(x, y, depth_bits, raw_words, job):
+    """raw_words: 64 FP16 bit patterns (two scratchpad words). Returns (record dict, fault)."""
+    camera = camera_of(job)
     pos = position(x, y, depth_bits, camera)
     b, degenerate = quaternion_rotation(raw_words[0:4], job.raw["QUAT_THRESH"])
-    r = world_rotation(camera_q44(camera["rot"]), b)
+    r = world_rotation(camera_fixed(camera["rot"]), b)
     cov = covariance(r, raw_words[4:7])
     logit = fp.to_f32(fp.f16_from_bits(raw_words[7]))
     opacity = int(fp.f32_bits(fp.sigmoid(logit)))

@@ -190,6 +190,7 @@ class Machine:
             else:
                 self.slots[slot] = (self.slots[slot] & ~((1 << 64) - 1)) | data
             self.trace.append((index, "SET"))
+            self.counters["retired"] += 1
             return None
         op = Operation(index, word, self.slots)
         if not self.check_common(op):

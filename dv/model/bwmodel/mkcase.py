@@ -11,7 +11,8 @@ from .units import new_machine
 
 EXPECT_ON_DONE = [regs.STATUS, regs.FAULT_INDEX, regs.RING_HEAD, regs.IRQ_STATUS]
 EXPECT_ON_FAULT = [regs.STATUS, regs.FAULT_INDEX, regs.IRQ_STATUS]
-EXPECT_COUNTERS = ["tiles_l0", "tiles_l1", "tiles_full", "records"]
+EXPECT_COUNTERS = ["tiles_l0", "tiles_l1", "tiles_full", "records", "retired", "gaussians", "dc_lookups",
+                   "dc_hits", "smp_slices"]
 FIELD_MASK = {regs.STATUS: 0x1F3, regs.FAULT_INDEX: 0xFFFF, regs.RING_HEAD: 0xFFFF,
               regs.IRQ_STATUS: 0x3}
 
@@ -85,6 +86,11 @@ def write_case(case, outdir, source=None):
     with open(os.path.join(outdir, "regs.txt"), "w") as out:
         for offset, value in setup.registers.writes:
             out.write(f"{offset:03x} {value:08x}\n")
+
+    resets = {offset: reset for offset, name, mask, reset in regs.JOB_REGS}
+    with open(os.path.join(outdir, "job_resets.txt"), "w") as out:
+        for offset in sorted({offset for offset, value in setup.registers.writes if offset in resets}):
+            out.write(f"{offset:03x} {resets[offset]:08x}\n")
 
     with open(os.path.join(outdir, "expect.hex"), "w") as out:
         if machine.fault is None:

@@ -5,9 +5,9 @@ from .machine import WORD, handler
 from .spm import Reader, Writer
 
 isa.CLASS_FIELDS[isa.CONV] = [
-    ("mode", 102, 2), ("ksize", 104, 3), ("stride2", 107, 1), ("pad", 108, 2),
+    ("int8", 102, 1), ("deconv", 103, 1), ("ksize", 104, 3), ("stride2", 107, 1), ("pad", 108, 2),
     ("cinw", 110, 3), ("coutw", 113, 3), ("sb", 116, 1), ("relu", 117, 1),
-    ("ring", 118, 4), ("conv_rsvd", 122, 6),
+    ("ring", 118, 4), ("wring", 122, 4), ("conv_rsvd", 126, 2),
 ]
 isa.SLOT_FIELDS[isa.CONV] = [
     ("inw", 72, 8), ("inh", 80, 8), ("ox0", 88, 8), ("oy0", 96, 8),
@@ -17,9 +17,12 @@ isa.CLASS_FIELDS[isa.GEMM] = [
     ("mode", 102, 2), ("int8", 104, 1), ("sb", 105, 1), ("relu", 106, 1),
     ("kw", 107, 4), ("nw", 111, 4), ("mm", 115, 12), ("gemm_rsvd", 127, 1),
 ]
+isa.SLOT_FIELDS[isa.GEMM] = [
+    ("ctx", 0, 1), ("heads", 1, 3), ("tail", 4, 6), ("astr", 10, 13), ("bstr", 23, 13),
+    ("wstr", 36, 13), ("attn_rsvd", 49, 79),
+]
 
-FP16_MODE = 0
-INT8_MODE = 1
+PLAIN, A_TRANSPOSED, B_TRANSPOSED, ATTENTION = 0, 1, 2, 3
 
 
 def _read_block(reader, words):
@@ -27,8 +30,14 @@ def _read_block(reader, words):
     return reader.block(np.asarray(words, dtype=np.int64).reshape(-1))
 
 
-def _drain(machine, op, reader, acc, out_words, relu, sb):
+def sigma_bits(d):
+    return int(fp.f32_bits(np.float32(1 / np.sqrt(np.float64(d)))))
+
+
+def _drain(op, reader, acc, out_words, relu, sb, sigma=None):
     """acc: (pixels, 32 OW) float32. Returns FP16 outputs of the same shape."""
+    if sigma is not None:
+        acc = fp.mul(acc, fp.f32_from_bits(np.uint32(sigma)))
     if sb:
         rb_end = op.f.rb_base + op.f.rb_len
         scale_words = [rb_end - 4 * out_words + i for i in range(2 * out_words)]
@@ -58,61 +67,117 @@ def _accumulate_int8(activations, weights):
     return fp.int_to_f32(acc.astype(np.int32))
 
 
+def _pair_lanes(raw, rows, words):
+    """INT8 words of pair-index lanes, (rows, 64 words) bytes, to (2 rows, 32 words) values:
+    lane j of row p holds element 2p in its low byte and 2p + 1 in its high byte."""
+    values = raw.view(np.int8).reshape(rows, 32 * words, 2)
+    return np.transpose(values, (0, 2, 1)).reshape(2 * rows, 32 * words)
+
+
+def _write_rows(op, out, base, words, count=None):
+    """FP16 outputs (rows, 32 words) to rows of words from base. Lanes at or
+    beyond count in a row are not written."""
+    writer = Writer(op.machine, op)
+    bits = fp.f16_bits(out)
+    for row in range(out.shape[0]):
+        for g in range(words):
+            lanes = None
+            if count is not None and 32 * (g + 1) > count:
+                lanes = range(max(0, count - 32 * g))
+            writer.word(base + row * words + g, bits[row, 32 * g:32 * g + 32], lanes=lanes)
+
+
 # CONV
 
 def _conv_check(machine, op):
     f, s = op.f, op.slot
-    if s is None or f.mode >= 2 or f.ksize == 0 or f.conv_rsvd or s.conv_xrsvd:
+    if s is None or f.ksize == 0 or f.ring > 9 or f.wring > 8 or f.conv_rsvd or s.conv_xrsvd:
+        return False
+    if f.deconv and (not f.stride2 or not 2 <= f.ksize <= 4):
         return False
     return True
+
+
+def _conv_weights(op, reader, k, cw, ow):
+    """Weight words as (tap, input word, pair, 32 OW) raw bytes."""
+    f = op.f
+    words = []
+    for t in range(k * k):
+        for w in range(cw):
+            for c in range(32):
+                for g in range(ow):
+                    if f.wring:
+                        index = ((g * k * k + t) * cw + w) * 32 + c
+                        words.append(f.rb_base + index % (1 << (f.wring + 3)))
+                    else:
+                        words.append(f.rb_base + ((t * cw + w) * 32 + c) * ow + g)
+    return _read_block(reader, words).reshape(k * k, cw, 32, ow * WORD)
+
+
+def _conv_terms(f, s, k, pixels):
+    """Per pixel the list of (tap, x, y) terms in order."""
+    stride, pad = (2 if f.stride2 else 1), f.pad
+    out = []
+    for u, v in pixels:
+        big_x, big_y = s.ox0 + u, s.oy0 + v
+        terms = []
+        for t in range(k * k):
+            ky, kx = divmod(t, k)
+            if f.deconv:
+                if (big_x + pad - kx) % 2 or (big_y + pad - ky) % 2:
+                    continue
+                terms.append((t, (big_x + pad - kx) // 2, (big_y + pad - ky) // 2))
+            else:
+                terms.append((t, stride * big_x + kx - pad, stride * big_y + ky - pad))
+        out.append(terms)
+    return out
 
 
 def _conv_run(machine, op):
     if op.skip:
         return
+    op.machine = machine
     f, s = op.f, op.slot
-    k, stride, pad = f.ksize, 2 if f.stride2 else 1, f.pad
+    k = f.ksize
     iw, ih, cw, ow = s.inw + 1, s.inh + 1, f.cinw + 1, f.coutw + 1
     tw, th = s.otw + 1, s.oth + 1
     acts = Reader(machine, op, "ra")
     weights = Reader(machine, op, "rb")
-
-    # weights, (tap, word, pair, 32 OW lanes)
-    weight_words = [f.rb_base + ((t * cw + w) * 32 + c) * ow + g
-                    for t in range(k * k) for w in range(cw) for c in range(32) for g in range(ow)]
-    raw_weights = _read_block(weights, weight_words).reshape(k * k, cw, 32, ow * WORD)
+    raw_weights = _conv_weights(op, weights, k, cw, ow)
+    if f.int8:
+        pairs = raw_weights.reshape(k * k, cw, 32, ow * 32, 2).view(np.int8)
+        tap_weights = np.stack([pairs[..., 0], pairs[..., 1]], axis=3).reshape(k * k, cw * 64, ow * 32)
+    else:
+        tap_weights = raw_weights.view(np.float16).reshape(k * k, cw * 32, ow * 32)
 
     pixels = [(u, v) for v in range(th) for u in range(tw)]
-    us = np.array([u for u, v in pixels])[:, None]
-    vs = np.array([v for u, v in pixels])[:, None]
-    ky, kx = np.divmod(np.arange(k * k), k)
-    xs = stride * (s.ox0 + us) + kx[None, :] - pad
-    ys = stride * (s.oy0 + vs) + ky[None, :] - pad
-    real = (xs >= 0) & (xs < iw) & (ys >= 0) & (ys < ih)
-    slots = ys % (1 << (f.ring - 1)) if f.ring else ys
-    bases = f.ra_base + (slots * iw + xs) * cw
-    # padding taps are not read
-    raw_acts = np.zeros((len(pixels), k * k, cw, WORD), dtype=np.uint8)
-    if real.any():
-        words = bases[real][:, None] + np.arange(cw)[None, :]
-        raw_acts[real] = acts.block(words)
+    terms = _conv_terms(f, s, k, pixels)
+    acc = np.zeros((len(pixels), ow * 32), dtype=np.float32)
+    # pixels with the same tap list accumulate together
+    classes = {}
+    for index, pixel_terms in enumerate(terms):
+        classes.setdefault(tuple(t for t, x, y in pixel_terms), []).append(index)
+    for taps, members in classes.items():
+        raw_acts = np.zeros((len(members), len(taps), cw, WORD), dtype=np.uint8)
+        for row, index in enumerate(members):
+            for column, (t, x, y) in enumerate(terms[index]):
+                if not (0 <= x < iw and 0 <= y < ih):
+                    continue  # padding is not read
+                slot = y % (1 << (f.ring - 1)) if f.ring else y
+                base = f.ra_base + (slot * iw + x) * cw
+                raw_acts[row, column] = acts.block(base + np.arange(cw))
+        tap_list = list(taps)
+        if f.int8:
+            a = raw_acts.view(np.int8).reshape(len(members), -1)
+            b = tap_weights[tap_list].reshape(-1, ow * 32)
+            acc[members] = _accumulate_int8(a, b)
+        else:
+            a = raw_acts.view(np.float16).reshape(len(members), -1)
+            b = tap_weights[tap_list].reshape(-1, ow * 32)
+            acc[members] = _accumulate_f16(a, b)
 
-    if f.mode == FP16_MODE:
-        a = raw_acts.view(np.float16).reshape(len(pixels), -1)
-        b = raw_weights.view(np.float16).reshape(k * k * cw * 32, ow * 32)
-        acc = _accumulate_f16(a, b)
-    else:
-        a = raw_acts.view(np.int8).reshape(len(pixels), -1)
-        pairs = raw_weights.reshape(k * k, cw, 32, ow * 32, 2).view(np.int8)
-        b = np.stack([pairs[..., 0], pairs[..., 1]], axis=3).reshape(k * k * cw * 64, ow * 32)
-        acc = _accumulate_int8(a, b)
-
-    out = _drain(machine, op, weights, acc, ow, f.relu, f.sb)
-    writer = Writer(machine, op)
-    bits = fp.f16_bits(out)
-    for index, (u, v) in enumerate(pixels):
-        for g in range(ow):
-            writer.word(f.w_base + (v * tw + u) * ow + g, bits[index, 32 * g:32 * g + 32])
+    out = _drain(op, weights, acc, ow, f.relu, f.sb)
+    _write_rows(op, out, f.w_base, ow)
 
 
 handler(isa.CONV)((_conv_check, _conv_run))
@@ -122,50 +187,82 @@ handler(isa.CONV)((_conv_check, _conv_run))
 
 def _gemm_check(machine, op):
     f = op.f
-    if f.mode == 3 or f.gemm_rsvd or (f.int8 and f.mode != 0):
+    if f.gemm_rsvd:
         return False
+    if f.mode == ATTENTION:
+        s = op.slot
+        if s is None or s.attn_rsvd or (s.tail >= 32 and not f.int8):
+            return False
     return True
+
+
+def _operand_a(f, reader, base, m, kk, mode):
+    kwd, mwd = f.kw + 1, (m + 31) // 32
+    if mode == A_TRANSPOSED:
+        rows = kk // 2 if f.int8 else kk
+        raw = _read_block(reader, [base + row * mwd + w for row in range(rows) for w in range(mwd)])
+        if f.int8:
+            return _pair_lanes(raw, rows, mwd)[:, :m].T
+        return raw.view(np.float16).reshape(kk, 32 * mwd)[:, :m].T
+    raw = _read_block(reader, [base + row * kwd + w for row in range(m) for w in range(kwd)])
+    return raw.view(np.int8 if f.int8 else np.float16).reshape(m, kk)
+
+
+def _operand_b(f, reader, base, n, kk, mode):
+    kwd, nwd = f.kw + 1, f.nw + 1
+    if mode == B_TRANSPOSED:
+        raw = _read_block(reader, [base + col * kwd + w for col in range(n) for w in range(kwd)])
+        return raw.view(np.int8 if f.int8 else np.float16).reshape(n, kk).T
+    rows = kk // 2 if f.int8 else kk
+    raw = _read_block(reader, [base + row * nwd + w for row in range(rows) for w in range(nwd)])
+    if f.int8:
+        return _pair_lanes(raw, rows, nwd)[:, :n]
+    return raw.view(np.float16).reshape(kk, 32 * nwd)[:, :n]
+
+
+def _product(f, a, b):
+    if f.int8:
+        return _accumulate_int8(a, b)
+    return _accumulate_f16(np.ascontiguousarray(a), np.ascontiguousarray(b))
 
 
 def _gemm_run(machine, op):
     if op.skip:
         return
+    op.machine = machine
     f = op.f
     kwd, nwd, m = f.kw + 1, f.nw + 1, f.mm + 1
-    mwd = (m + 31) // 32
+    kk = (64 if f.int8 else 32) * kwd
     a_reader = Reader(machine, op, "ra")
     b_reader = Reader(machine, op, "rb")
-    n = 32 * nwd
+    if f.mode != ATTENTION:
+        a = _operand_a(f, a_reader, f.ra_base, m, kk, f.mode)
+        b = _operand_b(f, b_reader, f.rb_base, 32 * nwd, kk, f.mode)
+        out = _drain(op, b_reader, _product(f, a, b), nwd, f.relu, f.sb)
+        _write_rows(op, out, f.w_base, nwd)
+        return
 
-    if f.int8:
-        kk = 64 * kwd
-        raw_a = _read_block(a_reader, [f.ra_base + row * kwd + w for row in range(m) for w in range(kwd)])
-        a = raw_a.view(np.int8).reshape(m, kk)
-        raw_b = _read_block(b_reader, [f.rb_base + pair * nwd + w for pair in range(kk // 2) for w in range(nwd)])
-        b = raw_b.view(np.int8).reshape(kk // 2, nwd, 32, 2)
-        b = np.transpose(b, (0, 3, 1, 2)).reshape(kk, n)
-        acc = _accumulate_int8(a, b)
-    else:
-        kk = 32 * kwd
-        if f.mode == 1:
-            raw = _read_block(a_reader, [f.ra_base + row * mwd + w for row in range(kk) for w in range(mwd)])
-            a = raw.view(np.float16).reshape(kk, 32 * mwd)[:, :m].T
+    s = op.slot
+    tail = s.tail
+    for head in range(s.heads + 1):
+        a_base, b_base, w_base = f.ra_base + head * s.astr, f.rb_base + head * s.bstr, f.w_base + head * s.wstr
+        if not s.ctx:
+            # Keys past the sequence length are neither read nor written, and
+            # an INT8 TAIL of 32 or more is taken as a full last word.
+            length = min(32 * (nwd - 1) + tail, 32 * nwd) if tail else 32 * nwd
+            a = _operand_a(f, a_reader, a_base, m, kk, PLAIN)
+            b = _operand_b(f, b_reader, b_base, length, kk, B_TRANSPOSED)
+            acc = np.zeros((m, 32 * nwd), dtype=np.float32)
+            acc[:, :length] = _product(f, a, b)
+            out = _drain(op, b_reader, acc, nwd, f.relu, f.sb, sigma=sigma_bits(kk))
+            _write_rows(op, out, w_base, nwd, count=length)
         else:
-            raw = _read_block(a_reader, [f.ra_base + row * kwd + w for row in range(m) for w in range(kwd)])
-            a = raw.view(np.float16).reshape(m, kk)
-        if f.mode == 2:
-            raw = _read_block(b_reader, [f.rb_base + col * kwd + w for col in range(n) for w in range(kwd)])
-            b = raw.view(np.float16).reshape(n, kk).T
-        else:
-            raw = _read_block(b_reader, [f.rb_base + row * nwd + w for row in range(kk) for w in range(nwd)])
-            b = raw.view(np.float16).reshape(kk, n)
-        acc = _accumulate_f16(np.ascontiguousarray(a), np.ascontiguousarray(b))
-
-    out = _drain(machine, op, b_reader, acc, nwd, f.relu, f.sb)
-    writer = Writer(machine, op)
-    for row in range(m):
-        for g in range(nwd):
-            writer.word(f.w_base + row * nwd + g, fp.f16_bits(out[row, 32 * g:32 * g + 32]))
+            word = 64 if f.int8 else 32
+            length = word * (kwd - 1) + tail if tail else word * kwd
+            a = _operand_a(f, a_reader, a_base, m, kk, PLAIN)[:, :length]
+            b = _operand_b(f, b_reader, b_base, 32 * nwd, kk, PLAIN)[:length]
+            out = _drain(op, b_reader, _product(f, a, b), nwd, f.relu, f.sb)
+            _write_rows(op, out, w_base, nwd)
 
 
 handler(isa.GEMM)((_gemm_check, _gemm_run))

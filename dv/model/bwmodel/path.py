@@ -1,7 +1,7 @@
 import numpy as np
 
-from . import gaussian, isa
-from .machine import FAULT_QUAT, FAULT_RANGE, Machine, handler
+from . import gaussian, isa, sparse
+from .machine import FAULT_ILLEGAL, FAULT_QUAT, FAULT_RANGE, Machine, handler
 from .spm import Reader, Writer
 
 isa.CLASS_FIELDS[isa.PATH_BEGIN] = [("tx", 102, 6), ("ty", 108, 6), ("path_rsvd", 114, 14)]
@@ -60,12 +60,18 @@ class TileScheduler:
         self.tile = None
         self.records = 0
         self.first = 0
+        self.statistics = None
+        self.sparse = None
 
     def job_start(self, machine):
         self.tile = None
         self.records = 0
         self.first = 0
-        self.emitted = []
+        self.emitted = []  # Full and probe conversions
+        self.representatives = []
+        self.sparse_tiles = []
+        self.statistics = None
+        self.sparse = None
 
     def frame_start(self, machine):
         pass
@@ -84,7 +90,10 @@ def _begin_check(machine, op):
 
 def _begin_run(machine, op):
     job = machine.job
-    machine.units["tile"].tile = Tile(job.width, job.height, 1 << job.log2t, op.f.tx, op.f.ty)
+    scheduler = machine.units["tile"]
+    scheduler.tile = Tile(job.width, job.height, 1 << job.log2t, op.f.tx, op.f.ty)
+    scheduler.statistics = None
+    scheduler.sparse = None
     machine.path = FULL
 
 
@@ -139,6 +148,7 @@ def _decide_run(machine, op):
     if op.skip:
         return
     statistics = Reader(machine, op, "ra").f32(op.f.ra_base)
+    machine.units["tile"].statistics = [np.float32(v) for v in statistics[:3]]
     job = machine.job
     if not machine.build.saes:
         path = FULL
@@ -170,8 +180,107 @@ def _write(machine, op, address, data):
     op.faults.update(machine.memory.error_for(address, len(data), "W"))
 
 
+def _end_tile(machine, op):
+    scheduler, job = machine.units["tile"], machine.job
+    entry = scheduler.first.to_bytes(4, "little") + (scheduler.records - scheduler.first).to_bytes(4, "little")
+    _write(machine, op, job.tile_tab_base + 8 * scheduler.tile.index, entry)
+    scheduler.first = scheduler.records
+
+
+def _read_row(machine, op, depths, rows, i):
+    """Depth bits and raw row of batch pixel i, or None outside the ranges."""
+    f = op.f
+    depth_word = f.ra_base + i // 16
+    raw_words = [f.rb_base + 2 * i, f.rb_base + 2 * i + 1]
+    if not depths.inside(depth_word) or not all(rows.inside(w) for w in raw_words):
+        op.faults.add(FAULT_RANGE)
+        return None
+    depth = int(np.frombuffer(depths.word(depth_word).tobytes(), dtype=np.uint32)[i % 16])
+    raw = np.concatenate([np.frombuffer(rows.word(w).tobytes(), dtype=np.uint16) for w in raw_words])
+    return depth, [int(v) for v in raw]
+
+
+def _convert(machine, op, x, y, depth, raw):
+    record, degenerate = gaussian.convert(x, y, depth, raw, machine.job)
+    if degenerate:
+        op.faults.add(FAULT_QUAT)
+    if not machine.build.sh23:
+        record["sh"][12:] = [0] * 36
+    machine.counters["gaussians"] += 1
+    return record
+
+
+def _emit_sparse(machine, op):
+    f, job = op.f, machine.job
+    scheduler = machine.units["tile"]
+    tile = scheduler.tile
+    count = len(tile.probes)
+    if (f.batch == 0 and f.npix < count) or (f.batch > 0 and scheduler.sparse is None):
+        op.faults.add(FAULT_ILLEGAL)
+        return
+    slices = job.channels // 32
+    depths, rows, gathered = Reader(machine, op, "ra"), Reader(machine, op, "rb"), Reader(machine, op, "w")
+
+    def features(i):
+        words = [f.w_base + 2 + i * slices + s for s in range(slices)]
+        if not all(gathered.inside(w) for w in words):
+            op.faults.add(FAULT_RANGE)
+            return None
+        return np.stack([gathered.f16(w) for w in words])
+
+    first = 0
+    if f.batch == 0:
+        held = []
+        for i in range(count):
+            x, y = tile.queue[i]
+            row = _read_row(machine, op, depths, rows, i)
+            if row is None:
+                # the held record is all zero, and so is the probe depth
+                depth, record = 0, sparse.zero_record()
+            else:
+                depth, raw = row
+                record = _convert(machine, op, x, y, depth, raw)
+            # A probe whose features fall outside W keeps zero features.
+            values = features(i)
+            if values is None:
+                values = np.zeros((slices, 32), dtype=np.float16)
+            held.append(sparse.Probe(x, y, depth, record, values))
+        scheduler.sparse = sparse.SparseTile(machine.path, held, scheduler.statistics, job)
+        scheduler.sparse_tiles.append(scheduler.sparse)
+        first = count
+
+    camera = gaussian.camera_of(job)
+    for i in range(first, f.npix):
+        position = 64 * f.batch + i
+        if position >= len(tile.queue):
+            op.faults.add(FAULT_RANGE)
+            continue
+        x, y = tile.queue[position]
+        values = features(i)
+        if values is None:
+            continue
+        winner = scheduler.sparse.absorb(x, y, values, camera)
+        alias = scheduler.first + winner
+        _write(machine, op, job.pix_tab_base + 4 * tile.slot(x, y), alias.to_bytes(4, "little"))
+
+    if f.last:
+        lines = record_lines(job.sh_degree)
+        for p, probe in enumerate(scheduler.sparse.probes):
+            record = scheduler.sparse.representative(p)
+            index = scheduler.records
+            scheduler.records += 1
+            machine.counters["records"] += 1
+            _write(machine, op, job.rec_base + 64 * lines * index, gaussian.record_bytes(record, lines))
+            _write(machine, op, job.pix_tab_base + 4 * tile.slot(probe.x, probe.y), index.to_bytes(4, "little"))
+            scheduler.representatives.append((index, tile.index, probe.x, probe.y, record))
+        _end_tile(machine, op)
+
+
 def _emit_run(machine, op):
     if op.skip:
+        return
+    if machine.path in (L0, L1):
+        _emit_sparse(machine, op)
         return
     f, job = op.f, machine.job
     scheduler = machine.units["tile"]
@@ -185,29 +294,19 @@ def _emit_run(machine, op):
             op.faults.add(FAULT_RANGE)
             continue
         x, y = tile.queue[position]
-        depth_word = f.ra_base + i // 16
-        raw_words = [f.rb_base + 2 * i, f.rb_base + 2 * i + 1]
-        if not depths.inside(depth_word) or not all(rows.inside(w) for w in raw_words):
-            op.faults.add(FAULT_RANGE)
+        row = _read_row(machine, op, depths, rows, i)
+        if row is None:
             continue
-        depth = int(np.frombuffer(depths.word(depth_word).tobytes(), dtype=np.uint32)[i % 16])
-        raw = np.concatenate([np.frombuffer(rows.word(w).tobytes(), dtype=np.uint16) for w in raw_words])
-        record, degenerate = gaussian.convert(x, y, depth, [int(v) for v in raw], job)
-        if degenerate:
-            op.faults.add(FAULT_QUAT)
-        if not machine.build.sh23:
-            record["sh"][12:] = [0] * 36
+        depth, raw = row
+        record = _convert(machine, op, x, y, depth, raw)
         index = scheduler.records
         scheduler.records += 1
         machine.counters["records"] += 1
-        machine.counters["gaussians"] += 1
         _write(machine, op, job.rec_base + 64 * lines * index, gaussian.record_bytes(record, lines))
         _write(machine, op, job.pix_tab_base + 4 * tile.slot(x, y), index.to_bytes(4, "little"))
-        scheduler.emitted.append((index, tile.index, x, y, record, depth, [int(v) for v in raw]))
+        scheduler.emitted.append((index, tile.index, x, y, record, depth, raw))
     if f.last:
-        entry = scheduler.first.to_bytes(4, "little") + (scheduler.records - scheduler.first).to_bytes(4, "little")
-        _write(machine, op, job.tile_tab_base + 8 * tile.index, entry)
-        scheduler.first = scheduler.records
+        _end_tile(machine, op)
 
 
 handler(isa.PATH_EMIT)((_emit_check, _emit_run))

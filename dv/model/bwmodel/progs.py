@@ -1,6 +1,6 @@
 import numpy as np
 
-from . import isa, regs, scene
+from . import isa, mxcases, regs, scene, shdirected, sparsecases
 from .mem import Memory
 from .path import Tile
 
@@ -214,6 +214,7 @@ def build(case):
         for name, value in case.get("params", {}).items():
             setup.registers.set(name, value)
     DIRECTED[case["program"]](setup, case)
+    _case_errors(setup, case)
     return setup
 
 
@@ -474,8 +475,10 @@ def _tile_phase(setup, layout, case, tiles):
             p.op(isa.GEMM, pmask=mask, ra_base=SPM_GATHER + 2, ra_len=n * s,
                  rb_base=layout.spm_head, rb_len=layout.head_words,
                  w_base=layout.spm_raw, w_len=2 * n, kw=s - 1, nw=1, mm=n - 1, sb=1)
+            # W names the gathered batch, which an L0 or L1 EMIT reads for the absorbed pixels
             p.op(isa.PATH_EMIT, slot=emit_slot, ra_base=layout.spm_depth, ra_len=(n + 15) // 16,
-                 rb_base=layout.spm_raw, rb_len=2 * n, npix=n, batch=batch,
+                 rb_base=layout.spm_raw, rb_len=2 * n, w_base=SPM_GATHER, w_len=gathered,
+                 npix=n, batch=batch,
                  last=int(batch == batches - 1), note=f"PATH.EMIT tile {tile.index} batch {batch}")
 
 
@@ -494,6 +497,10 @@ def encoder(setup, case):
     r.set("LAG", case.get("lag", 64))
     r.set("HAM_THRESH", case.get("ham_thresh", 2))
     r.set("EPSILON", 1e-5)
+    # the bandwidths reset to zero, which gives infinite scales on every L0 and L1 tile
+    for name, value in (("BETA_X", 4.0), ("BETA_F", 2.0), ("BETA_D", 1.0)):
+        if name not in case.get("params", {}):
+            r.set(name, value)
     for name in ("TAU_F", "TAU_D"):
         if name.lower() in case:
             r.set(name, float(case[name.lower()]))
@@ -849,8 +856,9 @@ def gaussian_directed(setup, case):
     load(p, 0x40, 2 * count, source, rows.nbytes, rows.nbytes)
     load(p, 0x30, (count + 15) // 16, source + 0x1000, depths.nbytes, depths.nbytes, stream=1)
     p.op(isa.PATH_BEGIN, tx=0, ty=0)
-    slot = dict(dram_base=OUTPUT_BASE, dram_bytes=0x6000)
-    p.op(isa.PATH_EMIT, slot=slot, ra_base=0x30, ra_len=(count + 15) // 16, rb_base=0x40, rb_len=2 * count,
+    slot = dict(dram_base=OUTPUT_BASE, dram_bytes=case.get("emit_bytes", 0x6000))
+    rb_len = 2 * count - case.get("rb_short", 0)
+    p.op(isa.PATH_EMIT, slot=slot, ra_base=0x30, ra_len=(count + 15) // 16, rb_base=0x40, rb_len=rb_len,
          npix=count, batch=0, last=1)
     p.fence(end=1)
     lines = (1, 1, 2, 3)[case.get("sh_degree", 3)]
@@ -940,3 +948,219 @@ def hazard_mix(setup, case):
 
 
 DIRECTED["hazard_mix"] = hazard_mix
+
+
+# SINGLE OPERATIONS
+
+def op_list(setup, case):
+    """Random FP16 words loaded into the scratchpad, then the listed operations
+    as written, then stores of the listed scratchpad ranges."""
+    p = setup.program
+    source = DATA_BASE + 0x40_0000
+    for address, length in case.get("data", []):
+        setup.fill(int(address, 0), length, f"data {address}")
+    for number, (base, words) in enumerate(case.get("fill", [])):
+        _load_words(setup, p, base, words, source + 0x1_0000 * number, f"fill {base:#x}")
+    for entry in case.get("ops", []):
+        opc = getattr(isa, entry["op"])
+        fields = dict(entry.get("fields", {}))
+        slot = entry.get("slot")
+        if slot is not None:
+            slot = {key: int(value, 0) if isinstance(value, str) else value for key, value in slot.items()}
+        p.op(opc, slot=slot, note=entry.get("note", entry["op"]), **fields)
+    out = DATA_BASE + 0x100_0000
+    for number, (base, words) in enumerate(case.get("store", [])):
+        _store_words(setup, p, base, words, out + 0x1_0000 * number, f"result {base:#x}")
+    p.fence(end=1)
+    setup.place()
+
+
+DIRECTED["op_list"] = op_list
+DIRECTED["sh_near_zero"] = shdirected.sh_near_zero
+DIRECTED["sparse_tile"] = sparsecases.sparse_tile
+DIRECTED["mx_conv"] = mxcases.mx_conv
+DIRECTED["mx_gemm"] = mxcases.mx_gemm
+DIRECTED["mx_attention"] = mxcases.mx_attention
+
+
+def _case_errors(setup, case):
+    for start, length, direction, resp in case.get("errors", []):
+        start = int(start, 0) if isinstance(start, str) else start
+        setup.memory.errors.append((start, start + length, direction, resp))
+
+
+# MEASUREMENT PROGRAMS
+
+def mx_stream(setup, case):
+    """3x3 FP16 convolution, 128 to 128 channels, over a 32x32 output tile. The
+    weights are loaded once and the input rows stream through two rings of four
+    rows, so the loads for one band of two output rows run under the previous
+    band's CONV. No weight ring is used."""
+    rng = setup.rng
+    p = setup.program
+    side, slices, band = 32, 4, 2
+    ring_rows = 4
+    row_words = side * slices
+    row_bytes = 64 * row_words
+    weight_words = 9 * slices * 32 * slices
+    rings = (weight_words, weight_words + ring_rows * row_words)
+    outputs = (rings[1] + ring_rows * row_words, rings[1] + ring_rows * row_words + band * row_words)
+    assert outputs[1] + band * row_words <= isa.SPM_WORDS
+
+    source = INPUT_BASE
+    features = rng.normal(0, 1, (side, side, 32 * slices)).astype(np.float16)
+    setup.memory.write(source, features.tobytes(), track=False)
+    setup.region(source, features.nbytes, "input map")
+    weights = rng.normal(0, 1 / np.sqrt(9 * 32 * slices), 32 * weight_words).astype(np.float16)
+    setup.memory.write(WEIGHT_BASE, weights.tobytes(), track=False)
+    setup.region(WEIGHT_BASE, weights.nbytes, "weights")
+    out = OUTPUT_BASE
+    setup.region(out, side * row_bytes, "output map")
+
+    # weights in pieces of at most 256 rows of 1 KB
+    rows = weight_words // 16
+    for first in range(0, rows, 144):
+        count = min(144, rows - first)
+        load(p, 16 * first, 16 * count, WEIGHT_BASE + 1024 * first, 1024 * count, 1024, count,
+             dy=16, sx=1, sy=16, stream=0)
+
+    def load_band(number):
+        ring = rings[number % 2]
+        wanted = range(max(0, band * number - 1), min(side, band * number + band + 1))
+        runs = []
+        for y in wanted:
+            if runs and y % ring_rows != 0:
+                runs[-1].append(y)
+            else:
+                runs.append([y])
+        for run in runs:
+            load(p, ring + (run[0] % ring_rows) * row_words, len(run) * row_words,
+                 source + run[0] * row_bytes, len(run) * row_bytes, row_bytes, len(run),
+                 dy=row_words, sx=1, sy=row_words, stream=2 + number % 2)
+
+    bands = side // band
+    load_band(0)
+    load_band(1)
+    for number in range(bands):
+        ring, buffer = rings[number % 2], outputs[number % 2]
+        slot = dict(inw=side - 1, inh=side - 1, ox0=0, oy0=band * number, otw=side - 1, oth=band - 1)
+        p.op(isa.CONV, slot=slot, ra_base=ring, ra_len=ring_rows * row_words, rb_base=0,
+             rb_len=weight_words, w_base=buffer, w_len=band * row_words, ksize=3, pad=1,
+             cinw=slices - 1, coutw=slices - 1, ring=3, note=f"CONV band {number}")
+        store(p, buffer, band * row_words, out + band * number * row_bytes, band * row_bytes,
+              row_bytes, band, dy=row_words, sx=1, sy=row_words, stream=1)
+        if number + 2 < bands:
+            load_band(number + 2)
+    p.fence(end=1)
+    setup.place()
+
+
+def record_stream(setup, case):
+    """One tile of T = 32 on the Full path: 1,024 Gaussians in 16 EMITs from rows
+    loaded beforehand, so the record writes set the pace."""
+    r = setup.registers
+    side = 32
+    degree = case.get("sh_degree", 3)
+    r.set("MAP_SIZE", (side << 16) | side)
+    r.set("TILE", 5)
+    r.set("SH_DEGREE", degree)
+    r.set("REF_INV_FX", float(np.float32(1 / 40.0)))
+    r.set("REF_INV_FY", float(np.float32(1 / 40.0)))
+    r.set("REF_CX", 16.0)
+    r.set("REF_CY", 16.0)
+    for i, value in enumerate(np.eye(3).reshape(-1)):
+        r.set(f"REF_ROT{i}", float(value))
+    pixels = side * side
+    lines = (1, 1, 2, 3)[degree]
+    rec_base = OUTPUT_BASE
+    tile_tab = rec_base + 64 * lines * pixels
+    pix_tab = tile_tab + 0x1000
+    for name, address in (("REC_BASE", rec_base), ("TILE_TAB_BASE", tile_tab), ("PIX_TAB_BASE", pix_tab)):
+        r.set(name + "_LO", address & 0xFFFFFFFF)
+        r.set(name + "_HI", address >> 32)
+
+    rng = setup.rng
+    rows = np.zeros((pixels, 64), dtype=np.float16)
+    rows[:, 0:4] = rng.normal(size=(pixels, 4)) + np.array([2.0, 0, 0, 0])
+    rows[:, 4:7] = rng.uniform(0.001, 0.5, (pixels, 3)) * rng.choice([-1, 1], (pixels, 3))
+    rows[:, 7] = rng.normal(0, 3, pixels)
+    rows[:, 8:56] = rng.normal(0, 1, (pixels, 48))
+    depths = rng.uniform(1.5, 3.5, pixels).astype(np.float32)
+    source = DATA_BASE
+    setup.memory.write(source, rows.tobytes(), track=False)
+    setup.memory.write(source + 0x10_0000, depths.tobytes(), track=False)
+    setup.region(source, rows.nbytes, "raw rows")
+    setup.region(source + 0x10_0000, depths.nbytes, "depths")
+    p = setup.program
+    raw_spm, depth_spm = 0x100, 0x1000
+    load(p, raw_spm, 2 * pixels, source, rows.nbytes, 1024, rows.nbytes // 1024, dy=16, sx=1, sy=16)
+    load(p, depth_spm, pixels // 16, source + 0x10_0000, depths.nbytes, depths.nbytes, stream=1)
+    p.op(isa.PATH_BEGIN, tx=0, ty=0)
+    slot = dict(dram_base=rec_base, dram_bytes=pix_tab + 4 * pixels - rec_base)
+    batches = pixels // 64
+    for batch in range(batches):
+        p.op(isa.PATH_EMIT, slot=slot, ra_base=depth_spm + 4 * batch, ra_len=4,
+             rb_base=raw_spm + 128 * batch, rb_len=128, npix=64, batch=batch,
+             last=int(batch == batches - 1), note=f"PATH.EMIT batch {batch}")
+    p.fence(end=1)
+    setup.region(rec_base, 64 * lines * pixels, "records")
+    setup.region(tile_tab, 8, "tile table")
+    setup.region(pix_tab, 4 * pixels, "pixel table")
+    setup.place()
+
+
+DIRECTED["mx_stream"] = mx_stream
+DIRECTED["record_stream"] = record_stream
+
+
+def smp_stream(setup, case):
+    """Cost volumes of several 8x8 pixel blocks back to back, with the cameras of
+    the scene generator, so the sampler runs with realistic tap reuse."""
+    rng = setup.rng
+    r = setup.registers
+    width, height, channels, views, hyps = (case[key] for key in ("width", "height", "channels", "views", "hyps"))
+    slices = channels // 32
+    r.set("VIEWS", views)
+    r.set("MAP_SIZE", (height << 16) | width)
+    r.set("CHANNELS", channels)
+    r.set("HYPS", hyps)
+    world = scene.Scene(rng, channels, case.get("scene", "planar"))
+    cameras = scene.make_cameras(rng, views, width, height)
+
+    class Views:
+        pass
+
+    shape = Views()
+    shape.views = views
+    _camera_registers(setup, shape, cameras, hyps, case.get("near", 1.2), case.get("far", 4.0))
+    qwl, qhl = ((width + 1) // 2 + 3) // 4, ((height + 1) // 2 + 1) // 2
+    vstr = 4 * slices * qwl * qhl
+    reference = None
+    for view, camera in enumerate(cameras):
+        features, depth = world.features(camera, rng)
+        if view == 0:
+            reference = features
+            continue
+        size = write_sampling_map(setup.memory, MAP_BASE + 512 * vstr * view, features)
+        setup.region(MAP_BASE + 512 * vstr * view, size, f"sampled map view {view}")
+
+    p = setup.program
+    slot = dict(dram_base=MAP_BASE, dram_bytes=512 * vstr * views, vstr=vstr)
+    blocks = case.get("blocks", [[8, 8], [16, 8], [8, 16], [16, 16]])
+    out_words = 64 * hyps // 16
+    for number, (x0, y0) in enumerate(blocks):
+        block = np.ascontiguousarray(reference[y0:y0 + 8, x0:x0 + 8]).reshape(-1)
+        _load_words(setup, p, 0x100 * number, 64 * slices, DATA_BASE + 0x10_0000 * number,
+                    f"reference block {number}", block)
+    for number, (x0, y0) in enumerate(blocks):
+        p.op(isa.BILINEAR, slot=slot, ra_base=0x100 * number, ra_len=64 * slices, rb_base=0xC00, rb_len=1024,
+             w_base=0x1000 + out_words * number, w_len=out_words, npix=64, mode=1, x0=x0, y0=y0, rw=7,
+             note=f"BILINEAR block {number}")
+    for number in range(len(blocks)):
+        _store_words(setup, p, 0x1000 + out_words * number, out_words, OUTPUT_BASE + 0x10_0000 * number,
+                     f"cost volume {number}")
+    p.fence(end=1)
+    setup.place()
+
+
+DIRECTED["smp_stream"] = smp_stream

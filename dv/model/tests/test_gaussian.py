@@ -13,16 +13,20 @@ def _f32(values):
     return [int(v) for v in fp.f32_bits(np.asarray(values, dtype=np.float32))]
 
 
-def _q44_matrix(r):
-    return np.array([[value / gaussian.Q_ONE for value in row] for row in r])
+def _fixed_matrix(r):
+    return np.array([[value / gaussian.ONE for value in row] for row in r])
 
 
 def test_rounding_helpers():
-    assert gaussian.rnd44(Fraction(1, 2 ** 45)) == 1
-    assert gaussian.rnd44(Fraction(-1, 2 ** 45)) == -1
-    assert gaussian.rnd44(100) == gaussian.Q_MAX
-    assert gaussian.rnd44_sqrt(1, 1, 4, False) == gaussian.Q_ONE // 2
-    assert gaussian.rnd44_sqrt(-1, 3, 1, True) == -round(np.sqrt(3) / 2 * 2 ** 44)
+    assert gaussian.rnd_fixed(Fraction(1, 2 ** 40), 39) == 1
+    assert gaussian.rnd_fixed(Fraction(-1, 2 ** 40), 39) == -1
+    assert gaussian.rnd_fixed(Fraction(3, 2 ** 39), 38) == 2
+    assert gaussian.rnd_fixed(100, 39) == (2 << 39) - 1
+    assert gaussian.rnd_fixed(-100, 37) == -(2 << 37)
+    assert gaussian.trunc_fixed((-1, -42), 41) == -1
+    assert gaussian.trunc_fixed((7, -42), 41) == 3
+    assert gaussian.rnd_sqrt(1, 1, 4, False) == gaussian.ONE // 2
+    assert gaussian.rnd_sqrt(-1, 3, 1, True) == -round(np.sqrt(3) / 2 * 2 ** 39)
     rng = np.random.default_rng(20)
     for _ in range(2000):
         number = int(rng.integers(-(1 << 53) + 1, 1 << 53))
@@ -48,7 +52,7 @@ def test_quaternion_against_scipy():
         assert not degenerate
         values = [float(np.uint16(v).view(np.float16)) for v in q]
         want = f64.quaternion_matrix(*values)
-        assert np.abs(_q44_matrix(b) - want).max() < 2 ** -40
+        assert np.abs(_fixed_matrix(b) - want).max() < 2 ** -39
 
 
 def test_degenerate_quaternion():
@@ -58,8 +62,11 @@ def test_degenerate_quaternion():
     assert gaussian.quaternion_rotation([0x7C00, 0, 0, 0], 0)[1]
     assert gaussian.quaternion_rotation([0x7E00, 0, 0, 0], 0)[1]
     assert not gaussian.quaternion_rotation([0x3C00, 0, 0, 0], 0x7FC00000)[1]
+    assert gaussian.quaternion_rotation(zero, 0x7FC00000)[1]
+    b, degenerate = gaussian.quaternion_rotation([0x0001, 0, 0, 0], 0)
+    assert not degenerate and b == gaussian.identity()
     b, degenerate = gaussian.quaternion_rotation(zero, 0)
-    assert b == [[gaussian.Q_ONE, 0, 0], [0, gaussian.Q_ONE, 0], [0, 0, gaussian.Q_ONE]]
+    assert b == gaussian.identity()
 
 
 def test_sh_rotation_within_four_ulp():
@@ -69,7 +76,7 @@ def test_sh_rotation_within_four_ulp():
         q = _f16(rng.normal(size=4))
         b, _ = gaussian.quaternion_rotation(q, 0x33800000)
         camera = _f32(f64.quaternion_matrix(*rng.normal(size=4)).reshape(-1))
-        r = gaussian.world_rotation(gaussian.camera_q44(camera), b)
+        r = gaussian.world_rotation(gaussian.camera_fixed(camera), b)
         scale = 10.0 ** rng.uniform(-4, 4.5, 48) if trial % 2 else rng.normal(size=48)
         coefficients = _f16(scale * rng.choice([-1, 1], 48))
         got = gaussian.rotate_sh(coefficients, r, 3)
@@ -89,7 +96,7 @@ def test_sh_rotation_within_four_ulp():
 def test_review_quaternion_case():
     q = _f16([1.312, -0.446, -1.087, 0.9707])
     b, _ = gaussian.quaternion_rotation(q, 0x33800000)
-    identity = [[gaussian.Q_ONE if i == j else 0 for j in range(3)] for i in range(3)]
+    identity = gaussian.identity()
     r = gaussian.world_rotation(identity, b)
     rng = np.random.default_rng(23)
     for _ in range(20):
@@ -132,10 +139,19 @@ def test_covariance_symmetric_and_close():
     for _ in range(30):
         q = _f16(rng.normal(size=4))
         b, _ = gaussian.quaternion_rotation(q, 0x33800000)
-        identity = [[gaussian.Q_ONE if i == j else 0 for j in range(3)] for i in range(3)]
+        identity = gaussian.identity()
         r = gaussian.world_rotation(identity, b)
         scales = _f16(rng.uniform(0.01, 2, 3))
         got = [float(np.uint32(v).view(np.float32)) for v in gaussian.covariance(r, scales)]
         values = [float(np.uint16(v).view(np.float16)) for v in q]
         want = f64.covariance(f64.quaternion_matrix(*values), [float(np.uint16(v).view(np.float16)) for v in scales])
         assert np.allclose(got, want, rtol=1e-6, atol=1e-7), (got, want)
+
+
+def test_recurrence_reference_matches_the_fit():
+    rng = np.random.default_rng(26)
+    for _ in range(30):
+        rotation = f64.quaternion_matrix(*rng.normal(size=4))
+        bands = f64.recurrence_bands(rotation, 3)
+        for band in (1, 2, 3):
+            assert np.abs(bands[band] - f64.sh_rotation(rotation, band)).max() < 1e-12

@@ -16,7 +16,8 @@ def test_field_tables_fit():
     for opc, fields in isa.SLOT_FIELDS.items():
         used = 0
         for name, lsb, width in fields:
-            assert lsb >= 72 and lsb + width <= 128, (opc, name)
+            # the attention fields of GEMM take the whole slot
+            assert lsb >= (0 if opc == isa.GEMM else 72) and lsb + width <= 128, (opc, name)
             mask = ((1 << width) - 1) << lsb
             assert not used & mask, (opc, name)
             used |= mask

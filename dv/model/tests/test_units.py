@@ -454,7 +454,9 @@ def test_tables_point_at_the_right_records():
     case = _case("e2e_t16_predicated")
     setup, initial, machine, touched, checked = mkcase.run_case(case)
     job = machine.job
+    assert machine.fault is None, (machine.fault, machine.fault_at)
     emitted = {index: (tile, x, y) for index, tile, x, y, *rest in machine.units["tile"].emitted}
+    representatives = {index: (tile, x, y) for index, tile, x, y, record in machine.units["tile"].representatives}
     side = 1 << job.log2t
     columns = (job.width + side - 1) // side
     from bwmodel import path
@@ -463,9 +465,15 @@ def test_tables_point_at_the_right_records():
             tile = path.Tile(job.width, job.height, side, tx, ty)
             first, count = np.frombuffer(machine.memory.read(job.tile_tab_base + 8 * tile.index, 8, track=False),
                                          dtype=np.uint32)
-            assert count == tile.w * tile.h
-            assert {emitted[i][0] for i in range(first, first + count)} == {tile.index}
+            sparse = first in representatives
+            assert count == (len(tile.probes) if sparse else tile.w * tile.h)
+            records = representatives if sparse else emitted
+            assert {records[i][0] for i in range(first, first + count)} == {tile.index}
             for x, y in tile.queue:
                 entry = int(np.frombuffer(machine.memory.read(job.pix_tab_base + 4 * tile.slot(x, y), 4,
                                                               track=False), dtype=np.uint32)[0])
-                assert emitted[entry] == (tile.index, x, y)
+                if sparse:
+                    assert first <= entry < first + count
+                    assert (x, y) not in tile.probes or records[entry] == (tile.index, x, y)
+                else:
+                    assert records[entry] == (tile.index, x, y)

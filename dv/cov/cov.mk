@@ -25,11 +25,12 @@ coverage-run-%: $(PY)
 
 # TOP-LEVEL TESTS WITH COVERAGE
 # Only the top-level build folder moves, so the generated cases under build/cases are shared.
+# The top level is built with Verilator here, because the team simulator counts no coverage.
 coverage-run-top: $(PY)
 	@rm -rf $(COV_BUILD)/dat/top && mkdir -p $(COV_BUILD)/dat/top $(COV_BUILD)/log
 	@echo "coverage: running $(COV_TOP_TESTS) with coverage, log in $(COV_BUILD)/log/top.log"
 	@status=""; for t in $(COV_TOP_TESTS); do \
-	  $(MAKE) --no-print-directory $$t TOP_BUILD=$(COV_BUILD)/top PY=$(PY) \
+	  $(MAKE) --no-print-directory $$t TOP_ENGINE=vl TOP_BUILD=$(COV_BUILD)/top PY=$(PY) \
 	    'VL_FLAGS=$(COV_VL_FLAGS)' 'VL_RUN_FLAGS=$(call cov_run_flags,top)' >> $(COV_BUILD)/log/top.log 2>&1; \
 	  line=$$(grep -E "^$$t: [0-9]+ passed, [0-9]+ failed" $(COV_BUILD)/log/top.log | tail -1); \
 	  status="$$status$${status:+; }$${line:-$$t did not finish}"; \

@@ -12,6 +12,7 @@ typedef struct {
 
 region_t regions[$];
 reg_write_t case_regs[$];
+bit after_fault = 0;
 string case_meta[string];
 
 function bit is_blank(string line);
@@ -155,9 +156,16 @@ function string region_of(logic [39:0] addr);
 endfunction
 
 // PROGRAM AND START
+longint start_cycle;
+int start_rd_beats;
+int start_wr_beats;
+
 task start_case(bit scribble);
   apb_write(REG_IRQ_ENABLE, 32'h3);
   foreach (case_regs[i]) apb_write(case_regs[i].offset, case_regs[i].value);
+  start_rd_beats = mem.rd_beats;
+  start_wr_beats = mem.wr_beats;
+  start_cycle = cycle;
   start_job();
 
   // Job registers rewritten while the job runs must not reach it.
@@ -257,36 +265,255 @@ task compare_case(string dir);
       fail($sformatf("%s/expect_regs.txt: bad line '%s'", dir, strip(lines[i])));
       continue;
     end
+    // FAULT_INDEX keeps the last fault's index through a clean job
+    if (after_fault && addr[11:0] == REG_FAULT_INDEX) continue;
     apb_read(addr[11:0], data);
     check_value(data, value, mask, $sformatf("register %03h after the job", addr[11:0]));
   end
 endtask
 
+// The beat counters must equal the beats seen on the ports. The busy counter is bounded by
+// the cycles from the START write to the interrupt, because neither edge is visible exactly.
+task check_port_counters(string what);
+  logic [31:0] data;
+  longint span = cycle - start_cycle;
+  apb_expect(REG_PERF_RD_BEATS, mem.rd_beats - start_rd_beats, '1, {what, ": read beat counter"});
+  apb_expect(REG_PERF_WR_BEATS, mem.wr_beats - start_wr_beats, '1, {what, ": write beat counter"});
+  apb_read(REG_PERF_BUSY, data);
+  check(longint'(data) <= span && span - longint'(data) <= 48,
+        $sformatf("%s: busy counter %0d for %0d cycles from START to the check", what, data, span));
+endtask
+
+// Job registers the first case wrote go back to their reset values, so the next case starts
+// from the state its expected results assume.
+task restore_job_registers(string dir);
+  string lines[$];
+  bit found;
+  logic [39:0] addr;
+  logic [31:0] value;
+  read_lines({dir, "/job_resets.txt"}, 1, lines, found);
+  foreach (lines[i]) begin
+    if ($sscanf(lines[i], "%h %h", addr, value) != 2)
+      fail($sformatf("%s/job_resets.txt: bad line '%s'", dir, strip(lines[i])));
+    else apb_write(addr[11:0], value);
+  end
+endtask
+
 task test_case();
-  bit ok;
   int scribble = 0;
+  string after_dir = "";
   void'($value$plusargs("scribble=%d", scribble));
+  void'($value$plusargs("after=%s", after_dir));
   if (case_dir == "") begin
     fail("no +case= directory given");
     return;
   end
   reset_release(4, 1);
-  load_case(case_dir, ok);
-  if (!ok) return;
-  start_case(scribble != 0);
-  finish_job(case_dir);
-  compare_case(case_dir);
-  if (dump_path != "") mem.dump_written(dump_path);
+  run_one_case(scribble != 0, after_dir);
 endtask
 
-// A reset while a write burst is cut and reads are outstanding, then the whole case again.
+// BATCH OF CASES
+// Each line of the +list file names a case folder, the stem of its output files and the
+// folder of the job that follows a fault (or -). A reset separates the cases, and each
+// case writes STEM.result, so a case that never ran has no result.
+task test_cases();
+  string list_path;
+  string lines[$];
+  bit found;
+  string dir;
+  string stem;
+  string after_dir;
+  int failures_before;
+  int protocol_before;
+  int fd;
+  if (!$value$plusargs("list=%s", list_path)) begin
+    fail("no +list= file given");
+    return;
+  end
+  read_lines(list_path, 1, lines, found);
+  in_batch = 1;
+  foreach (lines[i]) begin
+    if ($sscanf(lines[i], "%s %s %s", dir, stem, after_dir) != 3) begin
+      fail($sformatf("%s: bad line '%s'", list_path, strip(lines[i])));
+      continue;
+    end
+    if (i > 0) reset_assert();
+    $display("[%0d] case %s begins", cycle, dir);
+    reset_release(4, 1);
+    case_dir = dir;
+    dump_path = {stem, ".dump"};
+    mismatch_path = {stem, ".mismatch"};
+    failures_before = failures + apb.failures;
+    protocol_before = mem.protocol_errors;
+    job_lost = 0;
+    after_fault = 0;
+    run_one_case(0, after_dir == "-" ? "" : after_dir);
+    check(mem.protocol_errors == protocol_before,
+          $sformatf("%0d AXI protocol errors", mem.protocol_errors - protocol_before));
+    fd = $fopen({stem, ".result"}, "w");
+    $fdisplay(fd, "%s", (failures + apb.failures == failures_before) ? "pass" : "fail");
+    $fclose(fd);
+    $display("[%0d] case %s ends, %0d failed checks", cycle, dir,
+             failures + apb.failures - failures_before);
+  end
+  in_batch = 0;
+endtask
+
+// MEASUREMENTS
+// With +perf=1 every counter is printed after the job. With +perf=records the write rate is
+// also taken from the counters between the first record address and the end of the job.
+localparam string COUNTER_NAMES[14] = '{
+    "busy_cycles",
+    "retired",
+    "mx_active",
+    "smp_slices",
+    "gaussians",
+    "dc_lookups",
+    "dc_hits",
+    "axi_read_beats",
+    "axi_write_beats",
+    "stalls",
+    "tiles_l0",
+    "tiles_l1",
+    "tiles_full",
+    "records"
+};
+logic [31:0] phase_busy;
+logic [31:0] phase_beats;
+bit phase_seen;
+
+task print_counters();
+  logic [31:0] data;
+  foreach (COUNTER_NAMES[i]) begin
+    apb_read(REG_PERF_BUSY + 12'(4 * i), data);
+    $display("perf %s %0d", COUNTER_NAMES[i], data);
+  end
+endtask
+
+task watch_record_phase();
+  phase_seen = 0;
+  while (!ctl.irq && !record_address_seen()) @(posedge ctl.clk);
+  if (ctl.irq) return;
+  apb_read(REG_PERF_BUSY, phase_busy);
+  apb_read(REG_PERF_WR_BEATS, phase_beats);
+  phase_seen = 1;
+endtask
+
+task print_record_rate();
+  logic [31:0] busy;
+  logic [31:0] beats;
+  check(phase_seen, "record rate: no record write seen before the interrupt");
+  if (!phase_seen) return;
+  apb_read(REG_PERF_BUSY, busy);
+  apb_read(REG_PERF_WR_BEATS, beats);
+  $display("perf record_bytes %0d", 32 * (beats - phase_beats));
+  $display("perf record_cycles %0d", busy - phase_busy);
+endtask
+
+task run_one_case(bit scribble, string after_dir);
+  bit ok;
+  string perf = "";
+  void'($value$plusargs("perf=%s", perf));
+  load_case(case_dir, ok);
+  if (!ok) return;
+  start_case(scribble);
+  if (perf == "records") begin
+    fork
+      watch_record_phase();
+    join_none
+  end
+  finish_job(case_dir);
+  if (job_lost) return;
+  check_port_counters(case_dir);
+  if (perf != "") print_counters();
+  if (perf == "records") print_record_rate();
+  compare_case(case_dir);
+  if (dump_path != "") mem.dump_written(dump_path);
+
+  // A faulted job leaves its fault bit set until software clears it, and the next job must
+  // then pass without a reset.
+  if (after_dir != "") begin
+    check(ctl.irq === 1'b1, "interrupt not held after the job");
+    cycles(20);
+    compare_status(case_dir);
+    clear_status();
+    restore_job_registers(case_dir);
+    after_fault = 1;
+    load_case(after_dir, ok);
+    if (!ok) return;
+    start_case(0);
+    finish_job({after_dir, " after the first job"});
+    if (job_lost) return;
+    check_port_counters(after_dir);
+    compare_case(after_dir);
+  end
+endtask
+
+// STATUS, FAULT_INDEX and IRQ_STATUS again, to show the bits are sticky.
+task compare_status(string dir);
+  string lines[$];
+  bit found;
+  logic [39:0] addr;
+  logic [31:0] value;
+  logic [31:0] mask;
+  logic [31:0] data;
+  read_lines({dir, "/expect_regs.txt"}, 1, lines, found);
+  foreach (lines[i]) begin
+    if ($sscanf(lines[i], "%h %h %h", addr, value, mask) != 3) continue;
+    if (!(addr[11:0] inside {REG_STATUS, REG_FAULT_INDEX, REG_IRQ_STATUS})) continue;
+    apb_read(addr[11:0], data);
+    check_value(data, value, mask, $sformatf("register %03h 20 cycles after the check", addr[11:0]));
+  end
+endtask
+
+// RESET POINTS
+function bit in_region(logic [39:0] addr, string name);
+  foreach (regions[i]) begin
+    if (regions[i].name == name && addr >= regions[i].first && addr < regions[i].last) return 1;
+  end
+  return 0;
+endfunction
+
+function bit load_open();
+  foreach (mem.reads[i]) if (!in_region(mem.reads[i].addr, "ring")) return 1;
+  return 0;
+endfunction
+
+function bit record_burst_cut();
+  foreach (mem.aw_wait[i]) begin
+    if (mem.aw_wait[i].beats > 0 && in_region(mem.aw_wait[i].addr, "records")) return 1;
+  end
+  return 0;
+endfunction
+
+function bit record_address_seen();
+  foreach (mem.aw_wait[i]) if (in_region(mem.aw_wait[i].addr, "records")) return 1;
+  foreach (mem.responses[i]) if (in_region(mem.responses[i].addr, "records")) return 1;
+  return 0;
+endfunction
+
+// writes: a write burst cut with reads outstanding; load: a read outside the ring open;
+// records: a record burst cut; gaussians: a few cycles after the first record address, while
+// the rest of the batch is still in the Gaussian pipelines.
+function bit reset_point(string point);
+  case (point)
+    "load": return load_open();
+    "records": return record_burst_cut();
+    "gaussians": return record_address_seen();
+    default: return mem.write_data_pending() > 0 && mem.reads_open() > 0;
+  endcase
+endfunction
+
+// A reset at the chosen point of the case, then the whole case again.
 task reset_during_case(string dir);
   bit ok;
   int saved_stall = mem.stall_percent;
   int waited = 0;
-  bit cut = 0;
+  bit reached = 0;
   int dropped_reads;
   int dropped_writes;
+  string point = "writes";
+  void'($value$plusargs("reset_at=%s", point));
 
   load_case(dir, ok);
   if (!ok) return;
@@ -295,28 +522,35 @@ task reset_during_case(string dir);
   while (!ctl.irq && waited < job_timeout) begin
     @(posedge ctl.clk);
     waited++;
-    if (mem.write_data_pending() > 0 && mem.reads_open() > 0) begin
-      cut = 1;
+    if (reset_point(point)) begin
+      reached = 1;
       break;
     end
   end
   checks++;
-  if (!cut) begin
-    fail($sformatf("reset test: %s ended with no write burst cut", dir));
+  if (!reached) begin
+    fail($sformatf("reset test: %s ended before the reset point %s", dir, point));
     return;
   end
+  if (point == "gaussians") cycles(tb_random() % 16);
   dropped_reads  = mem.dropped_reads;
   dropped_writes = mem.dropped_writes;
   reset_assert();
   reset_release(3 + tb_random() % 10, 1);
-  check(
-      mem.cut_writes > 0 && mem.dropped_writes > dropped_writes &&
-            mem.dropped_reads > dropped_reads,
-      "reset test: the fabric saw nothing to drop");
+  case (point)
+    "load": check(mem.dropped_reads > dropped_reads, "reset test: the reset cut no load");
+    "records": check(mem.cut_writes > 0 && mem.dropped_writes > dropped_writes,
+                     "reset test: the reset cut no record burst");
+    "gaussians": check(ctl.irq === 1'b0, "reset test: irq after reset");
+    default:
+    check(mem.cut_writes > 0 && mem.dropped_writes > dropped_writes &&
+              mem.dropped_reads > dropped_reads, "reset test: the fabric saw nothing to drop");
+  endcase
   mem.stall_percent = saved_stall;
 
   load_case(dir, ok);
   start_case(0);
   finish_job({dir, " after reset"});
+  check_port_counters({dir, " after reset"});
   compare_case(dir);
 endtask

@@ -151,7 +151,11 @@ class bw_tb_env;
     apb_write(REG_CTRL, 32'h1);
   endtask
 
-  // Waits for irq, and ends the run when it does not come.
+  // Waits for irq, and ends the run when it does not come. In a batch of cases a missing
+  // interrupt fails only the running case, which the next reset abandons.
+  bit in_batch = 0;
+  bit job_lost = 0;
+
   task wait_irq(int timeout);
     int waited = 0;
     while (!ctl.irq && waited < timeout) begin
@@ -160,7 +164,8 @@ class bw_tb_env;
     end
     if (!ctl.irq) begin
       fail($sformatf("watchdog: no interrupt within %0d cycles", timeout));
-      finish_run();
+      if (in_batch) job_lost = 1;
+      else finish_run();
     end
   endtask
 
@@ -179,6 +184,7 @@ class bw_tb_env;
       "jobs":  test_jobs();
       "reset": test_reset();
       "case":  test_case();
+      "cases": test_cases();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_run();

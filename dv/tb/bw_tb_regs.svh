@@ -32,7 +32,10 @@ endfunction
 
 function void build_regmap();
   string fp_names[7] = '{"TAU_F", "TAU_D", "BETA_X", "BETA_F", "BETA_D", "EPSILON", "QUAT_THRESH"};
-  logic [31:0] fp_resets[7] = '{32'h3E4C_CCCD, 32'h3DCC_CCCD, 0, 0, 0, 0, 32'h3380_0000};
+  logic [31:0] fp_resets[7] = '{
+      32'h3E4C_CCCD, 32'h3DCC_CCCD, 32'h4000_0000, 32'h3F80_0000, 32'h3F80_0000, 32'h3580_0000,
+      32'h3380_0000
+  };
   string invd_names[4] = '{"INVD_BASE", "INVD_STEP", "INVD_SCALE", "INVD_OFFSET"};
   string base_names[3] = '{"REC_BASE", "TILE_TAB_BASE", "PIX_TAB_BASE"};
   string cam_names[4] = '{"REF_INV_FX", "REF_INV_FY", "REF_CX", "REF_CY"};

@@ -10,8 +10,10 @@ shift 6
 explain="${EXPLAIN:-}"
 run_flags="${RUN_FLAGS:-}"
 run_timeout="${RUN_TIMEOUT:-3600}"
+job_timeout="${JOB_TIMEOUT:-5000000}"
 parallel="${JOBS:-$(nproc)}"
 known_file="${KNOWN:-dv/top/known_failures.txt}"
+AFTER_CASE="${AFTER_CASE:-dma_roundtrip}"
 
 mkdir -p "$out_dir"
 
@@ -29,23 +31,51 @@ is_known() {
   [ -f "$known_file" ] && grep -q "^$1\b" "$known_file"
 }
 
-run_one() {
-  local case_name=$1 latency=$2 seed=$3
-  local dir="$cases_dir/$case_name"
-  local tag="lat${latency}_seed${seed}"
-  local stem="$out_dir/$case_name/$tag"
-  local build bin
-  build=$(sed -n 's/^build=//p' "$dir/meta.txt")
-  if [ "$build" = "default" ]; then bin=$default_bin; else bin=$minimal_bin; fi
-  rm -f "$stem.dump" "$stem.mismatch" "$stem.result"
-  # shellcheck disable=SC2046
-  if timeout "$run_timeout" "$bin" $run_flags "+verilator+seed+$seed" +test=case "+case=$dir" \
-    "+latency=$latency" "+seed=$seed" $(seed_flags "$seed") "+dump=$stem.dump" \
-    "+mismatch=$stem.mismatch" >"$stem.log" 2>&1 && grep -q "checks, 0 failed" "$stem.log"; then
-    echo pass >"$stem.result"
-  else
-    echo fail >"$stem.result"
-  fi
+# One simulation runs a list of cases at one latency and seed, because building the
+# testbench takes far longer than most cases. Its log is split into one log per case. When
+# the simulator stops inside a case, the cases from that one on run again in a new process,
+# and a case that stops it twice is failed and skipped.
+split_log() {
+  local log=$1 list=$2
+  local case_dir stem after
+  while read -r case_dir stem after; do
+    [ -f "$stem.result" ] || continue
+    [ -s "$stem.log" ] && continue
+    awk -v want="case $case_dir begins" '
+      index($0, "] case ") && index($0, " begins") { inside = index($0, want) > 0 }
+      inside' "$log" >"$stem.log"
+    if [ "$(cat "$stem.result")" = pass ] && grep -q -E "ERROR|%Error|Assertion" "$stem.log"; then
+      echo fail >"$stem.result"
+    fi
+  done <"$list"
+}
+
+run_batch() {
+  local bin=$1 latency=$2 seed=$3 list=$4
+  local attempt=0 pending="$list" log stopped="" first
+  while [ -s "$pending" ]; do
+    attempt=$((attempt + 1))
+    log="${list%.list}_$attempt.log"
+    # shellcheck disable=SC2046,SC2086
+    timeout "$run_timeout" "$bin" $run_flags "+verilator+seed+$seed" +test=cases "+list=$pending" \
+      "+latency=$latency" "+seed=$seed" $(seed_flags "$seed") "+job_timeout=$job_timeout" \
+      +max_cycles=4000000000 >"$log" 2>&1
+    split_log "$log" "$pending"
+    grep -v -F -f <(while read -r case_dir stem after; do [ -f "$stem.result" ] && echo "$stem "; done <"$pending") \
+      "$pending" >"${list%.list}.rest" || true
+    [ -s "${list%.list}.rest" ] || break
+    read -r first stem after <"${list%.list}.rest"
+    if [ "$first" = "$stopped" ]; then
+      echo fail >"$stem.result"
+      { echo "the simulator stopped twice in this case, see $log"; tail -5 "$log"; } >"$stem.log"
+      tail -n +2 "${list%.list}.rest" >"${list%.list}.next"
+    else
+      cp "${list%.list}.rest" "${list%.list}.next"
+    fi
+    stopped=$first
+    pending="${list%.list}.next.$attempt"
+    mv "${list%.list}.next" "$pending"
+  done
 }
 
 # CASE LIST
@@ -64,13 +94,39 @@ if [ ${#case_list[@]} -eq 0 ]; then
 fi
 
 # RUNS
-for case_name in "${case_list[@]}"; do
-  mkdir -p "$out_dir/$case_name"
-  [ -f "$cases_dir/$case_name/meta.txt" ] || continue
-  for run in $runs; do
-    while [ "$(jobs -rp | wc -l)" -ge "$parallel" ]; do wait -n; done
-    run_one "$case_name" "${run%:*}" "${run#*:}" &
+batch_dir="$out_dir/batches"
+rm -rf "$batch_dir"
+mkdir -p "$batch_dir"
+for run in $runs; do
+  latency=${run%:*}
+  seed=${run#*:}
+  chunk=0
+  for case_name in "${case_list[@]}"; do
+    dir="$cases_dir/$case_name"
+    mkdir -p "$out_dir/$case_name"
+    [ -f "$dir/meta.txt" ] || continue
+    stem="$out_dir/$case_name/lat${latency}_seed${seed}"
+    rm -f "$stem.dump" "$stem.mismatch" "$stem.result" "$stem.log"
+    # the minimal binary is for cases that turn an option of the build off
+    build=$(sed -n 's/^build=//p' "$dir/meta.txt")
+    if echo "$build" | grep -q -E "(dcache|saes|sh23)=0"; then kind=minimal; else kind=default; fi
+    # a faulted job is followed by a clean one without a reset
+    after=-
+    if grep -q "^outcome=fault" "$dir/meta.txt"; then after="$cases_dir/$AFTER_CASE"; fi
+    echo "$dir $stem $after" >>"$batch_dir/${kind}_lat${latency}_seed${seed}_$((chunk % parallel)).list"
+    chunk=$((chunk + 1))
   done
+done
+for list in "$batch_dir"/*.list; do
+  [ -f "$list" ] || continue
+  list_name=$(basename "$list")
+  if [ "${list_name%%_*}" = default ]; then bin=$default_bin; else bin=$minimal_bin; fi
+  latency=${list_name#*_lat}
+  latency=${latency%%_*}
+  seed=${list_name#*_seed}
+  seed=${seed%%_*}
+  while [ "$(jobs -rp | wc -l)" -ge "$parallel" ]; do wait -n; done
+  run_batch "$bin" "$latency" "$seed" "$list" &
 done
 wait
 

@@ -3,7 +3,10 @@ TOP_TB := dv/tb/bw_tb_if.sv dv/tb/bw_tb_pkg.sv dv/tb/bw_tb_axi_mem.sv dv/tb/bw_t
 TOP_SVA := $(wildcard dv/sva/*.sv)
 TOP_DEPS := $(TOP_TB) $(wildcard dv/tb/*.svh) $(TOP_SVA) rtl/bw_default.f rtl/bw_minimal.f \
   $(wildcard rtl/*/*.v rtl/*/*.f rtl/include/*.vh)
-TOP_VL := verilator $(VL_FLAGS) -j 2 -Wno-lint -Wno-style --timescale 1ns/1ps -Idv/tb --top-module bw_tb
+# The top level is compiled without optimisation, because its generated C++ (about 150 MB at
+# the layout size) takes hours to optimise on two cores.
+TOP_VL := verilator $(VL_FLAGS) -j 2 -Wno-lint -Wno-style --timescale 1ns/1ps -Idv/tb --top-module bw_tb \
+  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 # The regression runs at the layout size, whose results must equal the full size's.
 TOP_SIZE := -GMX_DIM=8 -GGGU_PIPES=8
@@ -16,16 +19,24 @@ TOP_FULL := $(TOP_BUILD)/$(TOP_ENGINE)_full/bw_tb
 TOP_SIM_SRC := -Irtl/include -Idv/tb
 
 TOP_KNOWN := dv/top/known_failures.txt
+TOP_ERROR_CASES := illegal_conv illegal_gemm illegal_norm illegal_activation illegal_reduce \
+  illegal_bilinear illegal_dma_load illegal_dma_store illegal_path_begin illegal_path_gather \
+  illegal_path_decide illegal_path_emit gemm_range activation_range emit_range two_faults_one_op \
+  faults_adjacent_ops faults_adjacent_range_first fetch_slverr_decoded fill_slverr fill_decerr \
+  minimal_rejects_sh3
 TOP_SHORT_CASES := fence_only ring_wrap dma_roundtrip store_then_load illegal_opcode bad_params \
   bad_params_lag lag_violation fetch_error_decoded fetch_error_after_end dma_read_decerr \
   dma_read_slverr dma_write_decerr dma_write_slverr dma_range_fault dma_spm_range_fault \
   bilinear_range quat_zero quat_zero_thresh0 quat_nan emit_write_error hazard_mix_1 compute_mix \
   decide_paths decide_paths_minimal gaussian_directed minimal_rejects_sh2 e2e_small \
-  e2e_small_minimal
+  $(TOP_ERROR_CASES) emit_write_decerr grid_small_k24 grid_minimal_sh0
 TOP_SHORT_RUNS := 60:2 400:3
+# The measurement cases run in their own targets.
+TOP_SWEEP_CASES = $(filter-out perf_%,$(CASE_NAMES))
 TOP_SWEEP_RUNS := $(foreach latency,60 200 400,$(foreach seed,1 2 3,$(latency):$(seed)))
 TOP_CASES ?=
 TOP_RESET_CASE := dma_roundtrip
+TOP_RECORD_CASE := gaussian_directed
 TOP_SHADOW_CASE := decide_paths
 TOP_FULL_CASE := e2e_small
 TOP_EXPLAIN := env PYTHONPATH=dv/model $(abspath $(PY)) -m bwmodel.explain
@@ -33,6 +44,7 @@ TOP_EXPLAIN := env PYTHONPATH=dv/model $(abspath $(PY)) -m bwmodel.explain
 TOP_TESTS += test-top-regs test-top-jobs test-top-reset test-top-cases
 
 .PHONY: test-top-regs test-top-jobs test-top-reset test-top-cases test-top-sweep test-top-full
+.PHONY: perf-mx-top perf-smp-top perf-records-top
 
 ifeq ($(TOP_ENGINE),vl)
 $(TOP_DEFAULT): $(TOP_DEPS)
@@ -98,6 +110,12 @@ test-top-reset: $(TOP_DEFAULT) cases
 	run reset_fetch $(TOP_DEFAULT) $(VL_RUN_FLAGS) +verilator+seed+1 +test=reset +seed=1 +latency=400; \
 	run reset_writes $(TOP_DEFAULT) $(VL_RUN_FLAGS) +verilator+seed+2 +test=reset +seed=2 \
 	  +rd_latency=200 +wr_latency=400 +case=$(BUILD)/cases/$(TOP_RESET_CASE); \
+	run reset_load $(TOP_DEFAULT) $(VL_RUN_FLAGS) +verilator+seed+3 +test=reset +seed=3 +latency=200 \
+	  +reset_at=load +case=$(BUILD)/cases/$(TOP_RESET_CASE); \
+	run reset_records $(TOP_DEFAULT) $(VL_RUN_FLAGS) +verilator+seed+4 +test=reset +seed=4 +latency=60 \
+	  +reset_at=records +case=$(BUILD)/cases/$(TOP_RECORD_CASE); \
+	run reset_gaussians $(TOP_DEFAULT) $(VL_RUN_FLAGS) +verilator+seed+5 +test=reset +seed=5 +latency=60 \
+	  +reset_at=gaussians +case=$(BUILD)/cases/$(TOP_RECORD_CASE); \
 	summary test-top-reset
 
 TOP_CASE_RUN = EXPLAIN="$(TOP_EXPLAIN)" RUN_FLAGS="$(VL_RUN_FLAGS)" KNOWN=$(TOP_KNOWN) \
@@ -107,10 +125,34 @@ test-top-cases: $(TOP_DEFAULT) $(TOP_MINIMAL) cases
 	@$(TOP_CASE_RUN) test-top-cases $(TOP_DEFAULT) $(TOP_MINIMAL) $(BUILD)/cases \
 	  $(TOP_BUILD)/cases "$(TOP_SHORT_RUNS)" $(or $(TOP_CASES),$(TOP_SHORT_CASES))
 
+# Every case at three latencies and three backpressure patterns, outside CI. The grid check
+# fails when a value of a run-time parameter has no encoder case.
 test-top-sweep: $(TOP_DEFAULT) $(TOP_MINIMAL) cases
-	@$(TOP_CASE_RUN) test-top-sweep $(TOP_DEFAULT) $(TOP_MINIMAL) $(BUILD)/cases \
-	  $(TOP_BUILD)/sweep "$(TOP_SWEEP_RUNS)" $(TOP_CASES)
+	@python3 dv/tb/grid_check.py dv/tests/cases
+	@JOB_TIMEOUT=100000000 RUN_TIMEOUT=86400 $(TOP_CASE_RUN) test-top-sweep $(TOP_DEFAULT) $(TOP_MINIMAL) $(BUILD)/cases \
+	  $(TOP_BUILD)/sweep "$(TOP_SWEEP_RUNS)" $(or $(TOP_CASES),$(TOP_SWEEP_CASES))
 
 test-top-full: $(TOP_FULL) cases
 	@$(TOP_CASE_RUN) test-top-full $(TOP_FULL) $(TOP_FULL) $(BUILD)/cases $(TOP_BUILD)/full \
 	  200:2 $(TOP_FULL_CASE)
+
+# MEASUREMENTS THROUGH THE TOP LEVEL (outside CI)
+# Full size, no backpressure, figures from the counters read over APB after the job.
+TOP_PERF_BIN ?= $(TOP_FULL)
+TOP_PERF = dv/tb/perf.sh
+top_perf_run = $(TOP_PERF_BIN) $(VL_RUN_FLAGS) +verilator+seed+1 +test=case +seed=1 +stall=0 \
+  +case=$(BUILD)/cases/$(1) +latency=$(2) +perf=$(3)
+
+perf-mx-top: $(TOP_PERF_BIN) cases
+	@$(TOP_PERF) perf-mx-top $(TOP_BUILD)/perf/mx_200.log mx_active busy_cycles 0.90 \
+	  $(call top_perf_run,perf_mx,200,1)
+
+perf-smp-top: $(TOP_PERF_BIN) cases
+	@$(TOP_PERF) perf-smp-top $(TOP_BUILD)/perf/smp_200.log smp_slices busy_cycles 0.90 \
+	  $(call top_perf_run,perf_smp,200,1)
+
+perf-records-top: $(TOP_PERF_BIN) cases
+	@status=0; for latency in 60 200 400; do \
+	  $(TOP_PERF) perf-records-top $(TOP_BUILD)/perf/records_$$latency.log record_bytes record_cycles \
+	    bound:$$latency $(call top_perf_run,perf_records,$$latency,records) || status=1; \
+	done; exit $$status

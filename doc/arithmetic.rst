@@ -77,6 +77,33 @@ product followed by a rounded sum.
 In the comparison, -0 and +0 are equal, and ``lt`` and ``eq`` are both low when
 either operand is a NaN, which raises ``unord``.
 
+Attention scale
+---------------
+
+The scores GEMM of the MAC array multiplies each FP32 score by
+``sigma_d = RN32(1/sqrt(d))``, where d is the head dimension (a multiple of 32
+from 32 to 512 in FP16, of 64 up to 1,024 in INT8). The constant is one
+rounded FP32 value, and the drain applies it with a single FP32 multiply.
+None of these d puts 1/sqrt(d) near a rounding tie, so
+``np.float32(1 / np.sqrt(np.float64(d)))`` gives the same bits. The values
+for the usual head dimensions are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - d
+     - ``sigma_d``
+   * - 32
+     - 0x3E3504F3
+   * - 64
+     - 0x3E000000
+   * - 96
+     - 0x3DD105EC
+   * - 128
+     - 0x3DB504F3
+   * - 256
+     - 0x3D800000
+
 Rounding an exact value
 -----------------------
 
@@ -245,6 +272,125 @@ Here -x flips the sign bit (also of a NaN, which is harmless), add and mul are
 the RNE operators and 1.0 is 0x3F800000. GELU uses the sigmoid approximation
 x·σ(1.702x) rather than the error-function form.
 
+Tile sparsification
+-------------------
+
+The L0 and L1 paths of the tile scheduler are compositions of the library
+operators, and the order below is part of the specification. We write
+``add``, ``mul``, ``exp`` and ``recip`` for the FP32 operators, ``neg(a)``
+for a with its sign flipped and ``abs(a)`` for a with its sign cleared.
+``lt`` is the IEEE comparison, so a NaN never compares less. FP16 values are
+widened exactly before use. Probes are numbered p = 0 to |P| - 1 in probe
+order, and "in probe order" means a sum that starts with the term of probe 0
+and adds the others one at a time.
+
+Tile constants
+^^^^^^^^^^^^^^
+
+The statistics word read by DECIDE gives the feature variance V (lane 0),
+the mean depth m_d (lane 1) and the depth deviation s_d (lane 2). The
+registers give ``BETA_X``, ``BETA_F``, ``BETA_D`` and ``EPSILON``. Probe p has
+the depth d_p that its conversion used and the record of its conversion,
+with position P_p, covariance upper triangle Sigma_p, opacity o_p and SH
+coefficients h_p.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constant
+     - Value
+   * - spatial scale
+     - k_x = recip(mul(BETA_X, BETA_X))
+   * - feature scale
+     - k_f = recip(mul(BETA_F, BETA_F))
+   * - depth scale (L1)
+     - g = recip(add(mul(BETA_D, s_d), EPSILON))
+   * - probe offset (L1)
+     - u_p = mul(abs(add(d_p, neg(m_d))), g)
+
+On L0 there is no probe offset.
+
+Soft assignment
+^^^^^^^^^^^^^^^
+
+For an absorbed pixel i at (x_i, y_i) with features f_i, and probe p at
+(x_p, y_p) with features f_p:
+
+#. n(i, p) = (x_i - x_p)^2 + (y_i - y_p)^2, an integer below 2^11 and exact
+   in FP32.
+#. D(i, p), the squared feature distance below.
+#. e(i, p) = add(mul(mul(V, n), k_x), mul(D, k_f)).
+#. z(i, p) = add(e(i, p), u_p) on L1, and e(i, p) on L0.
+#. z_min is the running minimum of z over the probes in probe order. It
+   starts at z(i, 0) and is replaced by z(i, p) when lt(z(i, p), z_min).
+#. k(i, p) = exp(neg(add(z(i, p), neg(z_min)))).
+#. K is the sum of k(i, p) in probe order, and c = recip(K).
+#. r(i, p) = mul(k(i, p), c).
+
+The kernel of the reference paper, with the depth reliability factor
+omega_p = exp(-u_p) on L1, is exp(-z) normalised over the probes. We
+subtract z_min first so that the nearest probe has k = 1 and K never
+underflows to zero, which would give NaN weights on a textured tile.
+
+The squared feature distance uses the scheduler's own lanes. Channel
+32 s + l is lane l of slice s:
+
+#. q_l = mul(t, t) with t = add(f_i, neg(f_p)) for the channel;
+#. T_s is the tree of the 32 values q_l, five levels that each halve the
+   lanes with b_j = add(a_2j, a_2j+1);
+#. D starts at T_0 and adds T_s for s = 1 to S - 1 in order.
+
+The winner of pixel i starts at probe 0 and moves to probe p when
+lt(r(i, winner), r(i, p)), so a tie stays with the lowest probe.
+
+Position of an absorbed pixel
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The interpolated depth d_i starts at mul(r(i, 0), d_0) and adds
+mul(r(i, p), d_p) in probe order. The position X_i is the Gaussian
+conversion's position of pixel (x_i, y_i) at depth d_i, with the same
+extended-format steps, the same single rounding and the same NaN rule.
+
+Moments and mixing matrix
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Each probe holds a weight sum W_p, a first moment M_p (three values), a
+second moment Q_p (upper triangle 00, 01, 02, 11, 12, 22) and the row p of
+the mixing matrix N (N_pq for q >= p, and N_pq = N_qp). At batch 0 W_p is
+1.0 and the others are +0. Every absorbed pixel, in queue order across the
+batches, updates every probe:
+
+#. delta_k = add(X_i,k, neg(P_p,k)) for k = 0, 1, 2;
+#. W_p = add(W_p, r(i, p));
+#. t_k = mul(r(i, p), delta_k);
+#. M_p,k = add(M_p,k, t_k);
+#. Q_p,jk = add(Q_p,jk, mul(t_j, delta_k)) for the six entries;
+#. N_pq = add(N_pq, mul(r(i, p), r(i, q))) for every q >= p.
+
+The 1.0 in W_p is the probe's own pixel, which sits at its own position and
+belongs to no other probe.
+
+Representatives
+^^^^^^^^^^^^^^^
+
+The representative of probe p is computed after the tile's last pixel:
+
+#. c_p = recip(W_p) and m_k = mul(M_p,k, c_p);
+#. position k is add(P_p,k, m_k);
+#. covariance jk is add(Sigma_p,jk, add(mul(Q_p,jk, c_p),
+   neg(mul(m_j, m_k)))) for the six entries, so the lower triangle is the
+   mirror and the matrix stays exactly symmetric;
+#. every attribute a (the opacity and each of the 48 SH coefficients) starts
+   at A = a_p, adds mul(N_pq, a_q) for q in probe order, and ends as
+   A = mul(A, c_p);
+#. the opacity is 1.0 when lt(1.0, A), +0 when lt(A, +0) and A otherwise;
+#. each SH coefficient is A rounded once to FP16.
+
+This is the moment match of the probe Gaussian (weight 1) and the absorbed
+pixels (weight r(i, p), each carrying the probe covariance), and the
+attribute average is the r-weighted mean of the absorbed pixels' attributes
+interpolated from the probes, collected through N.
+
 Special cases
 -------------
 
@@ -321,6 +467,68 @@ against float64 on random and directed operands:
 For subnormal results the ulp is 2\ :sup:`-149`. The largest errors found are
 0.64 ulp for recip and 0.82 ulp for rsqrt, both over every significand, and
 0.58 ulp for exp over 16 million random operands.
+
+Rotated SH coefficients
+-----------------------
+
+The Gaussian conversion rotates SH bands 1 to 3 with fixed-point Wigner-D
+matrices built from R (Gaussian conversion, "Quaternion and rotation" and
+"Spherical harmonics"). The widths are set by the worst-case error that each
+stage carries into the next, not by one rounding per entry. We write h_k =
+2^-(k+1) for half a step of Qk and measure every error against the exact
+product of the FP32 view rotation, as given, and the normalised rotation of
+the FP16 quaternion. The view rotation is not made orthogonal first. An FP32
+rotation can be about 2^-24 from orthogonal, and against the nearest true
+rotation the results near zero differ by far more than the bound below once
+the coefficients pass about 2^8.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Error bound per entry
+     - With f = 36, in units of 2^-f
+   * - B
+     - h_39 + 2^-43 (the Newton step and the truncations)
+     - 0.07
+   * - G
+     - h_39
+     - 0.06
+   * - R = D^1
+     - e_1 = sqrt(3) (e_B + e_G) + h_39
+     - 0.29
+   * - D^2
+     - e_2 = 2.31 (2 e_1) + 6 h_39 + 3 2^-41 + h_38
+     - 1.94
+   * - D^3
+     - e_3 = 3 (e_2 + e_1) + 8 h_39 + 3 2^-41 + h_37
+     - 7.56
+
+The factors come from the recurrence. Every entry of R and D^(l-1) is at most
+1 in magnitude, and 2.31 (band 2) and 3 (band 3) are the largest sums over an
+entry of |K| times the number of products behind it. A row of G and a column
+of B have norms of 1, so each sum is bounded by sqrt(3). The constants K (6
+and 8 products at most) and the truncation of U, V' and W' add the middle
+terms.
+
+A rotated coefficient of band l sums 2l + 1 products of D^l with FP16
+coefficients of magnitude at most M, exactly, and rounds once. Its error is
+therefore at most
+
+  0.5 ulp + (2l + 1) e_l M
+
+and the ulp is smallest (2^-24) for results below 2^-14. In FP16 ulp of such a
+result the bound is 0.5 + 0.0129 M for band 3, 0.5 + 0.0024 M for band 2 and
+0.5 + 0.0002 M for band 1. At M = 2^8 that is 3.81, 1.11 and 0.55 ulp, which
+holds the 4 ulp target. Band 3 stays within 4 ulp up to M = 271, and at the
+FP16 maximum (65,504) the bound is about 850 ulp for results near zero. A
+result of magnitude 2^k (k >= -14) has an ulp of 2^(k-10), so the second term
+shrinks by 2^(k+14). f = 35 gives 7.0 ulp for band 3 at M = 2^8, so f = 36 is
+the smallest width that the bound supports.
+
+The bound is a worst case with every error aligned. The Gaussian unit test
+(``make test-ggu``) measures the error against float64, with directed results
+near zero at each band.
 
 Hardware notes
 --------------

@@ -266,8 +266,30 @@ rewritten for the next job while one runs.
      - 0
      - FP32 sampling transform from the reference view to view v, v = 0 to 3
 
-The FP32 registers reset to zero except ``TAU_F`` (0x3E4CCCCD, 0.2),
-``TAU_D`` (0x3DCCCCCD, 0.1) and ``QUAT_THRESH`` (0x33800000, 2^-24).
+The FP32 registers reset to zero except these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Reset value
+   * - ``TAU_F``
+     - 0x3E4CCCCD (0.2)
+   * - ``TAU_D``
+     - 0x3DCCCCCD (0.1)
+   * - ``BETA_X``
+     - 0x40000000 (2.0)
+   * - ``BETA_F``
+     - 0x3F800000 (1.0)
+   * - ``BETA_D``
+     - 0x3F800000 (1.0)
+   * - ``EPSILON``
+     - 0x35800000 (2^-20)
+   * - ``QUAT_THRESH``
+     - 0x33800000 (2^-24)
+
+The bandwidths and ``EPSILON`` have nonzero reset values because a zero
+bandwidth makes every L0 and L1 weight NaN.
 
 A job whose shadowed parameters are outside the listed ranges faults with an
 illegal instruction at the ring index of ``RING_HEAD`` before fetching anything.

@@ -9,6 +9,5 @@
 -f rtl/smp/smp.f
 -f rtl/dcache/dcache.f
 -f rtl/tile/tile.f
--f rtl/ggu/ggu.f
 -f rtl/wr/wr.f
 rtl/top/bw_top.v

@@ -7,7 +7,9 @@ from the feature rows in the scratchpad into queue order. PATH.DECIDE picks the
 tile path from the probe statistics, and PATH.EMIT converts one batch of
 Gaussians and hands the records to the writer. The tile state set by BEGIN
 holds until the next BEGIN, so GATHER, DECIDE and EMIT always refer to the
-most recent tile. The method follows "SCARF: A Scene-Adaptive Accelerator for
+most recent tile. A nonzero reserved field of any of the four is an illegal
+instruction, also when the operation is skipped, and the operation does
+nothing else. The method follows "SCARF: A Scene-Adaptive Accelerator for
 Generalizable 3D Gaussian Splatting Encoders" (section "Stage 3: SAES Adaptive
 Materialization").
 
@@ -193,8 +195,9 @@ The path is
 Both are IEEE FP32 comparisons, so a value equal to its threshold fails and a
 NaN on either side fails. A build without sparsification always yields Full.
 The path is driven to the command processor once DECIDE retires and stays
-until the next BEGIN or DECIDE. ``RA_LEN`` must be at least 1. The
-instruction has no class-specific fields (bits 127:102 are reserved).
+until the next BEGIN or DECIDE. The instruction has no class-specific fields
+(bits 127:102 are reserved), and a DECIDE with ``RA_LEN`` of zero is an
+illegal instruction.
 
 PATH.EMIT
 ^^^^^^^^^
@@ -250,8 +253,81 @@ example a range violation on one pixel and an SLVERR on a later write.
 L0 and L1 paths
 ^^^^^^^^^^^^^^^
 
-DECIDE computes L0 and L1 as above, and operations predicated on the path
-follow it. The representative and lightweight emission (soft assignment,
-depth reliability, moment matching and alias entries) is not built yet. In
-this release an EMIT converts every row of its batch as on the Full path,
-whatever the decided path.
+On an L0 or L1 tile the probes are converted as on the Full path, but their
+records stay in the tile scheduler. Every other pixel of the tile is absorbed
+into the probes by soft assignment and gets no record of its own. After the
+tile's last batch we write one representative per probe, built by moment
+matching from the probe's record and the pixels it absorbed. The arithmetic
+is fixed bit for bit in the arithmetic specification (section "Tile
+sparsification"). The path is the one the tile's DECIDE drove, and DECIDE
+also keeps the three statistics (variance, mean depth and depth deviation)
+for the arithmetic.
+
+EMIT reads these ranges on an L0 or L1 tile:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Range
+     - Used for
+     - Contents
+   * - ``RA``
+     - probes only
+     - FP32 depth of pixel i, as on the Full path
+   * - ``RB``
+     - probes only
+     - raw attribute row of pixel i, as on the Full path
+   * - ``W``
+     - every pixel of the batch
+     - the batch as GATHER wrote it, slice s of pixel i at
+       W_BASE + 2 + i S + s
+
+``W`` is only read. Declaring the gathered batch as the write range makes the
+scoreboard order EMIT after the GATHER that fills it and keeps later
+operations off it until EMIT retires. A feature slice outside ``W`` is a
+range violation. An absorbed pixel with such a slice is skipped and gets no
+alias, and a probe slice outside ``W`` is taken as zero.
+
+Batch 0 is the probe batch. Its first |P| pixels are the probes, and their
+features, depths and records are held for the rest of the tile. The other
+pixels of batch 0 and every pixel of later batches are absorbed. Batch 0
+must be the tile's first EMIT on these paths. An L0 or L1 EMIT of a later
+batch before it, or a batch 0 with ``NPIX`` below |P|, is an illegal
+instruction. A probe whose depth or raw row is outside its range is a range
+violation, and its held record and depth are all zero.
+
+Each absorbed pixel is handled in queue order:
+
+#. Its feature slices are read from ``W`` and its squared feature distance
+   to every probe is formed on the scheduler's own 32-lane datapath.
+#. The weights r(i, p) follow, with the depth reliability factor on L1.
+#. The interpolated depth is back-projected to a world position through the
+   same extended-precision chain as the Gaussian unit, so an absorbed pixel
+   and a Full pixel at the same depth get the same position.
+#. The weights, moments and mixing matrix of every probe are accumulated.
+#. An ``ALIAS`` item goes to the writer with the pixel's slot in ``pix`` and
+   the winning probe in ``aux``. The winner is the probe of largest weight,
+   ties to the lowest probe.
+
+Probe pixels send no item during their batch. The tile's last EMIT sends,
+after its own aliases, one ``RECORD`` per probe in probe order with the
+probe's slot in ``pix``. Representative p is therefore record F + p of the
+tile, which is what the aliases name, and the tile table counts |P| records.
+The ``TILE_END`` and the flush follow as on the Full path.
+
+A tile whose pixels are all probes (a 2 x 2 border tile, for example)
+absorbs nothing, and each representative equals its probe record apart from
+the opacity clamp and a -0 that may become +0. A degenerate probe quaternion sets the quaternion
+fault on the probe batch's EMIT, and the probe's record, computed with the
+identity rotation, is held as any other.
+
+Invariants
+^^^^^^^^^^
+
+These hold on every L0 and L1 tile, and the testbench and the bound checker
+test both:
+
+* every pixel of the tile gets exactly one pixel-table entry, either its own
+  record (probes) or one alias (absorbed pixels);
+* the weights r(i, p) of every absorbed pixel, summed in FP64, are within
+  2^-10 of 1.

@@ -24,7 +24,12 @@ module bw_tile_chk (
     input wire [  1:0] wr_in_kind,
     input wire [ 16:0] wr_in_pix,
     input wire [ 31:0] wr_in_aux,
-    input wire [  2:0] inflight
+    input wire [  2:0] inflight,
+    input wire         sparse,
+    input wire         tile_begin,
+    input wire [  4:0] fault,
+    input wire [ 10:0] tile_area,
+    input wire [  3:0] probe_count
 );
 
   default clocking cb @(posedge clk);
@@ -54,8 +59,34 @@ module bw_tile_chk (
       wr_in_aux
   ))
   else $error("writer control beat withdrawn or changed");
-  assert property (gout_ready |-> wr_in_ready)
+  assert property (gout_ready && !sparse |-> wr_in_ready)
   else $error("result taken without the writer taking it");
+
+  // ONE ENTRY PER PIXEL
+  // Every pixel of a tile gets its own record or exactly one alias, unless a
+  // range violation dropped some of them.
+  reg [11:0] entries;
+  reg        dropped;
+  wire       entry = wr_in_valid && wr_in_ready && (wr_in_kind == 2'd0 || wr_in_kind == 2'd1);
+  wire       tile_end = wr_in_valid && wr_in_ready && (wr_in_kind == 2'd2);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entries <= 12'd0;
+      dropped <= 1'b0;
+    end else if (tile_begin || tile_end || abort) begin
+      entries <= 12'd0;
+      dropped <= 1'b0;
+    end else begin
+      entries <= entries + {11'd0, entry};
+      if (fault[1]) dropped <= 1'b1;  // range violation
+    end
+  end
+
+  assert property (tile_end && !dropped |-> entries == {1'b0, tile_area})
+  else $error("tile end after %0d pixel entries, want %0d", entries, tile_area);
+  assert property (wr_in_valid && wr_in_kind == 2'd1 |-> wr_in_aux < {28'd0, probe_count})
+  else $error("alias to a probe outside the probe set");
 
   // OPERATIONS
   assert property (op_ready |-> !abort)
@@ -94,5 +125,63 @@ bind bw_tile bw_tile_chk u_tile_chk (
     .wr_in_kind   (wr_in_kind),
     .wr_in_pix    (wr_in_pix),
     .wr_in_aux    (wr_in_aux),
-    .inflight     (inflight)
+    .inflight     (inflight),
+    .sparse       (emit_sparse),
+    .tile_begin   (queue_build),
+    .fault        (fault),
+    .tile_area    (tile_area),
+    .probe_count  (probe_count)
+);
+
+// Weights of every absorbed pixel, read out lane by lane for the winner.
+module bw_tile_saes_chk (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        scan,
+    input wire        scan_last,
+    input wire        scan_first,
+    input wire [31:0] weight
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  real sum;
+  real total;
+
+  function automatic real value_of(input [31:0] w);
+    real magnitude;
+    begin
+      if (w[30:23] == 8'd0) magnitude = w[22:0] * (2.0 ** -149);
+      else magnitude = (8388608.0 + w[22:0]) * (2.0 ** ($signed({1'b0, w[30:23]}) - 150));
+      value_of = w[31] ? -magnitude : magnitude;
+    end
+  endfunction
+  bit  finite;
+  bit  done;
+
+  always @(posedge clk) begin
+    done <= 1'b0;
+    if (scan) begin
+      total = (scan_first ? 0.0 : sum) + value_of(weight);
+      sum <= total;
+      if (scan_first) finite <= (weight[30:23] != 8'hFF);
+      else if (weight[30:23] == 8'hFF) finite <= 1'b0;
+      if (scan_last) done <= 1'b1;
+    end
+  end
+
+  assert property (done && finite |-> (sum - 1.0 <= 2.0 ** -10) && (1.0 - sum <= 2.0 ** -10))
+  else $error("weights sum to %f", sum);
+
+endmodule
+
+bind bw_tile_saes bw_tile_saes_chk u_saes_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .scan      (winner_scan),
+    .scan_last (winner_scan && last_lane),
+    .scan_first(winner_scan && lane == 4'd0),
+    .weight    (rd_value)
 );

@@ -140,6 +140,10 @@ module bw_reg #(
         9: job_reset = 32'd2;
         14: job_reset = 32'h3E4C_CCCD;
         15: job_reset = 32'h3DCC_CCCD;
+        16: job_reset = 32'h4000_0000;
+        17: job_reset = 32'h3F80_0000;
+        18: job_reset = 32'h3F80_0000;
+        19: job_reset = 32'h3580_0000;
         20: job_reset = 32'h3380_0000;
         default: job_reset = 32'd0;
       endcase

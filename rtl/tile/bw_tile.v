@@ -54,25 +54,35 @@ module bw_tile (
   `include "bw_defs.vh"
   `include "bw_job.vh"
 
-  localparam [3:0] ST_IDLE = 4'd0;
-  localparam [3:0] ST_BEGIN = 4'd1;
-  localparam [3:0] ST_GATHER = 4'd2;
-  localparam [3:0] ST_COORD = 4'd3;
-  localparam [3:0] ST_DRAIN = 4'd4;
-  localparam [3:0] ST_DECIDE = 4'd5;
-  localparam [3:0] ST_DECIDE_WAIT = 4'd6;
-  localparam [3:0] ST_EMIT = 4'd7;
-  localparam [3:0] ST_RESULTS = 4'd8;
-  localparam [3:0] ST_TILE_END = 4'd9;
-  localparam [3:0] ST_FLUSH = 4'd10;
-  localparam [3:0] ST_FLUSH_WAIT = 4'd11;
-  localparam [3:0] ST_RETIRE = 4'd12;
+  localparam [4:0] ST_IDLE = 5'd0;
+  localparam [4:0] ST_BEGIN = 5'd1;
+  localparam [4:0] ST_GATHER = 5'd2;
+  localparam [4:0] ST_COORD = 5'd3;
+  localparam [4:0] ST_DRAIN = 5'd4;
+  localparam [4:0] ST_DECIDE = 5'd5;
+  localparam [4:0] ST_DECIDE_WAIT = 5'd6;
+  localparam [4:0] ST_EMIT = 5'd7;
+  localparam [4:0] ST_RESULTS = 5'd8;
+  localparam [4:0] ST_TILE_END = 5'd9;
+  localparam [4:0] ST_FLUSH = 5'd10;
+  localparam [4:0] ST_FLUSH_WAIT = 5'd11;
+  localparam [4:0] ST_RETIRE = 5'd12;
+  localparam [4:0] ST_PROBE_FEAT = 5'd13;
+  localparam [4:0] ST_ABSORB = 5'd14;
+  localparam [4:0] ST_REPS = 5'd15;
+  localparam [4:0] ST_SETTLE = 5'd16;
 
   localparam [1:0] READ_GATHER = 2'd0;
   localparam [1:0] READ_STATS = 2'd1;
   localparam [1:0] READ_DEPTH = 2'd2;
+  localparam [1:0] READ_FEAT = 2'd3;  // destination bit 12 marks a probe slice
 
   localparam WRITE_W = 13 + 512;
+`ifdef BW_TILE_NO_SPARSE
+  localparam SPARSE_ON = 0;
+`else
+  localparam SPARSE_ON = (BW_HAS_SAES != 0);
+`endif
   localparam WRITE_DEPTH = 4;
 
   // JOB PARAMETERS
@@ -102,7 +112,7 @@ module bw_tile (
   wire         op_last = instr[BW_I_OPS+5];
 
   // TILE STATE
-  reg  [  3:0] state;
+  reg  [  4:0] state;
   reg  [  8:0] tile_x0;
   reg  [  8:0] tile_y0;
   reg  [  5:0] tile_w;
@@ -133,6 +143,7 @@ module bw_tile (
   wire [  4:0] pixel_y;
   wire         pixel_beyond;
   wire         queue_running;
+  wire [  3:0] probe_count;
 
   bw_tile_queue u_queue (
       .clk         (clk),
@@ -149,7 +160,8 @@ module bw_tile (
       .pixel_x     (pixel_x),
       .pixel_y     (pixel_y),
       .pixel_beyond(pixel_beyond),
-      .running     (queue_running)
+      .running     (queue_running),
+      .probe_count (probe_count)
   );
 
   wire starting = queue_start || !queue_running;
@@ -159,7 +171,9 @@ module bw_tile (
   reg [3:0] slice;
   reg begin_armed;
   reg [1023:0] coords;
-  wire pixels_left = (pixel < npix);
+  reg emit_sparse;  // L0 or L1 emission
+  wire [6:0] pixel_limit = (state == ST_EMIT && emit_sparse) ? {3'd0, probe_count} : npix;
+  wire pixels_left = (pixel < pixel_limit);
   wire [5:0] band_row = {1'b0, pixel_y} - {1'b0, op_row0};
   wire band_upper = (pixel_y >= op_row0);
   wire [15:0] band_need = ({10'd0, band_row} + 16'd1) * tile_w * slices;
@@ -289,16 +303,43 @@ module bw_tile (
   assign write_fire = spm_req_valid && spm_req_write && spm_req_ready;
 
   // READ REQUESTS
-  reg          depth_loaded;
-  reg          depth_pending;
-  reg  [  2:0] depth_word;
-  reg  [511:0] depths;
-  reg          stats_loaded;
-  reg  [ 31:0] stats_var;
-  reg  [ 31:0] stats_std;
-  wire [  2:0] want_word = pixel[6:4];
-  wire         depth_ok = ({10'd0, want_word} < ra_len);
-  wire         depth_ready = depth_loaded && (depth_word == want_word);
+  reg depth_loaded;
+  reg depth_pending;
+  reg [2:0] depth_word;
+  reg [511:0] depths;
+  reg stats_loaded;
+  reg [31:0] stats_var;
+  reg [31:0] stats_std;
+  reg [31:0] stats_mean;
+  wire [2:0] want_word = pixel[6:4];
+  wire depth_ok = ({10'd0, want_word} < ra_len);
+  wire depth_ready = depth_loaded && (depth_word == want_word);
+
+  // FEATURE READS OF L0 AND L1
+  wire         feat_return = spm_rsp_valid && tag_valid[BW_SPM_RD_LAT-1] && (tag_kind[BW_SPM_RD_LAT-1] == READ_FEAT);
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [12:0] feat_dest = tag_dest[BW_SPM_RD_LAT-1];  // bit 12 and the slot bits only
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [3:0] feat_probe;
+  reg [2:0] feat_slice;
+  reg [1:0] absorb_phase;
+  reg [3:0] feat_count;
+  wire saes_feat_free;
+  wire saes_pix_ready;
+  wire probe_feat_done = (feat_probe == probe_count);
+  wire [ 15:0] probe_feat_offset = 16'd2 + {12'd0, feat_probe} * {12'd0, slices} + {13'd0, feat_slice};
+  wire probe_feat_ok = (probe_feat_offset < {3'd0, w_len});
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [15:0] absorb_offset =  // below W_LEN whenever the pixel is taken
+  16'd2 + {9'd0, pixel} * {12'd0, slices} + {12'd0, slice};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [15:0] absorb_end = 16'd2 + ({9'd0, pixel} + 16'd1) * {12'd0, slices};
+  wire absorb_ok = (absorb_end <= {3'd0, w_len});
+  wire         absorb_step = (state == ST_ABSORB) && !starting && pixels_left && pixel_valid && !pixel_beyond &&
+      absorb_ok;
+  wire         absorb_drop = (state == ST_ABSORB) && !starting && pixels_left && pixel_valid &&
+      (pixel_beyond || !absorb_ok);
+  wire probe_zero = (state == ST_PROBE_FEAT) && !probe_feat_done && !probe_feat_ok && !feat_return;
 
   always @(*) begin
     read_want = 1'b0;
@@ -309,7 +350,7 @@ module bw_tile (
       ST_GATHER:
       read_want = !starting && pixels_left && pixel_valid && !pixel_beyond && in_band && gather_dest_ok;
       ST_DECIDE: begin
-        read_want = (ra_len != 13'd0);
+        read_want = 1'b1;
         read_kind = READ_STATS;
         read_addr = ra_base;
       end
@@ -317,6 +358,18 @@ module bw_tile (
         read_want = !starting && pixels_left && !depth_pending && !depth_ready && depth_ok;
         read_kind = READ_DEPTH;
         read_addr = ra_base + {10'd0, want_word};
+      end
+      ST_PROBE_FEAT: begin
+        read_want = !probe_feat_done && probe_feat_ok;
+        read_kind = READ_FEAT;
+        read_addr = w_base + probe_feat_offset[12:0];
+        read_dest = {6'b100000, feat_probe, feat_slice};
+      end
+      ST_ABSORB: begin
+        read_want = absorb_step && (absorb_phase == 2'd0) && saes_feat_free;
+        read_kind = READ_FEAT;
+        read_addr = w_base + absorb_offset[12:0];
+        read_dest = {10'd0, slice[2:0]};
       end
       default: ;
     endcase
@@ -347,8 +400,9 @@ module bw_tile (
   always @(posedge clk) begin
     if (depth_return) depths <= spm_rsp_data;
     if (stats_return) begin
-      stats_var <= spm_rsp_data[31:0];
-      stats_std <= spm_rsp_data[95:64];
+      stats_var  <= spm_rsp_data[31:0];
+      stats_mean <= spm_rsp_data[63:32];
+      stats_std  <= spm_rsp_data[95:64];
     end
   end
 
@@ -390,7 +444,93 @@ module bw_tile (
   wire gin_take = !gin_valid || gin_ready;
   wire record_phase = (state == ST_EMIT) || (state == ST_RESULTS);
 
-  assign gout_ready = record_phase && wr_in_ready;
+  // Probe results of an L0 or L1 tile stay here.
+  assign gout_ready = record_phase && (emit_sparse || wr_in_ready);
+
+  // SPARSIFICATION
+  reg [31:0] tile_var;
+  reg [31:0] tile_mean;
+  reg [31:0] tile_std;
+  reg tile_start;
+  reg probes_ready;
+  reg probes_held;
+  reg fin_start;
+  wire saes_alias_valid;
+  wire [16:0] saes_alias_pix;
+  wire [3:0] saes_alias_probe;
+  wire saes_rep_valid;
+  wire [1087:0] saes_rep_rec;
+  wire [16:0] saes_rep_pix;
+  wire saes_fin_done;
+  wire saes_idle;
+  wire alias_phase = (state == ST_ABSORB) || (state == ST_SETTLE);
+  wire probe_take = (state == ST_EMIT) && emit_sparse && ((emit_item && gin_take) || emit_drop);
+  wire absorb_offer = absorb_step && (absorb_phase == 2'd2);
+
+  generate
+    if (BW_HAS_SAES != 0) begin : g_saes
+      bw_tile_saes u_saes (
+          .clk              (clk),
+          .rst_n            (rst_n),
+          .job_cfg          (job_cfg),
+          .abort            (abort),
+          .slices           (slices),
+          .probe_count      (probe_count),
+          .level1           (path == BW_PATH_L1),
+          .stat_var         (tile_var),
+          .stat_mean        (tile_mean),
+          .stat_std         (tile_std),
+          .tile_start       (tile_start),
+          .probe_coord_we   (probe_take),
+          .probe_coord_index(pixel[3:0]),
+          .probe_coord_x    (pixel_x),
+          .probe_coord_y    (pixel_y),
+          .probe_coord_slot (pixel_slot),
+          .probe_depth_we   (probe_take && emit_item),
+          .probe_depth      (pixel_depth),
+          .probe_rec_we     (gout_valid && gout_ready && emit_sparse),
+          .probe_rec_pix    (gout_pix),
+          .probe_rec        (gout_rec),
+          .probe_feat_we    ((feat_return && feat_dest[12]) || probe_zero),
+          .probe_feat_addr  (probe_zero ? {feat_probe, feat_slice} : feat_dest[6:0]),
+          .probe_feat_data  (probe_zero ? 512'd0 : spm_rsp_data),
+          .probes_ready     (probes_ready),
+          .feat_we          (feat_return && !feat_dest[12]),
+          .feat_slice       (feat_dest[2:0]),
+          .feat_data        (spm_rsp_data),
+          .feat_free        (saes_feat_free),
+          .pix_valid        (absorb_offer),
+          .pix_ready        (saes_pix_ready),
+          .pix_local_x      (pixel_x),
+          .pix_local_y      (pixel_y),
+          .pix_x            (global_x),
+          .pix_y            (global_y),
+          .pix_slot         (pixel_slot),
+          .alias_valid      (saes_alias_valid),
+          .alias_ready      (alias_phase && wr_in_ready),
+          .alias_pix        (saes_alias_pix),
+          .alias_probe      (saes_alias_probe),
+          .fin_start        (fin_start),
+          .rep_valid        (saes_rep_valid),
+          .rep_ready        ((state == ST_REPS) && wr_in_ready),
+          .rep_rec          (saes_rep_rec),
+          .rep_pix          (saes_rep_pix),
+          .fin_done         (saes_fin_done),
+          .idle             (saes_idle)
+      );
+    end else begin : g_no_saes
+      assign saes_feat_free   = 1'b1;
+      assign saes_pix_ready   = 1'b0;
+      assign saes_alias_valid = 1'b0;
+      assign saes_alias_pix   = 17'd0;
+      assign saes_alias_probe = 4'd0;
+      assign saes_rep_valid   = 1'b0;
+      assign saes_rep_rec     = {BW_GREC_W{1'b0}};
+      assign saes_rep_pix     = 17'd0;
+      assign saes_fin_done    = 1'b0;
+      assign saes_idle        = 1'b1;
+    end
+  endgenerate
 
   always @(*) begin
     wr_in_valid = 1'b0;
@@ -399,7 +539,18 @@ module bw_tile (
     wr_in_pix   = gout_pix;
     wr_in_aux   = 32'd0;
     case (state)
-      ST_EMIT, ST_RESULTS: wr_in_valid = gout_valid;
+      ST_EMIT, ST_RESULTS: wr_in_valid = gout_valid && !emit_sparse;
+      ST_ABSORB, ST_SETTLE: begin
+        wr_in_valid = saes_alias_valid;
+        wr_in_kind  = BW_WR_ALIAS;
+        wr_in_pix   = saes_alias_pix;
+        wr_in_aux   = {28'd0, saes_alias_probe};
+      end
+      ST_REPS: begin
+        wr_in_valid = saes_rep_valid;
+        wr_in_rec   = saes_rep_rec;
+        wr_in_pix   = saes_rep_pix;
+      end
       ST_TILE_END: begin
         wr_in_valid = 1'b1;
         wr_in_kind  = BW_WR_TILE_END;
@@ -419,11 +570,27 @@ module bw_tile (
   wire gather_slice_done = read_fire || !gather_dest_ok;
   wire gather_advance = gather_step && (pixel_beyond || !in_band || (gather_slice_done && gather_last_slice));
   wire emit_advance = (emit_item && gin_take) || emit_drop;
+  wire absorb_advance = (absorb_offer && saes_pix_ready) || absorb_drop;
 
-  assign queue_next = gather_advance || emit_advance;
+  assign queue_next = gather_advance || emit_advance || absorb_advance;
+
+  // RESERVED FIELDS
+  // A nonzero reserved field, or a DECIDE without a statistics word, is an
+  // illegal instruction also when the operation is skipped.
+  reg reserved_bad;
+
+  always @(*) begin
+    case (op_desc[5:0])
+      BW_OPC_PATH_BEGIN: reserved_bad = |op_desc[127:114];
+      BW_OPC_PATH_GATHER: reserved_bad = |op_desc[127:112];
+      BW_OPC_PATH_DECIDE: reserved_bad = (|op_desc[127:102]) || (op_desc[BW_I_RA_LEN+:13] == 13'd0);
+      BW_OPC_PATH_EMIT: reserved_bad = |op_desc[127:108];
+      default: reserved_bad = 1'b0;
+    endcase
+  end
 
   // SEQUENCER
-  assign op_ready   = (state == ST_IDLE) && !abort;
+  assign op_ready = (state == ST_IDLE) && !abort;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -455,7 +622,23 @@ module bw_tile (
       tile_h        <= 6'd4;
       tile_index    <= 16'd0;
       slot_base     <= 17'd0;
+      emit_sparse   <= 1'b0;
+      tile_start    <= 1'b0;
+      probes_ready  <= 1'b0;
+      probes_held   <= 1'b0;
+      fin_start     <= 1'b0;
+      feat_probe    <= 4'd0;
+      feat_slice    <= 3'd0;
+      absorb_phase  <= 2'd0;
+      feat_count    <= 4'd0;
+      tile_var      <= 32'd0;
+      tile_mean     <= 32'd0;
+      tile_std      <= 32'd0;
     end else begin
+      tile_start   <= 1'b0;
+      probes_ready <= 1'b0;
+      fin_start    <= 1'b0;
+      if (feat_return && !feat_dest[12]) feat_count <= feat_count + 4'd1;
       ret_valid   <= 1'b0;
       queue_build <= 1'b0;
       queue_start <= 1'b0;
@@ -494,7 +677,15 @@ module bw_tile (
               coords       <= 1024'd0;
               depth_loaded <= 1'b0;
               stats_loaded <= 1'b0;
-              if (op_skip) begin
+              emit_sparse  <= 1'b0;
+              feat_probe   <= 4'd0;
+              feat_slice   <= 3'd0;
+              absorb_phase <= 2'd0;
+              feat_count   <= 4'd0;
+              if (reserved_bad) begin
+                fault[BW_FAULT_ILLEGAL] <= 1'b1;
+                state <= ST_RETIRE;
+              end else if (op_skip) begin
                 state <= ST_RETIRE;
               end else begin
                 case (op_desc[5:0])
@@ -507,6 +698,23 @@ module bw_tile (
                   BW_OPC_PATH_EMIT: begin
                     state <= ST_EMIT;
                     queue_start <= 1'b1;
+                    if (SPARSE_ON && path != BW_PATH_FULL) begin
+                      emit_sparse <= 1'b1;
+                      if (op_desc[BW_I_OPS+:5] == 5'd0) begin
+                        if (op_desc[BW_I_NPIX+:7] < {3'd0, probe_count}) begin
+                          fault[BW_FAULT_ILLEGAL] <= 1'b1;
+                          state <= ST_RETIRE;
+                        end else begin
+                          tile_start  <= 1'b1;
+                          probes_held <= 1'b0;
+                        end
+                      end else if (!probes_held) begin
+                        fault[BW_FAULT_ILLEGAL] <= 1'b1;
+                        state <= ST_RETIRE;
+                      end else begin
+                        state <= ST_ABSORB;
+                      end
+                    end
                   end
                   default: begin
                     fault[BW_FAULT_ILLEGAL] <= 1'b1;
@@ -532,6 +740,7 @@ module bw_tile (
                 queue_build <= 1'b1;
                 begin_armed <= 1'b1;
                 path        <= BW_PATH_FULL;
+                probes_held <= 1'b0;
               end
             end else if (build_done && !queue_build) begin
               begin_armed <= 1'b0;
@@ -565,21 +774,20 @@ module bw_tile (
           end
 
           ST_DECIDE: begin
-            if (ra_len == 13'd0) begin
-              fault[BW_FAULT_RANGE] <= 1'b1;
-              state <= ST_DECIDE_WAIT;
-            end else if (read_fire) begin
-              state <= ST_DECIDE_WAIT;
-            end
+            if (read_fire) state <= ST_DECIDE_WAIT;
           end
 
           ST_DECIDE_WAIT: begin
             if (inflight == 3'd0 && !stats_return) begin
-              path      <= decided;
-              perf_l0   <= (decided == BW_PATH_L0);
-              perf_l1   <= (decided == BW_PATH_L1);
-              perf_full <= (decided == BW_PATH_FULL);
-              state     <= ST_RETIRE;
+              path        <= decided;
+              tile_var    <= stat_var;
+              tile_mean   <= stats_loaded ? stats_mean : 32'd0;
+              tile_std    <= stat_std;
+              probes_held <= 1'b0;
+              perf_l0     <= (decided == BW_PATH_L0);
+              perf_l1     <= (decided == BW_PATH_L1);
+              perf_full   <= (decided == BW_PATH_FULL);
+              state       <= ST_RETIRE;
             end
           end
 
@@ -604,7 +812,72 @@ module bw_tile (
           end
 
           ST_RESULTS: begin
-            if (!gin_valid && returned == issued) state <= op_last ? ST_TILE_END : ST_FLUSH;
+            if (!gin_valid && returned == issued) begin
+              if (emit_sparse) state <= ST_PROBE_FEAT;
+              else state <= op_last ? ST_TILE_END : ST_FLUSH;
+            end
+          end
+
+          ST_PROBE_FEAT: begin
+            if (probe_feat_done) begin
+              if (inflight == 3'd0 && !feat_return) begin
+                probes_ready <= 1'b1;
+                probes_held  <= 1'b1;
+                state        <= ST_ABSORB;
+              end
+            end else if (read_fire || probe_zero) begin
+              if (probe_zero) fault[BW_FAULT_RANGE] <= 1'b1;
+              if ({1'b0, feat_slice} == slices - 4'd1) begin
+                feat_slice <= 3'd0;
+                feat_probe <= feat_probe + 4'd1;
+              end else begin
+                feat_slice <= feat_slice + 3'd1;
+              end
+            end
+          end
+
+          ST_ABSORB: begin
+            if (op_batch_high) fault[BW_FAULT_ILLEGAL] <= 1'b1;
+            if (absorb_drop) begin
+              fault[BW_FAULT_RANGE] <= 1'b1;
+              pixel <= pixel + 7'd1;
+            end
+            if (absorb_step) begin
+              case (absorb_phase)
+                2'd0: begin
+                  if (read_fire) begin
+                    slice <= gather_last_slice ? 4'd0 : slice + 4'd1;
+                    if (gather_last_slice) absorb_phase <= 2'd1;
+                  end
+                end
+                2'd1: begin
+                  if (feat_count == slices) absorb_phase <= 2'd2;
+                end
+                default: begin
+                  if (saes_pix_ready) begin
+                    absorb_phase <= 2'd0;
+                    feat_count   <= 4'd0;
+                    pixel        <= pixel + 7'd1;
+                  end
+                end
+              endcase
+            end
+            if (!starting && !pixels_left) state <= ST_SETTLE;
+          end
+
+          ST_SETTLE: begin
+            if (saes_idle && !saes_alias_valid) begin
+              if (op_last) begin
+                fin_start <= 1'b1;
+                state     <= ST_REPS;
+              end else begin
+                state <= ST_FLUSH;
+              end
+            end
+          end
+
+          ST_REPS: begin
+            if (saes_fin_done) state <= ST_TILE_END;
           end
 
           ST_TILE_END: begin
@@ -636,6 +909,7 @@ module bw_tile (
     end
   end
 
-  assign idle = (state == ST_IDLE) && (inflight == 3'd0) && !wq_out_valid && !gin_valid && !queue_build && !hold;
+  assign idle = (state == ST_IDLE) && (inflight == 3'd0) && !wq_out_valid && !gin_valid && !queue_build && !hold &&
+      saes_idle;
 
 endmodule

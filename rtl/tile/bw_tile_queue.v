@@ -14,7 +14,8 @@ module bw_tile_queue (
     output wire [4:0] pixel_x,       // within the tile
     output wire [4:0] pixel_y,
     output wire       pixel_beyond,  // queue position past the tile
-    output wire       running
+    output wire       running,
+    output wire [3:0] probe_count
 );
 
   localparam MAX_PROBES = 10;
@@ -207,6 +208,7 @@ module bw_tile_queue (
   assign pixel_x      = in_probes ? probe_x[position[3:0]] : cur_x;
   assign pixel_y      = in_probes ? probe_y[position[3:0]] : cur_y;
   assign pixel_beyond = beyond;
+  assign probe_count  = probes;
   assign running      = (state == GEN_RUN);
 
   always @(posedge clk or negedge rst_n) begin

@@ -1,2 +1,7 @@
+-f rtl/ggu/ggu.f
 rtl/tile/bw_tile_queue.v
+rtl/tile/bw_tile_dist.v
+rtl/tile/bw_tile_lane.v
+rtl/tile/bw_tile_position.v
+rtl/tile/bw_tile_saes.v
 rtl/tile/bw_tile.v

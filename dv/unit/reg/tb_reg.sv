@@ -110,7 +110,10 @@ module tb_reg;
     for (int i = 0; i < 4; i++) add('h130 + 4 * i, JOB, '1, 0);
     add('h140, JOB, '1, 32'h3E4CCCCD);
     add('h144, JOB, '1, 32'h3DCCCCCD);
-    for (int i = 0; i < 4; i++) add('h148 + 4 * i, JOB, '1, 0);
+    add('h148, JOB, '1, 32'h40000000);
+    add('h14C, JOB, '1, 32'h3F800000);
+    add('h150, JOB, '1, 32'h3F800000);
+    add('h154, JOB, '1, 32'h35800000);
     add('h158, JOB, '1, 32'h33800000);
     for (int i = 0; i < 3; i++) begin
       add('h160 + 8 * i, JOB, 32'hFFFFFFC0, 0);

@@ -3,7 +3,7 @@ module tb_tile;
 
   localparam SPM_WORDS = 7168;
   localparam RD_LAT = 4;
-  localparam MAX_BEATS = 128;
+  localparam MAX_BEATS = 256;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
@@ -132,8 +132,12 @@ module tb_tile;
   assign spm_rsp_data  = rd_data_pipe[RD_LAT-1];
 
   // GAUSSIAN UNIT MODEL
+  // A result is the work item itself unless the stream gives a record for
+  // the item's pixel slot.
   reg [79:0] gq[$];
-  integer gout_delay = 0;
+  reg [1087:0] table_rec[int];
+  bit table_fault[int];
+  int gout_delay = 0;
 
   always @(posedge clk) begin
     gin_ready <= ($urandom_range(99) < ready_pct);
@@ -147,15 +151,22 @@ module tb_tile;
     end
   end
 
-  always @(*) begin
-    gout_valid = (gq.size() > 0) && (gout_delay == 0);
+  int queued;
+
+  // always_comb runs once at time zero, so the outputs are known before the
+  // first item arrives.
+  always_comb begin
+    queued = gq.size();
+    gout_valid = (queued != 0) && (gout_delay == 0);
     gout_rec   = '0;
     gout_pix   = '0;
     gout_fault = 1'b0;
     if (gq.size() > 0) begin
       gout_rec[79:0] = gq[0];
+      if (table_rec.exists(int'(gq[0][79:63]))) gout_rec = table_rec[int'(gq[0][79:63])];
       gout_pix = gq[0][79:63];
       gout_fault = (gq[0][49:18] == 32'h7F80_0000);
+      if (table_fault.exists(int'(gq[0][79:63]))) gout_fault = table_fault[int'(gq[0][79:63])];
     end
   end
 
@@ -163,7 +174,7 @@ module tb_tile;
   reg [1:0] beat_kind[0:MAX_BEATS-1];
   reg [16:0] beat_pix[0:MAX_BEATS-1];
   reg [31:0] beat_aux[0:MAX_BEATS-1];
-  reg [79:0] beat_rec[0:MAX_BEATS-1];
+  reg [1087:0] beat_rec[0:MAX_BEATS-1];
   integer beats_expected = 0;
   bit ignore_beats = 1'b0;
   integer beats_seen = 0;
@@ -185,18 +196,19 @@ module tb_tile;
       if (beats_seen >= beats_expected) begin
         fail($sformatf("unexpected writer beat kind %0d", wr_in_kind));
       end else if (wr_in_kind !== beat_kind[beats_seen] || wr_in_pix !== beat_pix[beats_seen] ||
-                   wr_in_aux !== beat_aux[beats_seen] || wr_in_rec[79:0] !== beat_rec[beats_seen]) begin
+                   wr_in_aux !== beat_aux[beats_seen] ||
+                   (wr_in_kind == 2'd0 && wr_in_rec !== beat_rec[beats_seen])) begin
         fail($sformatf(
              "writer beat %0d: kind %0d pix %h aux %h rec %h, want %0d %h %h %h",
              beats_seen,
              wr_in_kind,
              wr_in_pix,
              wr_in_aux,
-             wr_in_rec[79:0],
+             wr_in_rec[95:0],
              beat_kind[beats_seen],
              beat_pix[beats_seen],
              beat_aux[beats_seen],
-             beat_rec[beats_seen]
+             beat_rec[beats_seen][95:0]
              ));
       end else begin
         passed = passed + 1;
@@ -223,6 +235,7 @@ module tb_tile;
   reg pending = 0;
   integer seed;
   integer wait_cycles;
+  bit show_cycles;
 
   task automatic finish_op;
     begin
@@ -232,8 +245,15 @@ module tb_tile;
           @(posedge clk);
           wait_cycles = wait_cycles + 1;
         end
-        if (!ret_valid) fail($sformatf("op %0d never retired", ops));
-        else if (ret_fault !== want_fault[4:0])
+        if (show_cycles && op_desc[5:0] == 6'h13)
+          $display("emit %0d: path %0d, %0d cycles, %0d writer items", ops, want_path, wait_cycles, beats_expected);
+        if (!ret_valid) begin
+          // a hung operation ends the run, so a hang costs one watchdog period
+          fail($sformatf("op %0d never retired", ops));
+          $display("tb_tile: %0d passed, %0d failed", passed, failed);
+          $finish;
+        end
+        if (ret_fault !== want_fault[4:0])
           fail($sformatf("op %0d fault %h, want %h", ops, ret_fault, want_fault));
         else if (ret_tag !== op_tag) fail($sformatf("op %0d tag", ops));
         else passed = passed + 1;
@@ -270,6 +290,7 @@ module tb_tile;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     if (!$value$plusargs("ready=%d", ready_pct)) ready_pct = 100;
+    show_cycles = $test$plusargs("cycles");
     fd = $fopen(path_name, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path_name);
     job_cfg = '0;
@@ -287,10 +308,22 @@ module tb_tile;
         finish_op();
         code = $fscanf(fd, "%h", cfg_word);
         job_cfg = cfg_word;
+        table_rec.delete();
+        table_fault.delete();
         @(negedge clk);
         job_start = 1'b1;
         @(negedge clk);
         job_start = 1'b0;
+      end else if (kind == "G") begin
+        finish_op();
+        begin : read_record
+          integer slot;
+          reg [1087:0] rec_line;
+          integer degenerate;
+          code = $fscanf(fd, "%h %h %d", slot, rec_line, degenerate);
+          table_rec[slot] = rec_line;
+          table_fault[slot] = (degenerate != 0);
+        end
       end else if (kind == "M") begin
         finish_op();
         code = $fscanf(fd, "%h %h", addr, word);
@@ -307,7 +340,7 @@ module tb_tile;
           integer kind_value;
           reg [16:0] pix_value;
           reg [31:0] aux_value;
-          reg [79:0] rec_value;
+          reg [1087:0] rec_value;
           forever begin
             c = $fgetc(fd);
             while (c == " " || c == "\n") c = $fgetc(fd);

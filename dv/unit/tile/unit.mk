@@ -1,7 +1,7 @@
 UNIT_TESTS += test-tile
 
 TILE_DIR := $(BUILD)/tile
-TILE_RTL := $(wildcard rtl/common/*.v rtl/tile/*.v)
+TILE_RTL := $(wildcard rtl/common/*.v rtl/tile/*.v rtl/ggu/*.v)
 
 .PHONY: test-tile
 
@@ -15,7 +15,7 @@ $(TILE_DIR)/minimal: $(TILE_RTL) dv/unit/tile/tb_tile.sv dv/sva/bw_tile_chk.sv
 	verilator $(VL_FLAGS) -DBW_NO_SAES -Mdir $(TILE_DIR)/obj_minimal -f rtl/common/common.f -f rtl/tile/tile.f \
 	  dv/unit/tile/tb_tile.sv dv/sva/bw_tile_chk.sv --top-module tb_tile -o ../minimal > $(TILE_DIR)/minimal.log 2>&1
 
-$(TILE_DIR)/vectors.txt: dv/unit/tile/tile_ref.py dv/unit/tile/gen_tile_vectors.py | venv
+$(TILE_DIR)/vectors.txt: dv/unit/tile/tile_ref.py dv/unit/tile/gen_tile_vectors.py dv/model/bwmodel/fp.py dv/model/bwmodel/gaussian.py | venv
 	mkdir -p $(TILE_DIR)
 	$(PY) dv/unit/tile/gen_tile_vectors.py --seed 1 --out $@
 
@@ -38,3 +38,14 @@ test-tile: $(TILE_DIR)/tb $(TILE_DIR)/minimal $(TILE_DIR)/vectors.txt $(TILE_DIR
 	  /Assertion failed|%Error/ {f++} \
 	  END {if (n != 5) f++; printf "test-tile: %d passed, %d failed\n", p, f; exit (f > 0 || status != 0)}' \
 	  $(TILE_DIR)/results.txt
+
+# EMIT cycles per pixel over the whole batches of 64 pixels, by path, with no backpressure
+.PHONY: perf-tile
+perf-tile: $(TILE_DIR)/tb $(TILE_DIR)/vectors.txt
+	@set -o pipefail; $(TILE_DIR)/tb +vectors=$(TILE_DIR)/vectors.txt +seed=1 +ready=100 +cycles $(VL_RUN_FLAGS) \
+	  | tee $(TILE_DIR)/perf.txt | grep -E "passed"
+	@awk '/^emit .*writer items/ {gsub(",", ""); path = $$4; cycles = $$5; items = $$7; \
+	  if (items == 65) {c[path] += cycles; n[path] += 64; b[path]++}} \
+	  END {name[0] = "L0"; name[1] = "L1"; name[2] = "Full"; \
+	  for (p = 0; p < 3; p++) if (b[p]) printf "perf-tile: %s %d batches of 64, %.1f cycles per pixel\n", name[p], b[p], c[p] / n[p]; \
+	  if (!b[0] || !b[1] || !b[2]) {print "perf-tile: a path has no whole batch"; exit 1}}' $(TILE_DIR)/perf.txt

@@ -1,0 +1,198 @@
+// Squared feature distance of one pixel to the probes on 32 FP32 lanes.
+module bw_tile_dist (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         in_valid,
+    input  wire [  3:0] in_probe,
+    input  wire         in_first,   // slice 0
+    input  wire         in_last,    // slice S - 1
+    input  wire [511:0] in_pixel,
+    input  wire [511:0] in_ref,
+    output wire         out_valid,
+    output wire [  3:0] out_probe,
+    output wire [ 31:0] out_dist,
+    output wire         busy
+);
+
+  `include "bw_fp.vh"
+
+  localparam TREE_LAT = 5 * BW_FP32_ADD_LAT;
+  localparam FRONT_LAT = BW_FP32_ADD_LAT + BW_FP32_MUL_LAT + TREE_LAT;
+
+  // LANE DIFFERENCES AND SQUARES
+  wire [31:0] square[0:31];
+  wire [31:0] diff[0:31];
+  // The tree takes the valid of its left input only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] lane_valid;
+  wire [31:0] diff_valid;
+
+  genvar l;
+  generate
+    for (l = 0; l < 32; l = l + 1) begin : g_lane
+      wire [31:0] pixel_f;
+      wire [31:0] ref_f;
+
+      bw_fp16_to_fp32 u_pixel (
+          .a(in_pixel[16*l+:16]),
+          .y(pixel_f)
+      );
+
+      bw_fp16_to_fp32 u_ref (
+          .a(in_ref[16*l+:16]),
+          .y(ref_f)
+      );
+
+      bw_fp32_add u_diff (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .en       (1'b1),
+          .in_valid (in_valid),
+          .a        (pixel_f),
+          .b        ({~ref_f[31], ref_f[30:0]}),
+          .out_valid(diff_valid[l]),
+          .y        (diff[l])
+      );
+
+      bw_fp32_mul u_square (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .en       (1'b1),
+          .in_valid (diff_valid[l]),
+          .a        (diff[l]),
+          .b        (diff[l]),
+          .out_valid(lane_valid[l]),
+          .y        (square[l])
+      );
+    end
+  endgenerate
+
+  // REDUCTION TREE
+  wire [31:0] level1[0:15];
+  wire [31:0] level2[0:7];
+  wire [31:0] level3[0:3];
+  wire [31:0] level4[0:1];
+  wire [31:0] slice_sum;
+  wire [15:0] v1;
+  wire [7:0] v2;
+  wire [3:0] v3;
+  wire [1:0] v4;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire v5;
+
+  genvar n;
+  generate
+    for (n = 0; n < 16; n = n + 1) begin : g_level1
+      bw_fp32_add u_add (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .en       (1'b1),
+          .in_valid (lane_valid[2*n]),
+          .a        (square[2*n]),
+          .b        (square[2*n+1]),
+          .out_valid(v1[n]),
+          .y        (level1[n])
+      );
+    end
+    for (n = 0; n < 8; n = n + 1) begin : g_level2
+      bw_fp32_add u_add (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .en       (1'b1),
+          .in_valid (v1[2*n]),
+          .a        (level1[2*n]),
+          .b        (level1[2*n+1]),
+          .out_valid(v2[n]),
+          .y        (level2[n])
+      );
+    end
+    for (n = 0; n < 4; n = n + 1) begin : g_level3
+      bw_fp32_add u_add (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .en       (1'b1),
+          .in_valid (v2[2*n]),
+          .a        (level2[2*n]),
+          .b        (level2[2*n+1]),
+          .out_valid(v3[n]),
+          .y        (level3[n])
+      );
+    end
+    for (n = 0; n < 2; n = n + 1) begin : g_level4
+      bw_fp32_add u_add (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .en       (1'b1),
+          .in_valid (v3[2*n]),
+          .a        (level3[2*n]),
+          .b        (level3[2*n+1]),
+          .out_valid(v4[n]),
+          .y        (level4[n])
+      );
+    end
+  endgenerate
+
+  bw_fp32_add u_level5 (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .en       (1'b1),
+      .in_valid (v4[0]),
+      .a        (level4[0]),
+      .b        (level4[1]),
+      .out_valid(v5),
+      .y        (slice_sum)
+  );
+
+  // TAG LINE
+  reg [FRONT_LAT-1:0] tag_valid;
+  reg [5:0] tag[0:FRONT_LAT-1];
+  integer t;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) tag_valid <= {FRONT_LAT{1'b0}};
+    else tag_valid <= {tag_valid[FRONT_LAT-2:0], in_valid};
+  end
+
+  always @(posedge clk) begin
+    tag[0] <= {in_last, in_first, in_probe};
+    for (t = 1; t < FRONT_LAT; t = t + 1) tag[t] <= tag[t-1];
+  end
+
+  wire [3:0] sum_probe = tag[FRONT_LAT-1][3:0];
+  wire sum_first = tag[FRONT_LAT-1][4];
+  wire sum_last = tag[FRONT_LAT-1][5];
+
+  // SLICE ACCUMULATION
+  // Slices come probe-interleaved and there are at least two probes, so the
+  // running sum of a probe is back at most one cycle late and is forwarded.
+  reg [31:0] running[0:15];
+  reg [5:0] acc_tag[0:BW_FP32_ADD_LAT-1];
+  wire acc_valid;
+  wire [31:0] acc_y;
+  wire [3:0] acc_probe = acc_tag[BW_FP32_ADD_LAT-1][3:0];
+  wire forward = acc_valid && (acc_probe == sum_probe);
+  wire [31:0] previous = sum_first ? 32'd0 : forward ? acc_y : running[sum_probe];
+
+  bw_fp32_add u_accumulate (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .en       (1'b1),
+      .in_valid (v5),
+      .a        (previous),
+      .b        (slice_sum),
+      .out_valid(acc_valid),
+      .y        (acc_y)
+  );
+
+  always @(posedge clk) begin
+    acc_tag[0] <= {sum_last, 1'b0, sum_probe};
+    for (t = 1; t < BW_FP32_ADD_LAT; t = t + 1) acc_tag[t] <= acc_tag[t-1];
+    if (acc_valid) running[acc_probe] <= acc_y;
+  end
+
+  assign out_valid = acc_valid && acc_tag[BW_FP32_ADD_LAT-1][5];
+  assign out_probe = acc_probe;
+  assign out_dist = acc_y;
+  assign busy = (|tag_valid) || v5 || acc_valid;
+
+endmodule

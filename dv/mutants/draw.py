@@ -63,7 +63,7 @@ def main():
     table = pathlib.Path(args.table)
     existing = table.read_text().splitlines() if table.exists() else []
     taken = {(r.split("\t")[1], r.split("\t")[2]) for r in existing[1:]}
-    next_id = len(existing[1:]) + 1
+    next_id = max((int(r.split("\t")[0][1:]) for r in existing[1:] if r.strip()), default=0) + 1
     rows = [r for r in candidates(args.units) if (r[1], str(r[2])) not in taken]
     keyed = ["\t".join(map(str, r)) for r in rows]
     picked = {"control": [], "data": []}

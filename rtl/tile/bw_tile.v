@@ -519,6 +519,9 @@ module bw_tile (
           .idle             (saes_idle)
       );
     end else begin : g_no_saes
+      // without the engine the sparse-path registers have no reader
+      wire unused_saes = ^{tile_var, tile_mean, tile_std, tile_start, probes_ready, fin_start, alias_phase, probe_take};
+
       assign saes_feat_free   = 1'b1;
       assign saes_pix_ready   = 1'b0;
       assign saes_alias_valid = 1'b0;

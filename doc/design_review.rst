@@ -4,7 +4,8 @@ Design review
 The architecture was reviewed before design work by reviewers who had no part
 in it and were given only the requirements and the plan. Each finding below
 was shown with a failing case, and the plan was changed as stated. A second
-reading of the plan added findings 12 to 15. The last column names the test or
+reading of the plan added findings 12 to 15, and a review of the folded
+units after the first synthesis added findings 16 to 20. The last column names the test or
 run that covers each case, or says plainly that none does yet.
 
 .. list-table::
@@ -30,13 +31,13 @@ run that covers each case, or says plainly that none does yet.
      - high
      - Sampled maps stay in system memory in the parity-split layout and are
        read through a tap cache in the feature region.
-     - case ``big_map`` in ``make test-top-sweep``, which fails on the cycle watchdog (listed as a known issue); the sampler measurement ``make perf-smp`` goes through the tap cache
+     - case ``big_map`` in ``make test-top-sweep``, whose job budget is raised above the 5,000,000 cycles of the short cases, because at the layout size it is slow rather than stuck (at 60 cycles of latency it completes in 7,758,541 cycles with every byte equal to the model); the sampler measurement ``make perf-smp`` goes through the tap cache
    * - 3
      - T = 32 at 128 channels needs about 660 KB of scratchpad at once.
      - high
      - Every per-pixel operation runs on batches of at most 64 pixels, and the
        tile scheduler keeps its state across a tile's batches.
-     - case ``t32_c256_d256`` in ``make test-top-sweep`` (written, not run in this release); ``make test-tile`` covers batches of T = 32
+     - case ``t32_c256_d256`` in ``make test-top-sweep`` (written, not run in this release); ``make test-tile`` covers batches of T = 32 on the Full, L0 and L1 paths at 32 channels
    * - 4
      - A camera 2.5 m from the origin and a surface 5 cm from it: unfused
        FP32 back-projection misses 2^-18 relative error on about 4% of points.
@@ -48,10 +49,10 @@ run that covers each case, or says plainly that none does yet.
      - q = (1.312, -0.446, -1.087, 0.9707) with band-3 coefficients near 1.7:
        FP32 rotation and Wigner-D put output m = +1 off by 9.3 FP16 ulp.
      - high
-     - R and the Wigner-D entries are held in fixed point with about 44
-       fraction bits, FP16 products are exact and summed wide, and the sum is
-       rounded once.
-     - this quaternion and coefficient set as a directed case in ``make test-ggu``
+     - R and the Wigner-D entries are held in fixed point (39, 38 and 37
+       fraction bits after finding 19), FP16 products are exact and summed
+       wide, and the sum is rounded once.
+     - this quaternion and coefficient set as a directed case in ``make test-ggu``; ``make accuracy`` runs the model on a directed set of near-zero outputs at degrees 1 to 3 (this quaternion with coefficients near 1.7, a 22.5-degree z-rotation with coefficients up to 2^8, rotations that map a band onto one coefficient, random rotations up to the FP16 maximum) and reports every record of the top-level cases; the same rows run on the hardware as the cases ``sh_near_zero*``
    * - 6
      - With 8-bit saturating ages, entries idle for 300 and 2,000 events tie,
        and the tie evicts an entry that is not the least recently used.
@@ -70,7 +71,7 @@ run that covers each case, or says plainly that none does yet.
        reported fault and index change with memory latency.
      - high
      - Faults are precise in program order and only the oldest is reported.
-     - two faulting operations retiring in either order in ``make test-cmd``; not yet run at two memory latencies at the top level
+     - two faulting operations retiring in either order in ``make test-cmd``; cases ``faults_adjacent_ops`` and ``faults_adjacent_range_first`` in ``make test-top-cases`` at 60 and 400 cycles of latency, same status and index
    * - 9
      - Threshold 0 and q = (0, 0, 0, 0): a squared norm of 0 is not below 0,
        so NaN records are written with no error.
@@ -84,7 +85,7 @@ run that covers each case, or says plainly that none does yet.
      - medium
      - Records and tables are coalesced into aligned 512-byte bursts and the
        parity split is done on the scratchpad side.
-     - full 512-byte bursts counted in ``make test-wr``; the record rate at 60, 200 and 400 cycles against the stated bound is not measured yet
+     - full 512-byte bursts counted in ``make test-wr``; ``make perf-records-top`` reports the record rate at 60, 200 and 400 cycles against the stated bound (49, 62 and 69 percent of it)
    * - 11
      - A round-robin dispatcher taking one Gaussian per cycle caps the
        Gaussian unit at 1.0 per cycle.
@@ -120,4 +121,46 @@ run that covers each case, or says plainly that none does yet.
      - medium
      - An operation collects every fault of its own before it retires, and
        the lowest fault code is reported.
-     - one EMIT with a range violation and an SLVERR in ``make test-tile``; the same EMIT at 60 and 400 cycles is not run yet
+     - one EMIT with a range violation and an SLVERR in ``make test-tile``; case ``two_faults_one_op`` in ``make test-top-cases`` at 60 and 400 cycles of latency
+   * - 16
+     - 3x3 FP16 convolution, 128 to 128 channels, 32x32 outputs: a single
+       single-port activation buffer must take about one write for every word
+       read, so the array is active at most 50 percent of cycles (75 with
+       three input rows kept).
+     - high
+     - Two buffer banks alternate between fill and read, the fill stage
+       transposes pixel words and produces the shifted words, and weights and
+       activations come on separate lanes.
+     - ``make perf-mx-top`` (0.911 at full size with DMA streaming at 200 cycles of latency) and ``make perf-mx`` at unit level
+   * - 17
+     - A degree-3 Gaussian needs about 116 bytes of attributes and the
+       Gaussian unit has one 64-byte lane, so it cannot pass 0.55 Gaussians
+       per cycle at its own ports.
+     - high
+     - Four attribute lanes, one per tile-region bank, with rows interleaved
+       across them.
+     - not built; ``make perf-ggu`` measures 0.333 Gaussians per cycle at the unit's ports (a known issue)
+   * - 18
+     - About 285 wide products per degree-3 Gaussian on 16 multipliers give
+       an interval of 18 cycles, and one pipeline was estimated above its
+       area budget.
+     - medium
+     - Each recurrence term once, position, Sigma and the sigmoid on one
+       operator set, and a budget of 150,000 cells.
+     - ``make synth-ggu-pipe`` gives 403,982 cells and a 7.6 ns miss, so the budget is not met (a known issue)
+   * - 19
+     - A 22.5-degree z-rotation at band 3: errors carried from R and D2 give
+       about 3.3 x 2^-f per D3 entry, so f = 34 reaches about 6 ulp for
+       coefficients near 2^8.
+     - medium
+     - R, D2 and D3 at f + 3, f + 2 and f + 1 fraction bits with f = 36, and
+       the bound stated as a function of the coefficient magnitude.
+     - near-zero results at bands 1 to 3 with coefficients up to 2^8 in ``make test-ggu`` and ``make accuracy``, and the cases ``sh_near_zero*`` in ``make test-top-cases``
+   * - 20
+     - K = 32, C = 128, V = 2, D = 128, R = 8: hashing takes 128 cycles a
+       pixel against a 64-slice hit search, so the sampler runs at about 0.5
+       slices per cycle with the cache on.
+     - low
+     - The hash of the next operation overlaps the current search, and the
+       specification states the rate outside K <= (D/R)(V-1)/0.9.
+     - ``make perf-smp`` rows ``hashed`` (target point, 0.738 against 0.9, a known issue) and ``hashed_v2`` (0.503 against the stated 0.5)

@@ -43,7 +43,7 @@ elab-%:
 
 # MUTANTS: deliberate one-line faults, each run against the test that must catch it
 mutants-ci: venv
-	python3 dv/mutants/run.py --units dv/mutants/ci_units.txt
+	python3 dv/mutants/run.py --units dv/mutants/ci_units.txt --timeout 1800
 mutants: venv
 	python3 dv/mutants/run.py --all
 

@@ -274,29 +274,29 @@ their slices are counted over the same span. Fills count every operation.
      - Slices per cycle
    * - full sweep along rows
      - 98,304
-     - 102,438
+     - 102,467
      - 520
-     - 0.960
+     - 0.959
    * - full sweep down columns
      - 98,304
-     - 103,131
+     - 103,151
      - 832
      - 0.953
    * - hashed, 4 views
      - 36,864
-     - 49,925
+     - 50,096
      - 2,832
-     - 0.738
+     - 0.736
    * - hashed, 2 views
      - 12,288
-     - 24,431
+     - 24,444
      - 780
      - 0.503
    * - sample, 16 operations
      - 23,040
-     - 33,430
+     - 33,893
      - 1,112
-     - 0.689
+     - 0.680
 
 The 2-view row is held to 0.9 of its stated rate of 0.5. The 4-view hashed row
 and the sample row are below 0.9, and both are bound by the fill stream:
@@ -309,5 +309,5 @@ and the sample row are below 0.9, and both are bound by the fill stream:
   requested only after the previous operation has drained.
 
 When the testbench returns fills without the 16-cycle gap, the 4-view hashed
-row runs at 0.91 and the sample row at 0.85, or 0.93 with the latency also cut
-to 20 cycles.
+row runs at 0.91 and the sample row at 0.83, or at 0.94 and 0.92 with the
+latency also cut to 20 cycles (``tb_smp`` with ``+fill_gap=0``).

@@ -35,6 +35,15 @@ module bw_dcache_chk (
     if (!rst_n && reset_held) assert (!win_valid && !slice_ready && !commit_ready);
   end
 
+  // HASH LOOP BUDGET
+  // A hyperplane's running sum returns after K >= 8 cycles, and it is read a
+  // cycle before the adder and written a cycle after it.
+  `include "bw_fp.vh"
+
+  initial begin
+    if (BW_FP32_ADD_LAT + 2 > 8) $error("hash accumulation loop longer than the smallest K");
+  end
+
 endmodule
 
 module bw_dcache_cam_chk (

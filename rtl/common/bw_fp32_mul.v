@@ -1,4 +1,4 @@
-// FP32 multiplier, two stages: product, then normalize and round.
+// FP32 multiplier in three stages, round to nearest even.
 module bw_fp32_mul (
     input  wire        clk,
     input  wire        rst_n,
@@ -13,42 +13,80 @@ module bw_fp32_mul (
   // Each module uses only some of the shared FP constants.
   `include "bw_fp.vh"
 
-  // OPERAND CLASSES
-  wire               a_max_exp = &a[30:23];
-  wire               b_max_exp = &b[30:23];
-  wire               a_nan = a_max_exp && (|a[22:0]);
-  wire               b_nan = b_max_exp && (|b[22:0]);
-  wire               a_inf = a_max_exp && !(|a[22:0]);
-  wire               b_inf = b_max_exp && !(|b[22:0]);
-  wire               a_zero = (a[30:0] == 31'd0);
-  wire               b_zero = (b[30:0] == 31'd0);
-
-  // PRODUCT
-  wire        [23:0] a_sig = {a[30:23] != 8'd0, a[22:0]};
-  wire        [23:0] b_sig = {b[30:23] != 8'd0, b[22:0]};
-  wire        [ 7:0] a_exp = (a[30:23] == 8'd0) ? 8'd1 : a[30:23];
-  wire        [ 7:0] b_exp = (b[30:23] == 8'd0) ? 8'd1 : b[30:23];
-  wire        [47:0] product = a_sig * b_sig;
-  wire signed [11:0] product_exp = $signed({4'd0, a_exp}) + $signed({4'd0, b_exp}) - 12'sd126;
-
-  // STAGE 1 REGISTERS
-  reg                s1_valid;
-  reg         [47:0] s1_product;
-  reg signed  [11:0] s1_exp;
-  reg                s1_sign;
-  reg                s1_nan;
-  reg                s1_inf;
-  reg                s1_zero;
+  reg [BW_FP32_MUL_LAT-1:0] valid_pipe;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) s1_valid <= 1'b0;
-    else if (en) s1_valid <= in_valid;
+    if (!rst_n) valid_pipe <= {BW_FP32_MUL_LAT{1'b0}};
+    else if (en) valid_pipe <= {valid_pipe[BW_FP32_MUL_LAT-2:0], in_valid};
   end
+
+  assign out_valid = valid_pipe[BW_FP32_MUL_LAT-1];
+
+  // OPERAND CLASSES
+  wire a_max_exp = &a[30:23];
+  wire b_max_exp = &b[30:23];
+  wire a_nan = a_max_exp && (|a[22:0]);
+  wire b_nan = b_max_exp && (|b[22:0]);
+  wire a_inf = a_max_exp && !(|a[22:0]);
+  wire b_inf = b_max_exp && !(|b[22:0]);
+  wire a_zero = (a[30:0] == 31'd0);
+  wire b_zero = (b[30:0] == 31'd0);
+
+  // PRODUCT
+  // The leading zeros of the product are those of the two operands, plus one
+  // when the normalized product lies below 2. They are counted beside the
+  // multiplier, so the next stage only shifts.
+  wire [23:0] a_sig = {a[30:23] != 8'd0, a[22:0]};
+  wire [23:0] b_sig = {b[30:23] != 8'd0, b[22:0]};
+  wire [7:0] a_exp = (a[30:23] == 8'd0) ? 8'd1 : a[30:23];
+  wire [7:0] b_exp = (b[30:23] == 8'd0) ? 8'd1 : b[30:23];
+  wire [4:0] a_zeros;
+  wire [4:0] b_zeros;
+  wire [5:0] operand_zeros = {1'b0, a_zeros} + {1'b0, b_zeros};
+  wire signed [11:0] top_exp = $signed({4'd0, a_exp}) + $signed({4'd0, b_exp}) - 12'sd126;
+  wire signed [11:0] right_distance = 12'sd1 - top_exp;
+  wire signed [11:0] left_room = top_exp - 12'sd1;
+  wire signed [11:0] zeros_wide = $signed({6'd0, operand_zeros});
+
+  bw_lzc #(
+      .W(24)
+  ) u_a_lzc (
+      .in   (a_sig),
+      .count(a_zeros)
+  );
+
+  bw_lzc #(
+      .W(24)
+  ) u_b_lzc (
+      .in   (b_sig),
+      .count(b_zeros)
+  );
+
+  // STAGE 1 REGISTERS
+  // top_exp is the biased exponent of product bit 47.
+  reg [47:0] s1_product;
+  reg [5:0] s1_zeros;
+  reg signed [11:0] s1_norm_exp;
+  reg s1_fits_high;
+  reg s1_fits_low;
+  reg [5:0] s1_right;
+  reg [5:0] s1_left_limit;
+  reg s1_tiny;
+  reg s1_sign;
+  reg s1_nan;
+  reg s1_inf;
+  reg s1_zero;
 
   always @(posedge clk) begin
     if (en) begin
-      s1_product <= product;
-      s1_exp <= product_exp;
+      s1_product <= a_sig * b_sig;
+      s1_zeros <= operand_zeros;
+      s1_norm_exp <= top_exp - zeros_wide;
+      s1_fits_high <= zeros_wide <= left_room;
+      s1_fits_low <= zeros_wide < left_room;
+      s1_right <= (right_distance > 12'sd48) ? 6'd48 : right_distance[5:0];
+      s1_left_limit <= left_room[5:0];
+      s1_tiny <= top_exp < 12'sd1;
       s1_sign <= a[31] ^ b[31];
       s1_nan <= a_nan | b_nan | (a_inf & b_zero) | (b_inf & a_zero);
       s1_inf <= a_inf | b_inf;
@@ -56,49 +94,73 @@ module bw_fp32_mul (
     end
   end
 
-  // NORMALIZE AND ROUND
-  wire [5:0] lead_zeros;
-  wire [47:0] norm_sig = s1_product << lead_zeros;
-  wire signed [11:0] norm_exp = s1_exp - $signed({6'd0, lead_zeros});
-  wire [31:0] rounded;
-
-  bw_lzc #(
-      .W(48)
-  ) u_lzc (
-      .in   (s1_product),
-      .count(lead_zeros)
-  );
-
-  bw_fp32_round #(
-      .SW       (48),
-      .SUBNORMAL(1)
-  ) u_round (
-      .sign       (s1_sign),
-      .exponent   (norm_exp),
-      .significand(norm_sig),
-      .sticky     (1'b0),
-      .y          (rounded)
-  );
+  // NORMALIZE
+  // A result below the normal range is shifted straight to exponent 1 here, left
+  // by less than the leading zeros or right with a sticky bit, so the rounder
+  // needs no subnormal shifter of its own.
+  wire [47:0] operand_shifted = s1_product << s1_zeros;
+  wire high = operand_shifted[47];
+  wire fits = high ? s1_fits_high : s1_fits_low;
+  wire [47:0] limit_shifted = s1_product << s1_left_limit;
+  wire [95:0] right_spread = {s1_product, 48'd0} >> s1_right;
 
   // STAGE 2 REGISTERS
-  reg        s2_valid;
-  reg [31:0] s2_y;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) s2_valid <= 1'b0;
-    else if (en) s2_valid <= s1_valid;
-  end
+  reg [47:0] s2_sig;
+  reg s2_sticky;
+  reg signed [11:0] s2_exp;
+  reg s2_sign;
+  reg s2_nan;
+  reg s2_inf;
+  reg s2_zero;
 
   always @(posedge clk) begin
     if (en) begin
-      if (s1_nan) s2_y <= BW_FP32_QNAN;
-      else if (s1_inf) s2_y <= {s1_sign, 8'hFF, 23'd0};
-      else if (s1_zero) s2_y <= {s1_sign, 31'd0};
-      else s2_y <= rounded;
+      if (s1_tiny) begin
+        s2_sig <= right_spread[95:48];
+        s2_sticky <= |right_spread[47:0];
+        s2_exp <= 12'sd1;
+      end else if (fits) begin
+        s2_sig <= high ? operand_shifted : {operand_shifted[46:0], 1'b0};
+        s2_sticky <= 1'b0;
+        s2_exp <= high ? s1_norm_exp : s1_norm_exp - 12'sd1;
+      end else begin
+        s2_sig <= limit_shifted;
+        s2_sticky <= 1'b0;
+        s2_exp <= 12'sd1;
+      end
+      s2_sign <= s1_sign;
+      s2_nan  <= s1_nan;
+      s2_inf  <= s1_inf;
+      s2_zero <= s1_zero;
     end
   end
 
-  assign out_valid = s2_valid;
-  assign y = s2_y;
+  // ROUND
+  wire [31:0] rounded;
+
+  bw_fp32_round #(
+      .SW       (48),
+      .SUBNORMAL(0)
+  ) u_round (
+      .sign       (s2_sign),
+      .exponent   (s2_exp),
+      .significand(s2_sig),
+      .sticky     (s2_sticky),
+      .y          (rounded)
+  );
+
+  // STAGE 3 REGISTER
+  reg [31:0] s3_y;
+
+  always @(posedge clk) begin
+    if (en) begin
+      if (s2_nan) s3_y <= BW_FP32_QNAN;
+      else if (s2_inf) s3_y <= {s2_sign, 8'hFF, 23'd0};
+      else if (s2_zero) s3_y <= {s2_sign, 31'd0};
+      else s3_y <= rounded;
+    end
+  end
+
+  assign y = s3_y;
 
 endmodule

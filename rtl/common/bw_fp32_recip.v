@@ -118,46 +118,49 @@ module bw_fp32_recip (
     end
   end
 
-  // STAGE 4: SQUARE
+  // STAGE 4: SQUARE AND FIRST-ORDER TERM
+  // The refinement seed * (2^32 + e + e^2) is split as seed * (2^32 + e) here
+  // and seed * e^2 in the next stage. The integer is the same.
   wire signed [17:0] error_top = s3_error[25:8];
   // Only the scaled square is kept.
   /* verilator lint_off UNUSEDSIGNAL */
   wire        [35:0] error_square = error_top * error_top;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [42:0] seed_error = $signed({1'b0, s3_seed}) * s3_error;
+  wire        [49:0] first_order = {2'd0, s3_seed, 32'd0} + {{7{seed_error[42]}}, seed_error};
 
-  reg signed  [25:0] s4_error;
+  reg         [49:0] s4_first;
   reg         [15:0] s4_square;
   reg         [15:0] s4_seed;
-  reg signed  [ 9:0] s4_exp;
+  reg signed  [11:0] s4_exp;
   reg                s4_sign;
   reg         [ 1:0] s4_special;
 
   always @(posedge clk) begin
     if (en) begin
-      s4_error <= s3_error;
+      s4_first <= first_order;
       s4_square <= error_square[31:16];
       s4_seed <= s3_seed;
-      s4_exp <= s3_exp;
+      s4_exp <= 12'sd126 - {{2{s3_exp[9]}}, s3_exp};
       s4_sign <= s3_sign;
       s4_special <= s3_special;
     end
   end
 
   // STAGE 5: REFINEMENT
-  wire       [33:0] factor = 34'h1_0000_0000 + {{8{s4_error[25]}}, s4_error} + {18'd0, s4_square};
   // Products are truncated by the algorithm.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire       [49:0] refined = s4_seed * factor;
+  wire       [49:0] refined = s4_first + s4_seed * s4_square;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  reg        [31:0] s5_value;
-  reg signed [ 9:0] s5_exp;
+  reg        [29:0] s5_value;
+  reg signed [11:0] s5_exp;
   reg               s5_sign;
   reg        [ 1:0] s5_special;
 
   always @(posedge clk) begin
     if (en) begin
-      s5_value <= refined[49:18];
+      s5_value <= refined[47:18];
       s5_exp <= s4_exp;
       s5_sign <= s4_sign;
       s5_special <= s4_special;
@@ -165,26 +168,18 @@ module bw_fp32_recip (
   end
 
   // STAGE 6: ROUND
-  wire        [ 5:0] value_zeros;
-  wire        [31:0] norm_value = s5_value << value_zeros;
-  wire signed [11:0] norm_exp = 12'sd128 - {{2{s5_exp[9]}}, s5_exp} - $signed({6'd0, value_zeros});
-  wire        [31:0] rounded;
-  reg         [31:0] s6_y;
-
-  bw_lzc #(
-      .W(32)
-  ) u_value_lzc (
-      .in   (s5_value),
-      .count(value_zeros)
-  );
+  // For every normalized significand the refined value lies in [2^29, 2^30),
+  // so its leading one is bit 29 and no leading-zero count is needed.
+  wire [31:0] rounded;
+  reg  [31:0] s6_y;
 
   bw_fp32_round #(
-      .SW       (32),
+      .SW       (30),
       .SUBNORMAL(1)
   ) u_round (
       .sign       (s5_sign),
-      .exponent   (norm_exp),
-      .significand(norm_value),
+      .exponent   (s5_exp),
+      .significand(s5_value),
       .sticky     (1'b0),
       .y          (rounded)
   );

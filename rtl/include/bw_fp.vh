@@ -2,10 +2,11 @@
 // Every module includes the whole file and reads only some of its fields.
 // verilator lint_off UNUSEDPARAM
 
-localparam BW_FP32_ADD_LAT = 2;
-localparam BW_FP32_MUL_LAT = 2;
-localparam BW_FP32_MADD_LAT = 4;  // unfused a * b + c
+localparam BW_FP32_ADD_LAT = 4;
+localparam BW_FP32_MUL_LAT = 3;
+localparam BW_FP32_MADD_LAT = 7;  // unfused a * b + c
 localparam BW_FP16_MAC_LAT = 3;  // exact FP16 product plus FP32, one rounding
+localparam BW_INT32_TO_FP32_LAT = 2;
 localparam BW_FP32_RECIP_LAT = 6;
 localparam BW_FP32_RSQRT_LAT = 6;
 localparam BW_FP32_EXP_LAT = 6;

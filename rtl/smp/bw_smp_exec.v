@@ -47,6 +47,7 @@ module bw_smp_exec #(
   localparam T_SMP = 2 * L_MAC + L_ADD + 1;
   localparam T_DOT = T_SMP + L_MAC + 5 * L_ADD;
   localparam T_ACC = T_DOT + L_ADD;
+  localparam HAZARD = L_ADD + 1;  // combines of one pixel that must not follow each other
   localparam TAG_W = 22;
   localparam OUT_DEPTH = 16;
 
@@ -65,14 +66,14 @@ module bw_smp_exec #(
   reg drain_pending;
   reg [4:0] sample_flight;
   wire [4:0] out_count;
-  reg [L_ADD-1:0] recent_valid;
-  reg [6*L_ADD-1:0] recent_pixel;
+  reg [HAZARD-1:0] recent_valid;
+  reg [6*HAZARD-1:0] recent_pixel;
 
   reg hazard;
   integer r;
   always @(*) begin
     hazard = 1'b0;
-    for (r = 0; r < L_ADD; r = r + 1)
+    for (r = 0; r < HAZARD; r = r + 1)
     if (recent_valid[r] & (recent_pixel[6*r+:6] == tag_pixel)) hazard = 1'b1;
   end
 
@@ -85,11 +86,11 @@ module bw_smp_exec #(
   assign ret_pop = combine ? (use_lane & ~share_lane) : 4'd0;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) recent_valid <= {L_ADD{1'b0}};
-    else recent_valid <= {recent_valid[L_ADD-2:0], combine & ~tag_marker};
+    if (!rst_n) recent_valid <= {HAZARD{1'b0}};
+    else recent_valid <= {recent_valid[HAZARD-2:0], combine & ~tag_marker};
   end
 
-  always @(posedge clk) recent_pixel <= {recent_pixel[6*L_ADD-7:0], tag_pixel};
+  always @(posedge clk) recent_pixel <= {recent_pixel[6*HAZARD-7:0], tag_pixel};
 
   // NEIGHBOURS
   wire [511:0] lane_word[0:3];
@@ -256,8 +257,8 @@ module bw_smp_exec #(
       .y        (partial)
   );
 
-  // The running score is read a cycle ahead of the adder, so the hazard check above keeps the same
-  // pixel L_ADD + 1 cycles apart.
+  // The running score is read a cycle ahead of the adder and written a cycle after it, so the
+  // hazard check above keeps the same pixel L_ADD + 2 cycles apart.
   wire dot_valid = pipe_valid[T_DOT];
   // verilator lint_off UNUSEDSIGNAL
   wire [TAG_W-1:0] before_tag = pipe_tag[T_DOT-1];

@@ -27,38 +27,69 @@ module bw_smp_homo #(
   localparam L_ADD = BW_FP32_ADD_LAT;
   localparam L_MADD = BW_FP32_MADD_LAT;
   localparam L_RECIP = BW_FP32_RECIP_LAT;
+  localparam L_CONV = BW_INT32_TO_FP32_LAT;
 
   // STAGE TIMES
-  localparam T_E = L_MUL + 2 * L_ADD;
-  localparam T_Q0 = (T_E > L_MADD) ? T_E : L_MADD;
+  localparam T_S = L_CONV;  // tap coordinates in FP32
+  localparam T_E = T_S + L_MUL + 2 * L_ADD;
+  localparam T_Q0 = (T_E > T_S + L_MADD) ? T_E : T_S + L_MADD;
   localparam T_R = T_Q0 + L_MADD + L_RECIP;
   localparam T_U = T_R + L_MUL;
-  localparam T_F = T_U + 2;  // floor, then its conversion back to FP32
+  localparam T_F = T_U + 1 + L_CONV;  // floor, then its conversion back to FP32
   localparam T_G = T_F + 2 * L_ADD;
   localparam T_OUT = T_G + L_MUL + 1;
 
   localparam [31:0] FP_ONE = 32'h3F80_0000;
 
   // INPUT OPERANDS
-  wire [287:0] matrix = homo_m[288*in_view+:288];
-  wire [ 95:0] offset = homo_b[96*in_view+:96];
-  wire [ 31:0] x_fp;
-  wire [ 31:0] y_fp;
-  wire [ 31:0] k_fp;
+  // The view is delayed with the coordinate conversions. The matrices are job
+  // fields and hold still while a job runs.
+  wire [ 1:0] view;
+  wire        start_valid;
+  wire [31:0] x_fp;
+  wire [31:0] y_fp;
+  wire [31:0] k_fp;
+
+  bw_smp_delay #(
+      .W(3),
+      .N(L_CONV)
+  ) u_view_delay (
+      .clk(clk),
+      .in ({in_valid, in_view}),
+      .out({start_valid, view})
+  );
+
+  wire [287:0] matrix = homo_m[288*view+:288];
+  wire [ 95:0] offset = homo_b[96*view+:96];
 
   bw_int32_to_fp32 u_x (
-      .a({16'd0, in_x}),
-      .y(x_fp)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .en       (1'b1),
+      .in_valid (in_valid),
+      .a        ({16'd0, in_x}),
+      .out_valid(),
+      .y        (x_fp)
   );
 
   bw_int32_to_fp32 u_y (
-      .a({16'd0, in_y}),
-      .y(y_fp)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .en       (1'b1),
+      .in_valid (in_valid),
+      .a        ({16'd0, in_y}),
+      .out_valid(),
+      .y        (y_fp)
   );
 
   bw_int32_to_fp32 u_k (
-      .a({24'd0, in_k}),
-      .y(k_fp)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .en       (1'b1),
+      .in_valid (in_valid),
+      .a        ({24'd0, in_k}),
+      .out_valid(),
+      .y        (k_fp)
   );
 
   // INVERSE DEPTH
@@ -68,7 +99,7 @@ module bw_smp_homo #(
       .clk      (clk),
       .rst_n    (rst_n),
       .en       (1'b1),
-      .in_valid (in_valid),
+      .in_valid (start_valid),
       .a        (k_fp),
       .b        (invd_step),
       .c        (invd_base),
@@ -78,7 +109,7 @@ module bw_smp_homo #(
 
   bw_smp_delay #(
       .W(32),
-      .N(T_Q0 - L_MADD)
+      .N(T_Q0 - T_S - L_MADD)
   ) u_inv_delay (
       .clk(clk),
       .in (inv_raw),
@@ -102,7 +133,7 @@ module bw_smp_homo #(
           .clk      (clk),
           .rst_n    (rst_n),
           .en       (1'b1),
-          .in_valid (in_valid),
+          .in_valid (start_valid),
           .a        (matrix[96*row+:32]),
           .b        (x_fp),
           .out_valid(),
@@ -113,7 +144,7 @@ module bw_smp_homo #(
           .clk      (clk),
           .rst_n    (rst_n),
           .en       (1'b1),
-          .in_valid (in_valid),
+          .in_valid (start_valid),
           .a        (matrix[96*row+32+:32]),
           .b        (y_fp),
           .out_valid(),
@@ -162,7 +193,7 @@ module bw_smp_homo #(
 
       bw_smp_delay #(
           .W(32),
-          .N(T_Q0)
+          .N(T_Q0 - T_S)
       ) u_b_delay (
           .clk(clk),
           .in (offset[32*row+:32]),
@@ -282,32 +313,41 @@ module bw_smp_homo #(
   end
 
   bw_int32_to_fp32 u_floor_u_fp (
-      .a({{15{floor_u_q[16]}}, floor_u_q}),
-      .y(floor_u_fp)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .en       (1'b1),
+      .in_valid (1'b1),
+      .a        ({{15{floor_u_q[16]}}, floor_u_q}),
+      .out_valid(),
+      .y        (floor_u_fp)
   );
 
   bw_int32_to_fp32 u_floor_w_fp (
-      .a({{15{floor_w_q[16]}}, floor_w_q}),
-      .y(floor_w_fp)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .en       (1'b1),
+      .in_valid (1'b1),
+      .a        ({{15{floor_w_q[16]}}, floor_w_q}),
+      .out_valid(),
+      .y        (floor_w_fp)
   );
 
-  reg [31:0] tap_u;
-  reg [31:0] tap_w;
-  reg [31:0] neg_floor_u;
-  reg [31:0] neg_floor_w;
-  reg [16:0] tap_x0;
-  reg [16:0] tap_y0;
-  reg tap_zero;
+  wire [31:0] tap_u;
+  wire [31:0] tap_w;
+  wire [16:0] tap_x0;
+  wire [16:0] tap_y0;
+  wire tap_zero;
+  wire [31:0] neg_floor_u = {~floor_u_fp[31], floor_u_fp[30:0]};
+  wire [31:0] neg_floor_w = {~floor_w_fp[31], floor_w_fp[30:0]};
 
-  always @(posedge clk) begin
-    tap_u <= pos_u_q;
-    tap_w <= pos_w_q;
-    neg_floor_u <= {~floor_u_fp[31], floor_u_fp[30:0]};
-    neg_floor_w <= {~floor_w_fp[31], floor_w_fp[30:0]};
-    tap_x0 <= floor_u_q;
-    tap_y0 <= floor_w_q;
-    tap_zero <= zero_q;
-  end
+  bw_smp_delay #(
+      .W(32 + 32 + 17 + 17 + 1),
+      .N(L_CONV)
+  ) u_floor_delay (
+      .clk(clk),
+      .in ({pos_u_q, pos_w_q, floor_u_q, floor_w_q, zero_q}),
+      .out({tap_u, tap_w, tap_x0, tap_y0, tap_zero})
+  );
 
   wire [31:0] frac_u;
   wire [31:0] frac_w;

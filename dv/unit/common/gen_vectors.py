@@ -72,6 +72,11 @@ class Operands:
         magnitude = min(max((bits & 0x7FFFFFFF) + delta, 0), 0x7F7FFFFF)
         return (self.rng.getrandbits(1) << 31) | magnitude
 
+    def close_exponent(self, bits):
+        """An operand of random sign and significand, its exponent within two of bits."""
+        exponent = min(max(((bits >> 23) & 0xFF) + self.rng.randrange(-2, 3), 1), 254)
+        return (self.rng.getrandbits(1) << 31) | (exponent << 23) | self.rng.getrandbits(23)
+
     def f16(self):
         kind = self.rng.randrange(6)
         if kind == 0:
@@ -118,6 +123,11 @@ def vectors(op, count, seed):
             product = sf.f32_mul(b16(a).to_f32(), b16(b).to_f32())
             if index % 4 == 0:
                 c = operands.near(canon32(product)) ^ 0x80000000
+            elif index % 4 == 1:
+                c = operands.close_exponent(canon32(product))
+            elif index % 16 == 2:
+                c = operands.rng.choice([0, 0x80000000, canon32(product) ^ 0x80000000,
+                                         operands.rng.getrandbits(32) & 0x807FFFFF])
             expected = canon32(sf.f32_add(product, b32(c)))
         elif op == "h2f":
             a = operands.f16() if index >= 65536 else index

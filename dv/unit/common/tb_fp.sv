@@ -51,8 +51,8 @@ module tb_fp;
   always #5 clk = !clk;
 
   // PIPELINED OPERATORS
-  wire add_valid, mul_valid, madd_valid, mac_valid, recip_valid, rsqrt_valid, exp_valid;
-  wire [31:0] add_y, mul_y, madd_y, mac_y, recip_y, rsqrt_y, exp_y;
+  wire add_valid, mul_valid, madd_valid, mac_valid, i2f_valid, recip_valid, rsqrt_valid, exp_valid;
+  wire [31:0] add_y, mul_y, madd_y, mac_y, i2f_y, recip_y, rsqrt_y, exp_y;
 
   bw_fp32_add u_add (
       .clk(clk), .rst_n(rst_n), .en(en), .in_valid(in_valid[OP_ADD]), .a(a), .b(b),
@@ -66,6 +66,9 @@ module tb_fp;
   bw_fp16_mac u_mac (
       .clk(clk), .rst_n(rst_n), .en(en), .in_valid(in_valid[OP_MAC]), .a(a[15:0]), .b(b[15:0]),
       .c(c), .out_valid(mac_valid), .y(mac_y));
+  bw_int32_to_fp32 u_i2f (
+      .clk(clk), .rst_n(rst_n), .en(en), .in_valid(in_valid[OP_I2F]), .a(a),
+      .out_valid(i2f_valid), .y(i2f_y));
   bw_fp32_recip u_recip (
       .clk(clk), .rst_n(rst_n), .en(en), .in_valid(in_valid[OP_RECIP]), .a(a),
       .out_valid(recip_valid), .y(recip_y));
@@ -120,13 +123,12 @@ module tb_fp;
   end
 
   // COMBINATIONAL OPERATORS
-  wire [31:0] h2f_y, i2f_y;
+  wire [31:0] h2f_y;
   wire [15:0] f2h_y;
   wire cmp_lt, cmp_eq, cmp_unord;
 
   bw_fp16_to_fp32 u_h2f (.a(a[15:0]), .y(h2f_y));
   bw_fp32_to_fp16 u_f2h (.a(a), .y(f2h_y));
-  bw_int32_to_fp32 u_i2f (.a(a), .y(i2f_y));
   bw_fp32_cmp u_cmp (.a(a), .b(b), .lt(cmp_lt), .eq(cmp_eq), .unord(cmp_unord));
 
   // VECTORS AND CHECKING
@@ -150,6 +152,7 @@ module tb_fp;
       OP_MUL: return mul_valid;
       OP_MADD: return madd_valid;
       OP_MAC: return mac_valid;
+      OP_I2F: return i2f_valid;
       OP_RECIP: return recip_valid;
       OP_RSQRT: return rsqrt_valid;
       OP_EXP: return exp_valid;
@@ -295,7 +298,7 @@ module tb_fp;
       op_failed = 0;
       checked = 0;
       load(current);
-      if (current inside {OP_H2F, OP_F2H, OP_I2F, OP_CMP}) run_comb(current);
+      if (current inside {OP_H2F, OP_F2H, OP_CMP}) run_comb(current);
       else run_pipelined(current);
       if (checked != vec_count) begin
         $display("MISMATCH %s checked %0d of %0d", op_names[op], checked, vec_count);
@@ -304,6 +307,7 @@ module tb_fp;
       $display("%s: %0d vectors, %0d mismatches", op_names[op], checked, op_failed);
     end
     run_reset(OP_ADD);
+    run_reset(OP_MAC);
     run_reset(OP_EXP);
     run_reset(OP_GELU);
     $display("test-common fp: %0d passed, %0d failed", passed, failed);

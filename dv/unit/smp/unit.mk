@@ -6,7 +6,7 @@ SMP_TB := $(SMP_BUILD)/obj/tb_smp
 
 $(SMP_TB): $(SMP_SOURCES) rtl/include/bw_smp.vh
 	@mkdir -p $(SMP_BUILD)
-	verilator $(VL_FLAGS) -j 4 -Wno-lint -Wno-style --top-module tb_smp -Mdir $(SMP_BUILD)/obj $(SMP_SOURCES) \
+	verilator $(VL_FLAGS) -j 2 -Wno-lint -Wno-style --top-module tb_smp -Mdir $(SMP_BUILD)/obj $(SMP_SOURCES) \
 	  -o tb_smp > $(SMP_BUILD)/build.log 2>&1 || (tail -30 $(SMP_BUILD)/build.log; exit 1)
 
 # Functional cases on three seeds, with lane, fill and stream backpressure of 20, 0 and 50 percent, and one

@@ -15,98 +15,107 @@ module bw_ggu_backproj (
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [194:0] trans,   // 3 x E48
     output reg  [ 64:0] p_x,
-    output reg  [ 64:0] p_y,
+    output wire [ 64:0] p_y,     // passes the result through in the last phase
     output reg  [194:0] partial  // u_i = A_i2 d + t_i
 );
 
+  `include "bw_ggu.vh"
+
   localparam [31:0] FP32_ONE = 32'h3F80_0000;
+  localparam [3:0] LAT = BW_GGU_EFMA_LAT;
+
+  // ISSUE PHASES
+  // The x and y chains are three dependent steps each, interleaved one phase
+  // apart, and the three u_i steps fill the gap after the first pair.
+  localparam [3:0] ISSUE_AX = 4'd0;
+  localparam [3:0] ISSUE_AY = 4'd1;
+  localparam [3:0] ISSUE_U0 = 4'd2;
+  localparam [3:0] ISSUE_U1 = 4'd3;
+  localparam [3:0] ISSUE_U2 = 4'd4;
+  localparam [3:0] ISSUE_TX = LAT;
+  localparam [3:0] ISSUE_TY = LAT + 4'd1;
+  localparam [3:0] ISSUE_PX = 2 * LAT;
+  localparam [3:0] ISSUE_PY = 2 * LAT + 4'd1;
+
+  // A shorter chain would collide with the u_i steps, and a longer one would
+  // finish after the stage shifts.
+  generate
+    if (BW_GGU_EFMA_LAT != 5) begin : g_bad_latency
+      bw_ggu_backproj_schedule_needs_latency_5 u_stop ();
+    end
+  endgenerate
 
   // OPERANDS IN E48
-  wire [64:0] x_centre;
-  wire [64:0] y_centre;
-  wire [64:0] depth_e;
-  wire [ 7:0] depth_field = depth[30:23];
-
-  bw_ggu_to_e u_x (
-      .sign   (1'b0),
-      .man    ({14'd0, x, 1'b1}),
-      .lsb_exp(-16'sd1),
-      .y      (x_centre)
-  );
-
-  bw_ggu_to_e u_y (
-      .sign   (1'b0),
-      .man    ({14'd0, y, 1'b1}),
-      .lsb_exp(-16'sd1),
-      .y      (y_centre)
-  );
-
-  bw_ggu_to_e u_depth (
-      .sign   (depth[31]),
-      .man    ({(depth_field != 8'd0), depth[22:0]}),
-      .lsb_exp($signed({8'd0, (depth_field == 8'd0) ? 8'd1 : depth_field}) - 16'sd150),
-      .y      (depth_e)
-  );
+  // The multiplicand of the multiply-add need not be normalized, so the pixel
+  // centre and the depth enter with their significands as they are, and no
+  // leading-zero count sits in front of the multiplier.
+  wire [7:0] depth_field = depth[30:23];
+  wire [64:0] x_centre = {1'b0, -16'sd1, 38'd0, x, 1'b1};
+  wire [64:0] y_centre = {1'b0, -16'sd1, 38'd0, y, 1'b1};
+  wire [64:0] depth_e = {
+    depth[31],
+    $signed({8'd0, (depth_field == 8'd0) ? 8'd1 : depth_field}) - 16'sd150,
+    24'd0,
+    (depth_field != 8'd0),
+    depth[22:0]
+  };
 
   // OPERATION SEQUENCE
-  reg  [31:0] op_a;
-  reg  [64:0] op_b;
-  reg  [64:0] op_c;
-  reg  [64:0] a_x;
-  reg  [64:0] a_y;
-  reg  [64:0] t_x;
-  reg  [64:0] t_y;
+  // The operands of every step after the first two are loaded in the phase
+  // before it issues, a dependent one straight from the result, so only a
+  // register or the pixel centre stands in front of the multiplier.
+  reg [31:0] next_a;
+  reg [64:0] next_b;
+  reg [64:0] next_c;
+  reg [64:0] p_y_held;
   wire [64:0] result;
+  wire first_pair = (phase == ISSUE_AX) || (phase == ISSUE_AY);
+  wire second_row = (phase == ISSUE_AY);
+  wire [31:0] op_a = first_pair ? FP32_ONE : next_a;
+  wire [64:0] op_b = first_pair ? (second_row ? y_centre : x_centre) : next_b;
+  wire [64:0] op_c = first_pair ? (second_row ? neg_cy : neg_cx) : next_c;
 
-  always @(*) begin
-    op_a = FP32_ONE;
-    op_b = x_centre;
-    op_c = neg_cx;
-    case (phase)
-      4'd1: begin
-        op_b = y_centre;
-        op_c = neg_cy;
-      end
-      4'd2: begin
-        op_a = inv_fx;
-        op_b = a_x;
-        op_c = 65'd0;
-      end
-      4'd3: begin
-        op_a = inv_fy;
-        op_b = a_y;
-        op_c = 65'd0;
-      end
-      4'd4: begin
-        op_a = depth;
-        op_b = t_x;
-        op_c = 65'd0;
-      end
-      4'd5: begin
-        op_a = depth;
-        op_b = t_y;
-        op_c = 65'd0;
-      end
-      4'd6: begin
-        op_a = rot[2*32+:32];
-        op_b = depth_e;
-        op_c = trans[0+:65];
-      end
-      4'd7: begin
-        op_a = rot[5*32+:32];
-        op_b = depth_e;
-        op_c = trans[65+:65];
-      end
-      4'd8: begin
-        op_a = rot[8*32+:32];
-        op_b = depth_e;
-        op_c = trans[130+:65];
-      end
-      default: ;
-    endcase
+  always @(posedge clk) begin
+    if (en) begin
+      case (phase)
+        ISSUE_U0 - 4'd1: begin
+          next_a <= rot[2*32+:32];
+          next_b <= depth_e;
+          next_c <= trans[0+:65];
+        end
+        ISSUE_U1 - 4'd1: begin
+          next_a <= rot[5*32+:32];
+          next_b <= depth_e;
+          next_c <= trans[65+:65];
+        end
+        ISSUE_U2 - 4'd1: begin
+          next_a <= rot[8*32+:32];
+          next_b <= depth_e;
+          next_c <= trans[130+:65];
+        end
+        ISSUE_TX - 4'd1: begin
+          next_a <= inv_fx;
+          next_b <= result;
+          next_c <= 65'd0;
+        end
+        ISSUE_TY - 4'd1: begin
+          next_a <= inv_fy;
+          next_b <= result;
+          next_c <= 65'd0;
+        end
+        ISSUE_PX - 4'd1, ISSUE_PY - 4'd1: begin
+          next_a <= depth;
+          next_b <= result;
+          next_c <= 65'd0;
+        end
+        default: ;
+      endcase
+    end
   end
 
   bw_ggu_efma u_fma (
+      .clk   (clk),
+      .en    (en),
       .a     (op_a),
       .b_sign(op_b[64]),
       .b_exp (op_b[63:48]),
@@ -119,21 +128,21 @@ module bw_ggu_backproj (
       .y_man (result[47:0])
   );
 
+  // RESULTS
   always @(posedge clk) begin
     if (en) begin
       case (phase)
-        4'd0: a_x <= result;
-        4'd1: a_y <= result;
-        4'd2: t_x <= result;
-        4'd3: t_y <= result;
-        4'd4: p_x <= result;
-        4'd5: p_y <= result;
-        4'd6: partial[0+:65] <= result;
-        4'd7: partial[65+:65] <= result;
-        4'd8: partial[130+:65] <= result;
+        ISSUE_U0 + LAT - 4'd1: partial[0+:65] <= result;
+        ISSUE_U1 + LAT - 4'd1: partial[65+:65] <= result;
+        ISSUE_U2 + LAT - 4'd1: partial[130+:65] <= result;
+        ISSUE_PX + LAT - 4'd1: p_x <= result;
+        ISSUE_PY + LAT - 4'd1: p_y_held <= result;
         default: ;
       endcase
     end
   end
+
+  // p_y is written in phase 15, the phase in which the pipeline stage takes it
+  assign p_y = (phase == ISSUE_PY + LAT - 4'd1) ? result : p_y_held;
 
 endmodule

@@ -1,4 +1,4 @@
-// Upper triangle of R S S^T R^T, each entry rounded once to FP32.
+// Upper triangle of R S S^T R^T, one entry a cycle over ten cycles each, rounded once to FP32.
 module bw_ggu_cov (
     input  wire         clk,
     input  wire         en,
@@ -9,11 +9,15 @@ module bw_ggu_cov (
 );
 
   localparam [31:0] FP32_QNAN = 32'h7FC0_0000;
+  localparam [3:0] ENTRIES = 4'd6;
+  localparam [3:0] LATENCY = 4'd9;  // operands, two products, sum, sign, leading zeros, alignment
 
   // SQUARED SCALES
-  wire [21:0] square [0:2];  // significand squared
-  wire [ 5:0] twice  [0:2];  // exponent shift, doubled
-  wire [ 2:0] finite;
+  // The scales hold for the whole stage, so these registers settle in phase 0,
+  // well before the first product needs them.
+  reg [21:0] square [0:2];  // significand squared
+  reg [ 5:0] twice  [0:2];  // exponent shift, doubled
+  reg [ 2:0] finite;
 
   genvar k;
   generate
@@ -24,80 +28,163 @@ module bw_ggu_cov (
       wire [10:0] significand = {(h[14:10] != 5'd0), h[9:0]};
       wire [ 4:0] shift = (h[14:10] == 5'd0) ? 5'd0 : h[14:10] - 5'd1;
 
-      assign square[k] = significand * significand;
-      assign twice[k]  = {shift, 1'b0};
-      assign finite[k] = (h[14:10] != 5'h1F);
+      always @(posedge clk) begin
+        if (en) begin
+          square[k] <= significand * significand;
+          twice[k]  <= {shift, 1'b0};
+          finite[k] <= (h[14:10] != 5'h1F);
+        end
+      end
     end
   endgenerate
 
-  // SIGMA ENTRIES
+  // ROWS OF THIS PHASE
   reg [1:0] row_i;
   reg [1:0] row_j;
-  reg [2:0] slot;
 
   always @(*) begin
-    row_i = 2'd0;
-    row_j = 2'd0;
-    slot  = 3'd0;
     case (phase)
-      4'd4: begin
-        row_j = 2'd1;
-        slot  = 3'd1;
-      end
-      4'd5: begin
-        row_j = 2'd2;
-        slot  = 3'd2;
-      end
-      4'd6: begin
-        row_i = 2'd1;
-        row_j = 2'd1;
-        slot  = 3'd3;
-      end
-      4'd7: begin
-        row_i = 2'd1;
-        row_j = 2'd2;
-        slot  = 3'd4;
-      end
-      4'd8: begin
-        row_i = 2'd2;
-        row_j = 2'd2;
-        slot  = 3'd5;
-      end
-      default: ;
+      4'd1: {row_i, row_j} = {2'd0, 2'd1};
+      4'd2: {row_i, row_j} = {2'd0, 2'd2};
+      4'd3: {row_i, row_j} = {2'd1, 2'd1};
+      4'd4: {row_i, row_j} = {2'd1, 2'd2};
+      4'd5: {row_i, row_j} = {2'd2, 2'd2};
+      default: {row_i, row_j} = {2'd0, 2'd0};
     endcase
   end
 
   // R_ik R_jk s_k^2 in units of 2^-126
-  wire signed [165:0] term[0:2];
+  wire [165:0] shifted[0:2];
 
   generate
     for (k = 0; k < 3; k = k + 1) begin : g_term
-      wire signed [ 40:0] left = world[41*(3*row_i+k)+:41];
-      wire signed [ 40:0] right = world[41*(3*row_j+k)+:41];
-      wire signed [ 81:0] pair = left * right;
-      wire signed [104:0] scaled = pair * $signed({1'b0, square[k]});
+      reg  [ 40:0] left;
+      reg  [ 40:0] right;
+      wire [ 81:0] pair;
+      wire [104:0] scaled;
 
-      assign term[k] = {{61{scaled[104]}}, scaled} <<< twice[k];
+      always @(posedge clk) begin
+        if (en) begin
+          left  <= world[41*(3*row_i+k)+:41];
+          right <= world[41*(3*row_j+k)+:41];
+        end
+      end
+
+      bw_ggu_mul #(
+          .AW(41),
+          .BW(41),
+          .AP(21),
+          .BP(14)
+      ) u_pair (
+          .clk(clk),
+          .en (en),
+          .a  (left),
+          .b  (right),
+          .y  (pair)
+      );
+
+      bw_ggu_mul #(
+          .AW(82),
+          .BW(23),
+          .AP(21),
+          .BP(12)
+      ) u_scaled (
+          .clk(clk),
+          .en (en),
+          .a  (pair),
+          .b  ({1'b0, square[k]}),
+          .y  (scaled)
+      );
+
+      assign shifted[k] = {{61{scaled[104]}}, scaled} << twice[k];
     end
   endgenerate
 
-  wire signed [165:0] total = term[0] + term[1] + term[2];
-  wire [165:0] magnitude = total[165] ? -total : total;
-  wire [31:0] entry;
+  // SUM AND SIGN
+  reg [165:0] total;
+  reg         negative;
+  reg [165:0] magnitude;
 
-  bw_ggu_round_fp #(
+  always @(posedge clk) begin
+    if (en) begin
+      total     <= shifted[0] + shifted[1] + shifted[2];
+      negative  <= total[165];
+      magnitude <= total[165] ? -total : total;
+    end
+  end
+
+  // ROUNDING
+  wire        [  7:0] zeros;
+  reg         [  7:0] lead_zeros;
+  reg         [165:0] aligned_magnitude;
+  reg                 aligned_negative;
+  wire        [ 23:0] kept;
+  wire                guard;
+  wire                sticky;
+  wire signed [ 17:0] target_exp;
+  reg         [ 23:0] round_kept;
+  reg                 round_guard;
+  reg                 round_sticky;
+  reg signed  [ 17:0] round_exp;
+  reg                 round_negative;
+  reg                 round_zero;
+
+  bw_lzc #(
+      .W(166)
+  ) u_lzc (
+      .in   (magnitude),
+      .count(zeros)
+  );
+
+  bw_ggu_align #(
       .W   (166),
       .MANW(23),
       .EXPW(8)
-  ) u_round (
-      .sign     (total[165]),
-      .magnitude(magnitude),
-      .lsb_exp  (-16'sd126),
-      .y        (entry)
+  ) u_align (
+      .magnitude (aligned_magnitude),
+      .lsb_exp   (-16'sd126),
+      .zeros     (lead_zeros),
+      .kept      (kept),
+      .guard     (guard),
+      .sticky    (sticky),
+      .target_exp(target_exp)
   );
 
   always @(posedge clk) begin
-    if (en && phase >= 4'd3 && phase < 4'd9) cov[32*slot+:32] <= (&finite) ? entry : FP32_QNAN;
+    if (en) begin
+      lead_zeros        <= zeros;
+      aligned_magnitude <= magnitude;
+      aligned_negative  <= negative;
+      round_kept        <= kept;
+      round_guard       <= guard;
+      round_sticky      <= sticky;
+      round_exp         <= target_exp;
+      round_negative    <= aligned_negative;
+      round_zero        <= ~|aligned_magnitude;
+    end
+  end
+
+  wire [31:0] entry;
+
+  bw_ggu_pack #(
+      .MANW(23),
+      .EXPW(8)
+  ) u_pack (
+      .sign      (round_negative),
+      .zero      (round_zero),
+      .kept      (round_kept),
+      .guard     (round_guard),
+      .sticky    (round_sticky),
+      .target_exp(round_exp),
+      .y         (entry)
+  );
+
+  wire [3:0] done = phase - LATENCY;
+
+  always @(posedge clk) begin
+    if (en && phase >= LATENCY && done < ENTRIES) begin
+      cov[32*done+:32] <= (&finite) ? entry : FP32_QNAN;
+    end
   end
 
 endmodule

@@ -6,38 +6,75 @@ module bw_ggu_extrinsic (
     input  wire [ 64:0] p_x,
     input  wire [ 64:0] p_y,
     input  wire [194:0] partial,
-    input  wire [287:0] rot,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [287:0] rot,      // FP32 row major, columns 0 and 1 used here
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire         nan_out,  // a camera value or the depth is not finite
-    output wire [ 95:0] position
+    output wire [ 95:0] position  // held from the cycle after BW_GGU_EXTRINSIC_LAST
 );
 
+  `include "bw_ggu.vh"
+
   localparam [31:0] FP32_QNAN = 32'h7FC0_0000;
+  localparam [3:0] LAT = BW_GGU_EFMA_LAT;
+
+  // ISSUE PHASES
+  // v_i = A_i1 p_y + u_i in phases 0 to 2, then w_i = A_i0 p_x + v_i as soon
+  // as v_0 is back.
+  localparam [3:0] ISSUE_V = 4'd0;
+  localparam [3:0] ISSUE_W = LAT;
+  localparam [3:0] DONE_V = ISSUE_V + LAT - 4'd1;
+  localparam [3:0] DONE_W = ISSUE_W + LAT - 4'd1;
 
   // OPERATION SEQUENCE
-  reg  [ 31:0] op_a;
-  reg  [ 64:0] op_b;
-  reg  [ 64:0] op_c;
-  reg  [194:0] v;
+  // As in the back-projection, the operands of every step after the first
+  // are loaded in the phase before it issues, v_i straight from the result.
+  reg  [ 31:0] next_a;
+  reg  [ 64:0] next_b;
+  reg  [ 64:0] next_c;
   reg  [194:0] w;
   wire [ 64:0] result;
-  wire [  1:0] row = (phase >= 4'd3) ? phase[1:0] - 2'd3 : phase[1:0];
+  wire         first = (phase == ISSUE_V);
+  wire [ 31:0] op_a = first ? rot[1*32+:32] : next_a;
+  wire [ 64:0] op_b = first ? p_y : next_b;
+  wire [ 64:0] op_c = first ? partial[0+:65] : next_c;
 
-  always @(*) begin
-    op_a = 32'd0;
-    op_b = 65'd0;
-    op_c = 65'd0;
-    if (phase < 4'd3) begin
-      op_a = rot[(3*row+1)*32+:32];
-      op_b = p_y;
-      op_c = partial[65*row+:65];
-    end else begin
-      op_a = rot[(3*row)*32+:32];
-      op_b = p_x;
-      op_c = v[65*row+:65];
+  always @(posedge clk) begin
+    if (en) begin
+      case (phase)
+        ISSUE_V: begin
+          next_a <= rot[4*32+:32];
+          next_b <= p_y;
+          next_c <= partial[65+:65];
+        end
+        ISSUE_V + 4'd1: begin
+          next_a <= rot[7*32+:32];
+          next_b <= p_y;
+          next_c <= partial[130+:65];
+        end
+        DONE_V: begin
+          next_a <= rot[0*32+:32];
+          next_b <= p_x;
+          next_c <= result;
+        end
+        DONE_V + 4'd1: begin
+          next_a <= rot[3*32+:32];
+          next_b <= p_x;
+          next_c <= result;
+        end
+        DONE_V + 4'd2: begin
+          next_a <= rot[6*32+:32];
+          next_b <= p_x;
+          next_c <= result;
+        end
+        default: ;
+      endcase
     end
   end
 
   bw_ggu_efma u_fma (
+      .clk   (clk),
+      .en    (en),
       .a     (op_a),
       .b_sign(op_b[64]),
       .b_exp (op_b[63:48]),
@@ -52,29 +89,90 @@ module bw_ggu_extrinsic (
 
   always @(posedge clk) begin
     if (en) begin
-      if (phase < 4'd3) v[65*row+:65] <= result;
-      else if (phase < 4'd6) w[65*row+:65] <= result;
+      case (phase)
+        DONE_W: w[0+:65] <= result;
+        DONE_W + 4'd1: w[65+:65] <= result;
+        DONE_W + 4'd2: w[130+:65] <= result;
+        default: ;
+      endcase
     end
   end
 
   // ROUND TO FP32
+  // The rounding takes two phases after the last w: the alignment to the FP32
+  // grid, then the increment. w is normalized, so no leading-zero count is
+  // needed.
+  localparam [3:0] ALIGN = BW_GGU_EXTRINSIC_LAST - 4'd1;
+
   genvar i;
   generate
     for (i = 0; i < 3; i = i + 1) begin : g_round
-      wire [31:0] rounded;
+      wire               w_sign = w[65*i+64];
+      wire signed [15:0] w_exp = w[65*i+48+:16];
+      wire        [47:0] w_man = w[65*i+:48];
+      wire signed [17:0] lsb = {{2{w_exp[15]}}, w_exp};
+      wire signed [17:0] msb = lsb + 18'sd47;
+      wire signed [17:0] target = (msb < -18'sd126) ? -18'sd126 : msb;
+      wire signed [17:0] drop = target - 18'sd23 - lsb;  // 24 for a normal result
+      wire signed [17:0] biased = target + 18'sd127;
 
-      bw_ggu_round_fp #(
-          .W   (48),
-          .MANW(23),
-          .EXPW(8)
-      ) u_round (
-          .sign     (w[65*i+64]),
-          .magnitude(w[65*i+:48]),
-          .lsb_exp  (w[65*i+48+:16]),
-          .y        (rounded)
-      );
+      /* verilator lint_off UNUSEDSIGNAL */
+      reg         [71:0] shifted;  // shift workspace, only its middle bits are read
+      /* verilator lint_on UNUSEDSIGNAL */
+      reg         [47:0] mask;
+      reg         [23:0] kept;
+      reg                guard;
+      reg                sticky;
 
-      assign position[32*i+:32] = nan_out ? FP32_QNAN : rounded;
+      always @(*) begin
+        shifted = 72'd0;
+        mask    = 48'd0;
+        kept    = 24'd0;
+        guard   = 1'b0;
+        sticky  = 1'b0;
+        if (drop > 18'sd48) begin
+          sticky = |w_man;
+        end else begin
+          shifted = {w_man, 24'd0} >> drop[5:0];
+          kept    = shifted[47:24];
+          guard   = shifted[23];
+          mask    = {48{1'b1}} >> (7'd49 - {1'b0, drop[5:0]});
+          sticky  = |(w_man & mask);
+        end
+      end
+
+      reg        align_sign;
+      reg        align_zero;
+      reg        align_overflow;
+      reg [ 7:0] align_field;
+      reg [22:0] align_kept;
+      reg        align_guard;
+      reg        align_sticky;
+      reg [31:0] rounded_held;
+
+      always @(posedge clk) begin
+        if (en && phase == ALIGN) begin
+          align_sign     <= w_sign;
+          align_zero     <= ~|w_man;
+          align_overflow <= (biased >= 18'sd255);
+          align_field    <= kept[23] ? biased[7:0] : 8'd0;
+          align_kept     <= kept[22:0];
+          align_guard    <= guard;
+          align_sticky   <= sticky;
+        end
+      end
+
+      wire        round_up = align_guard & (align_sticky | align_kept[0]);
+      wire [30:0] rounded = {align_field, align_kept} + {30'd0, round_up};
+
+      always @(posedge clk) begin
+        if (en && phase == BW_GGU_EXTRINSIC_LAST) begin
+          rounded_held <= align_zero ? 32'd0 : align_overflow ? {align_sign, 8'hFF, 23'd0} :
+              {align_sign, rounded};
+        end
+      end
+
+      assign position[32*i+:32] = nan_out ? FP32_QNAN : rounded_held;
     end
   endgenerate
 

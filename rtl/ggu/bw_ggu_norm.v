@@ -1,19 +1,21 @@
-// Reciprocal of the squared norm: an FP32 seed and one Newton step within a stage.
+// Reciprocal of the squared norm: an FP32 seed and one Newton step in split products.
 module bw_ggu_norm (
     input  wire        clk,
     input  wire        en,
     input  wire [ 3:0] phase,
-    input  wire [83:0] norm,    // count of 2^-48
-    output wire [31:0] seed_a,  // to the shared reciprocal in phase 1
-    input  wire [31:0] seed_y,  // its result a reciprocal latency later
-    output reg  [ 6:0] lead,    // floor(log2 norm)
-    output reg  [47:0] rho      // about 2^94 / N
+    input  wire [83:0] norm,        // count of 2^-48, from phase 2
+    output wire        seed_valid,  // the seed goes to the shared reciprocal
+    output wire [31:0] seed_a,
+    input  wire [31:0] seed_y,      // its result a reciprocal latency later
+    output reg  [ 6:0] lead,        // floor(log2 norm)
+    output wire [47:0] rho          // about 2^94 / N, from five cycles after the seed returns
 );
 
   // Each module uses only some of the shared FP constants.
   `include "bw_fp.vh"
 
-  localparam [3:0] SEED_DONE = 1 + BW_FP32_RECIP_LAT;
+  localparam [3:0] SEED_PHASE = 4'd3;
+  localparam [3:0] SEED_DONE = SEED_PHASE + BW_FP32_RECIP_LAT;
 
   // LEADING ONE
   reg [6:0] top;
@@ -33,28 +35,55 @@ module bw_ggu_norm (
   // NEWTON STEP
   reg  [47:0] big_n;
   reg  [24:0] seed;
-  reg  [72:0] product;
   reg  [48:0] step;
 
-  wire [72:0] two = {1'b1, 72'd0};
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [72:0] error = two - product;
-  wire [73:0] refined = seed * step;  // below 2^72
+  wire [74:0] product;  // below 2^73
+  wire [75:0] refined;  // below 2^72
+  wire [72:0] two = {1'b1, 72'd0};
+  wire [72:0] error = two - product[72:0];
   /* verilator lint_on UNUSEDSIGNAL */
 
+  assign seed_valid = (phase == SEED_PHASE);
   assign seed_a = {1'b0, 8'd127, big_n[46:24]};
+
+  bw_ggu_mul #(
+      .AW(49),
+      .BW(26),
+      .AP(17),
+      .BP(13)
+  ) u_product (
+      .clk(clk),
+      .en (en),
+      .a  ({1'b0, big_n}),
+      .b  ({1'b0, seed}),
+      .y  (product)
+  );
+
+  bw_ggu_mul #(
+      .AW(26),
+      .BW(50),
+      .AP(13),
+      .BP(17)
+  ) u_refined (
+      .clk(clk),
+      .en (en),
+      .a  ({1'b0, seed}),
+      .b  ({1'b0, step}),
+      .y  (refined)
+  );
+
+  assign rho = refined[71:24];
 
   always @(posedge clk) begin
     if (en) begin
-      if (phase == 4'd0) begin
+      if (phase == 4'd2) begin
         big_n <= justified[83:36];
         lead  <= top;
       end
       if (phase == SEED_DONE)
         seed <= (seed_y == 32'h3F80_0000) ? 25'h100_0000 : {2'b01, seed_y[22:0]};
-      if (phase == SEED_DONE + 4'd1) product <= big_n * seed;
-      if (phase == SEED_DONE + 4'd2) step <= error[72:24];
-      if (phase == SEED_DONE + 4'd3) rho <= refined[71:24];
+      if (phase == SEED_DONE + 4'd3) step <= error[72:24];
     end
   end
 

@@ -1,4 +1,4 @@
-// One Gaussian conversion pipeline: six stages of sixteen cycles each.
+// One Gaussian conversion pipeline: eight stages of sixteen cycles each.
 module bw_ggu_pipe #(
     parameter HAS_SH23 = 1
 ) (
@@ -29,9 +29,13 @@ module bw_ggu_pipe #(
   // Each module uses only some of the shared FP constants.
   `include "bw_fp.vh"
 
-  // The reciprocal takes the norm seed in phase 1 and the sigmoid sum once the
-  // exponential and the add are done. Both results must arrive by phase 14.
-  localparam [3:0] SIGMOID_DONE = BW_FP32_EXP_LAT + BW_FP32_ADD_LAT + BW_FP32_RECIP_LAT;
+  // The reciprocal takes the norm seed in phase 3 and the sigmoid sum once the
+  // exponential and the add are done. A sigmoid that returns after phase 14 is
+  // written straight into stage 2, where its Gaussian is by then.
+  localparam integer SIGMOID_DONE = BW_FP32_EXP_LAT + BW_FP32_ADD_LAT + BW_FP32_RECIP_LAT;
+  localparam SIGMOID_LATE = (SIGMOID_DONE > 14);
+  localparam integer SIGMOID_WRAP = SIGMOID_DONE % 16;
+  localparam [3:0] SIGMOID_PHASE = SIGMOID_WRAP[3:0];
 
   wire          shift = en && (phase == 4'd15);
 
@@ -47,7 +51,8 @@ module bw_ggu_pipe #(
   wire [  64:0] s1_p_x;
   wire [  64:0] s1_p_y;
   wire [ 194:0] s1_partial;
-  wire [ 773:0] s1_forms;
+  wire [ 859:0] s1_products;
+  wire [   5:0] s1_signs;
   wire [  83:0] s1_norm;
   wire          s1_degenerate;
   wire [  31:0] s1_seed_a;
@@ -74,10 +79,13 @@ module bw_ggu_pipe #(
   );
 
   bw_ggu_quat u_quat (
+      .clk       (clk),
+      .en        (en),
       .quat      (s1_row[63:0]),
       .thresh    (thresh),
-      .forms     (s1_forms),
-      .norm      (s1_norm),
+      .products  (s1_products),
+      .signs     (s1_signs),
+      .squared   (s1_norm),
       .degenerate(s1_degenerate)
   );
 
@@ -90,17 +98,18 @@ module bw_ggu_pipe #(
   wire        sig_valid;
   reg  [31:0] s1_opacity;
 
-  wire        seed_issue = (phase == 4'd1);
+  wire        seed_issue;
 
   bw_ggu_norm u_norm (
-      .clk   (clk),
-      .en    (en),
-      .phase (phase),
-      .norm  (s1_norm),
-      .seed_a(s1_seed_a),
-      .seed_y(sig_y),
-      .lead  (s1_lead),
-      .rho   (s1_rho)
+      .clk       (clk),
+      .en        (en),
+      .phase     (phase),
+      .norm      (s1_norm),
+      .seed_valid(seed_issue),
+      .seed_a    (s1_seed_a),
+      .seed_y    (sig_y),
+      .lead      (s1_lead),
+      .rho       (s1_rho)
   );
 
   bw_fp16_to_fp32 u_widen (
@@ -139,8 +148,10 @@ module bw_ggu_pipe #(
       .y        (sig_y)
   );
 
+  wire sigmoid_done = en && sig_valid && (phase == SIGMOID_PHASE);
+
   always @(posedge clk) begin
-    if (en && sig_valid && phase == SIGMOID_DONE) s1_opacity <= sig_y;
+    if (sigmoid_done && !SIGMOID_LATE) s1_opacity <= sig_y;
   end
 
   // STAGE 2: EXTRINSICS, DIVISION
@@ -149,7 +160,8 @@ module bw_ggu_pipe #(
   reg  [ 64:0] s2_p_y;
   reg  [194:0] s2_partial;
   reg          s2_nan;
-  reg  [773:0] s2_forms;
+  reg  [859:0] s2_products;
+  reg  [  5:0] s2_signs;
   reg  [  6:0] s2_lead;
   reg  [ 47:0] s2_rho;
   reg          s2_degenerate;
@@ -174,9 +186,11 @@ module bw_ggu_pipe #(
 
   bw_ggu_local u_local (
       .clk      (clk),
+      .rst_n    (rst_n),
       .en       (en),
       .phase    (phase),
-      .forms    (s2_forms),
+      .products (s2_products),
+      .signs    (s2_signs),
       .lead     (s2_lead),
       .rho      (s2_rho),
       .local_rot(s2_quotient)
@@ -217,7 +231,6 @@ module bw_ggu_pipe #(
   reg  [ 16:0] s4_pix;
   wire [191:0] s4_cov;
   wire [368:0] s4_d1;
-  wire [999:0] s4_d2;
 
   // band 1 is R in the order (y, z, x)
   localparam [11:0] PERM = {4'd0, 4'd2, 4'd1};
@@ -241,80 +254,142 @@ module bw_ggu_pipe #(
       .cov  (s4_cov)
   );
 
-  // STAGE 5: BAND 3
-  reg           s5_valid;
-  reg  [  95:0] s5_position;
-  reg  [ 191:0] s5_cov;
-  reg  [ 368:0] s5_d1;
-  reg  [ 999:0] s5_d2;
-  reg           s5_degenerate;
-  reg  [  31:0] s5_opacity;
-  reg  [ 767:0] s5_sh;
-  reg  [  16:0] s5_pix;
-  wire [1910:0] s5_d3;
+  // STAGES 5 TO 8
+  reg         s5_valid;
+  reg [ 95:0] s5_position;
+  reg [191:0] s5_cov;
+  reg [368:0] s5_d1;
+  reg         s5_degenerate;
+  reg [ 31:0] s5_opacity;
+  reg [767:0] s5_sh;
+  reg [ 16:0] s5_pix;
+
+  reg         s6_valid;
+  reg [ 95:0] s6_position;
+  reg [191:0] s6_cov;
+  reg         s6_degenerate;
+  reg [ 31:0] s6_opacity;
+  reg [767:0] s6_sh;
+  reg [ 16:0] s6_pix;
+
+  reg         s7_valid;
+  reg [ 95:0] s7_position;
+  reg [191:0] s7_cov;
+  reg         s7_degenerate;
+  reg [ 31:0] s7_opacity;
+  reg [ 47:0] s7_band0;
+  reg [ 16:0] s7_pix;
+
+  reg         s8_valid;
+  reg [ 95:0] s8_position;
+  reg [191:0] s8_cov;
+  reg         s8_degenerate;
+  reg [ 31:0] s8_opacity;
+  reg [ 47:0] s8_band0;
+  reg [ 16:0] s8_pix;
+
+  // SH CHAIN
+  // Band 2, band 3 and the SH rotation each issue in 15 phases of their own and
+  // finish a fixed latency later, so each runs on the phase counter delayed by
+  // the latencies before it. Each takes its operands in its own phase 15, the one
+  // cycle between the last result of one Gaussian and the first of the next.
+  `include "bw_ggu_wigner.vh"
+
+  localparam [3:0] BAND3_DELAY = BW_GGU_WIGNER_LAT;
+  localparam [3:0] SHROT_DELAY = BW_GGU_WIGNER_LAT + BW_GGU_WIGNER_LAT;
+  localparam [3:0] SHROT_LAT = 4'd6;
+  localparam [3:0] BAND3_LOAD = BAND3_DELAY - 4'd1;
+  localparam [3:0] SHROT_LOAD = SHROT_DELAY - 4'd1;
+  localparam [3:0] SH_DONE = SHROT_DELAY + SHROT_LAT - 4'd1;
+
+  wire [   3:0] shrot_phase = phase - SHROT_DELAY;
+  wire [ 999:0] d2;
+  wire [1910:0] d3;
+  reg  [ 368:0] band3_d1;
+  reg  [ 999:0] band3_d2;
+  reg  [ 368:0] shrot_d1;
+  reg  [ 999:0] shrot_d2;
+  reg  [1910:0] shrot_d3;
+  reg  [ 719:0] shrot_sh;
+  wire [ 719:0] rotated;
 
   generate
     if (HAS_SH23 != 0) begin : g_sh23
-      wire [1024:0] s5_d2_wide;
+      wire [   3:0] band3_phase = phase - BAND3_DELAY;
+      wire [1024:0] band3_wide;
 
       // band 3 reads D^2 in 41-bit slots, sign extended
       for (i = 0; i < 25; i = i + 1) begin : g_d2_wide
-        assign s5_d2_wide[41*i+:41] = {s5_d2[40*i+39], s5_d2[40*i+:40]};
+        assign band3_wide[41*i+:41] = {band3_d2[40*i+39], band3_d2[40*i+:40]};
       end
 
       bw_ggu_wigner #(
           .BAND(2)
       ) u_band2 (
           .clk   (clk),
+          .rst_n (rst_n),
           .en    (en),
           .phase (phase),
           .r1    (s4_d1),
           .prev  ({656'd0, s4_d1}),
-          .matrix(s4_d2)
+          .matrix(d2)
       );
 
       bw_ggu_wigner #(
           .BAND(3)
       ) u_band3 (
           .clk   (clk),
+          .rst_n (rst_n),
           .en    (en),
-          .phase (phase),
-          .r1    (s5_d1),
-          .prev  (s5_d2_wide),
-          .matrix(s5_d3)
+          .phase (band3_phase),
+          .r1    (band3_d1),
+          .prev  (band3_wide),
+          .matrix(d3)
       );
     end else begin : g_no_sh23
-      assign s4_d2 = 1000'd0;
-      assign s5_d3 = 1911'd0;
+      assign d2 = 1000'd0;
+      assign d3 = 1911'd0;
     end
   endgenerate
 
-  // STAGE 6: SH ROTATION
-  reg           s6_valid;
-  reg  [  95:0] s6_position;
-  reg  [ 191:0] s6_cov;
-  reg  [ 368:0] s6_d1;
-  reg  [ 999:0] s6_d2;
-  reg  [1910:0] s6_d3;
-  reg           s6_degenerate;
-  reg  [  31:0] s6_opacity;
-  reg  [ 767:0] s6_sh;
-  reg  [  16:0] s6_pix;
-  wire [ 767:0] s6_rotated;
+  // The band 3 operands of a Gaussian are loaded in its stage 5 and the SH
+  // rotation operands in its stage 6. D^1 and D^2 pass from one to the other
+  // when band 3 loads the next Gaussian, and they hold to phase 6 of stage 7,
+  // one cycle after the last band 2 row of the SH rotation issues. These loads
+  // fit a band latency of 7 or 8 only.
+  always @(posedge clk) begin
+    if (en && phase == BAND3_LOAD) begin
+      band3_d1 <= s5_d1;
+      band3_d2 <= d2;
+      shrot_d1 <= band3_d1;
+      shrot_d2 <= band3_d2;
+    end
+    if (en && phase == SHROT_LOAD) begin
+      shrot_d3 <= d3;
+      shrot_sh <= s6_sh[767:48];
+    end
+  end
 
   bw_ggu_shrot #(
       .HAS_SH23(HAS_SH23)
   ) u_shrot (
       .clk   (clk),
+      .rst_n (rst_n),
       .en    (en),
-      .phase (phase),
+      .phase (shrot_phase),
       .degree(degree),
-      .sh_in (s6_sh),
-      .d1    (s6_d1),
-      .d2    (s6_d2),
-      .d3    (s6_d3),
-      .sh_out(s6_rotated)
+      .sh_in (shrot_sh),
+      .d1    (shrot_d1),
+      .d2    (shrot_d2),
+      .d3    (shrot_d3),
+      .sh_out(rotated)
   );
+
+  // The rotated bands of a Gaussian are complete in its stage 8, in phase
+  // SH_DONE, after the collector has read the record of the one before.
+  always @(posedge clk) begin
+    if (en && phase == SH_DONE) out_rec[1087:368] <= rotated;
+  end
 
   // STAGE VALIDS
   always @(posedge clk or negedge rst_n) begin
@@ -325,6 +400,8 @@ module bw_ggu_pipe #(
       s4_valid  <= 1'b0;
       s5_valid  <= 1'b0;
       s6_valid  <= 1'b0;
+      s7_valid  <= 1'b0;
+      s8_valid  <= 1'b0;
       out_valid <= 1'b0;
     end else if (flush) begin
       s1_valid  <= 1'b0;
@@ -333,6 +410,8 @@ module bw_ggu_pipe #(
       s4_valid  <= 1'b0;
       s5_valid  <= 1'b0;
       s6_valid  <= 1'b0;
+      s7_valid  <= 1'b0;
+      s8_valid  <= 1'b0;
       out_valid <= 1'b0;
     end else if (shift) begin
       s1_valid  <= in_valid;
@@ -341,14 +420,18 @@ module bw_ggu_pipe #(
       s4_valid  <= s3_valid;
       s5_valid  <= s4_valid;
       s6_valid  <= s5_valid;
-      out_valid <= s6_valid;
+      s7_valid  <= s6_valid;
+      s8_valid  <= s7_valid;
+      out_valid <= s8_valid;
     end
   end
 
-  assign busy = s1_valid | s2_valid | s3_valid | s4_valid | s5_valid | s6_valid | out_valid;
+  assign busy = s1_valid | s2_valid | s3_valid | s4_valid | s5_valid | s6_valid | s7_valid |
+      s8_valid | out_valid;
 
   // STAGE DATA
   always @(posedge clk) begin
+    if (sigmoid_done && SIGMOID_LATE) s2_opacity <= sig_y;
     if (shift) begin
       s1_x          <= in_item[8:0];
       s1_y          <= in_item[17:9];
@@ -360,53 +443,64 @@ module bw_ggu_pipe #(
       s2_p_y        <= s1_p_y;
       s2_partial    <= s1_partial;
       s2_nan        <= cam_nan | s1_depth_nan;
-      s2_forms      <= s1_forms;
+      s2_products   <= s1_products;
+      s2_signs      <= s1_signs;
       s2_lead       <= s1_lead;
       s2_rho        <= s1_rho;
       s2_degenerate <= s1_degenerate;
-      s2_opacity    <= s1_opacity;
-      s2_scale      <= s1_row[111:64];
-      s2_sh         <= s1_row[895:128];
-      s2_pix        <= s1_pix;
+      if (!SIGMOID_LATE) s2_opacity <= s1_opacity;
+      s2_scale       <= s1_row[111:64];
+      s2_sh          <= s1_row[895:128];
+      s2_pix         <= s1_pix;
 
-      s3_position   <= s2_position;
-      s3_local      <= s2_degenerate ? IDENTITY : s2_quotient;
-      s3_degenerate <= s2_degenerate;
-      s3_opacity    <= s2_opacity;
-      s3_scale      <= s2_scale;
-      s3_sh         <= s2_sh;
-      s3_pix        <= s2_pix;
+      s3_position    <= s2_position;
+      s3_local       <= s2_degenerate ? IDENTITY : s2_quotient;
+      s3_degenerate  <= s2_degenerate;
+      s3_opacity     <= s2_opacity;
+      s3_scale       <= s2_scale;
+      s3_sh          <= s2_sh;
+      s3_pix         <= s2_pix;
 
-      s4_position   <= s3_position;
-      s4_world      <= s3_world;
-      s4_degenerate <= s3_degenerate;
-      s4_opacity    <= s3_opacity;
-      s4_scale      <= s3_scale;
-      s4_sh         <= s3_sh;
-      s4_pix        <= s3_pix;
+      s4_position    <= s3_position;
+      s4_world       <= s3_world;
+      s4_degenerate  <= s3_degenerate;
+      s4_opacity     <= s3_opacity;
+      s4_scale       <= s3_scale;
+      s4_sh          <= s3_sh;
+      s4_pix         <= s3_pix;
 
-      s5_position   <= s4_position;
-      s5_cov        <= s4_cov;
-      s5_d1         <= s4_d1;
-      s5_d2         <= s4_d2;
-      s5_degenerate <= s4_degenerate;
-      s5_opacity    <= s4_opacity;
-      s5_sh         <= s4_sh;
-      s5_pix        <= s4_pix;
+      s5_position    <= s4_position;
+      s5_cov         <= s4_cov;
+      s5_d1          <= s4_d1;
+      s5_degenerate  <= s4_degenerate;
+      s5_opacity     <= s4_opacity;
+      s5_sh          <= s4_sh;
+      s5_pix         <= s4_pix;
 
-      s6_position   <= s5_position;
-      s6_cov        <= s5_cov;
-      s6_d1         <= s5_d1;
-      s6_d2         <= s5_d2;
-      s6_d3         <= s5_d3;
-      s6_degenerate <= s5_degenerate;
-      s6_opacity    <= s5_opacity;
-      s6_sh         <= s5_sh;
-      s6_pix        <= s5_pix;
+      s6_position    <= s5_position;
+      s6_cov         <= s5_cov;
+      s6_degenerate  <= s5_degenerate;
+      s6_opacity     <= s5_opacity;
+      s6_sh          <= s5_sh;
+      s6_pix         <= s5_pix;
 
-      out_rec       <= {s6_rotated, s6_opacity, s6_cov, s6_position};
-      out_pix       <= s6_pix;
-      out_fault     <= s6_degenerate;
+      s7_position    <= s6_position;
+      s7_cov         <= s6_cov;
+      s7_degenerate  <= s6_degenerate;
+      s7_opacity     <= s6_opacity;
+      s7_band0       <= s6_sh[47:0];
+      s7_pix         <= s6_pix;
+
+      s8_position    <= s7_position;
+      s8_cov         <= s7_cov;
+      s8_degenerate  <= s7_degenerate;
+      s8_opacity     <= s7_opacity;
+      s8_band0       <= s7_band0;
+      s8_pix         <= s7_pix;
+
+      out_rec[367:0] <= {s8_band0, s8_opacity, s8_cov, s8_position};
+      out_pix        <= s8_pix;
+      out_fault      <= s8_degenerate;
     end
   end
 

@@ -8,16 +8,19 @@ module bw_ggu_rnd_fix #(
     output wire [OW-1:0] y
 );
 
+  // A negative value takes half less one, so that one add rounds both signs away from zero.
   wire negative = value[W-1];
-  wire [W-1:0] magnitude = negative ? -value : value;
-  wire [W-1:0] rounded = (magnitude + ({{(W - 1) {1'b0}}, 1'b1} << (SHIFT - 1))) >> SHIFT;
-  wire [W-1:0] limit_low = {{(W - OW) {1'b0}}, 1'b1, {(OW - 1) {1'b0}}};
-  wire [W-1:0] limit_high = limit_low - {{(W - 1) {1'b0}}, 1'b1};
-  wire too_big = negative ? (rounded > limit_low) : (rounded > limit_high);
-  wire [OW-1:0] low = {1'b1, {(OW - 1) {1'b0}}};
-  wire [OW-1:0] high = {1'b0, {(OW - 1) {1'b1}}};
-  wire [OW-1:0] limited = too_big ? (negative ? low : high) : rounded[OW-1:0];
+  wire signed [W:0] half = $signed({{(W - SHIFT + 1) {1'b0}}, 1'b1, {(SHIFT - 1) {1'b0}}});
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [W:0] biased = $signed({negative, value}) + half - $signed({{W{1'b0}}, negative});
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [W-SHIFT:0] rounded = biased[W:SHIFT];
 
-  assign y = (negative && !too_big) ? -limited : limited;
+  // SATURATION
+  wire signed [W-SHIFT:0] limit_high = $signed({{(W - SHIFT - OW + 2) {1'b0}}, {(OW - 1) {1'b1}}});
+  wire signed [W-SHIFT:0] limit_low = ~limit_high;
+
+  assign y = (rounded > limit_high) ? {1'b0, {(OW - 1) {1'b1}}} :
+      (rounded < limit_low) ? {1'b1, {(OW - 1) {1'b0}}} : rounded[OW-1:0];
 
 endmodule

@@ -1,133 +1,286 @@
-// Rotation of SH bands 1 to 3, one row of D and three colours a cycle.
+// Rotation of SH bands 1 to 3, one row of D and three colours a cycle, each over seven cycles.
 module bw_ggu_shrot #(
     parameter HAS_SH23 = 1
 ) (
-    input  wire          clk,
-    input  wire          en,
-    input  wire [   3:0] phase,
-    input  wire [   1:0] degree,
-    input  wire [ 767:0] sh_in,   // FP16, j = 3 k + colour
-    input  wire [ 368:0] d1,      // Q39, (m, n) order
-    input  wire [ 999:0] d2,      // Q38
-    input  wire [1910:0] d3,      // Q37
-    output wire [ 767:0] sh_out
+    input wire clk,
+    input wire rst_n,
+    input wire en,
+    input wire [3:0] phase,  // rows issue in phases 0 to 14
+    input wire [1:0] degree,
+    input wire [719:0] sh_in,  // FP16 coefficients 3 to 47, j = 3 k + colour, held to phase 14
+    input wire [368:0] d1,  // Q39, (m, n) order, held to phase 14
+    input wire [999:0] d2,  // Q38
+    input wire [1910:0] d3,  // Q37
+    output wire [719:0] sh_out  // coefficients 3 to 47, complete LATENCY - 1 cycles after phase 15
 );
 
   localparam [15:0] FP16_QNAN = 16'h7E00;
+  localparam [3:0] LATENCY = 4'd6;  // operands, products, sum, sign, leading zeros, alignment
 
-  // ROW OF THIS CYCLE
-  reg [1:0] band;
-  reg signed [4:0] m;
-
-  always @(*) begin
-    if (phase < 4'd3) begin
-      band = 2'd1;
-      m    = $signed({1'b0, phase}) - 5'sd1;
-    end else if (phase < 4'd8) begin
-      band = 2'd2;
-      m    = $signed({1'b0, phase}) - 5'sd5;
-    end else begin
-      band = 2'd3;
-      m    = $signed({1'b0, phase}) - 5'sd11;
+  // ROW OF A PHASE
+  function [4:0] row_of;  // {band, m + 3}
+    input [3:0] p;
+    reg [1:0] band;
+    reg [2:0] m_plus;
+    begin
+      if (p < 4'd3) begin
+        band   = 2'd1;
+        m_plus = p[2:0] + 3'd2;
+      end else if (p < 4'd8) begin
+        band   = 2'd2;
+        m_plus = p[2:0] - 3'd2;
+      end else begin
+        band   = 2'd3;
+        m_plus = p[2:0];
+      end
+      row_of = {band, m_plus};
     end
-  end
+  endfunction
 
-  wire [3:0] side = {1'b0, band, 1'b1};  // 2l + 1
-  wire [3:0] base = {2'b00, band} * {2'b00, band} + {2'b00, band};  // l^2 + l
-  wire [6:0] row_first = 7'd3 * ({3'd0, base} - {5'd0, band});  // coefficient j of n = -l
-  wire [6:0] row_out = 7'd3 * ({3'd0, base} + {{2{m[4]}}, m});
+  wire [4:0] issue_row = row_of(phase);
+  wire [1:0] band = issue_row[4:3];
+  wire [2:0] m_plus = issue_row[2:0];  // m + 3
+
+  // OPERANDS
   // Rows of D^2 and D^3 are widened to Q39 so that one datapath serves all bands.
   reg [40:0] d_row[0:6];
   reg [6:0] d_flip;
   integer n;
   integer entry;
-  integer band_value;
-  integer m_value;
 
   always @(*) begin
-    band_value = {30'd0, band};
-    m_value = {{27{m[4]}}, m};
     entry = 0;
     for (n = 0; n < 7; n = n + 1) begin
       d_row[n]  = 41'd0;
       d_flip[n] = 1'b0;
-      if (n < side) begin
-        entry = (m_value + band_value) * side + n;
-        case (band)
-          2'd1: d_row[n] = d1[41*entry+:41];
-          2'd2: d_row[n] = {d2[40*entry+:40], 1'b0};
-          default: d_row[n] = {d3[39*entry+:39], 2'b00};
-        endcase
-        d_flip[n] = ((m_value + n - band_value) & 1) != 0;
+      case (band)
+        2'd1: begin
+          entry = ({29'd0, m_plus} - 2) * 3 + n;
+          if (n < 3) begin
+            d_row[n]  = d1[41*entry+:41];
+            d_flip[n] = (({29'd0, m_plus} + n) & 1) != 0;
+          end
+        end
+        2'd2: begin
+          entry = ({29'd0, m_plus} - 1) * 5 + n;
+          if (n < 5) begin
+            d_row[n]  = {d2[40*entry+:40], 1'b0};
+            d_flip[n] = (({29'd0, m_plus} + n) & 1) == 0;
+          end
+        end
+        default: begin
+          entry = {29'd0, m_plus} * 7 + n;
+          if (n < 7) begin
+            d_row[n]  = {d3[39*entry+:39], 2'b00};
+            d_flip[n] = (({29'd0, m_plus} + n) & 1) != 0;
+          end
+        end
+      endcase
+    end
+  end
+
+  // Coefficient j of term n in band l is 3 (l^2 + n) + colour, so it depends on the band alone.
+  wire [15:0] coefficient[0:6][0:2];
+
+  genvar t;
+  genvar colour;
+  generate
+    for (t = 0; t < 7; t = t + 1) begin : g_pick
+      for (colour = 0; colour < 3; colour = colour + 1) begin : g_colour
+        localparam integer J1 = 3 * (1 + t) + colour;
+        localparam integer J2 = 3 * (4 + t) + colour;
+        localparam integer J3 = 3 * (9 + t) + colour;
+        wire [15:0] h1 = (t < 3) ? sh_in[16*(J1-3)+:16] : 16'd0;
+        wire [15:0] h2 = (t < 5) ? sh_in[16*(J2-3)+:16] : 16'd0;
+        wire [15:0] h3 = sh_in[16*(J3-3)+:16];
+
+        assign coefficient[t][colour] = (band == 2'd1) ? h1 : (band == 2'd2) ? h2 : h3;
+      end
+    end
+  endgenerate
+
+  // The sign, significand and exponent shift of each coefficient are taken apart
+  // here, so that the next cycle holds the product alone.
+  reg        [40:0] op_d     [0:6];
+  reg signed [11:0] op_factor[0:6] [0:2];
+  reg        [ 4:0] op_shift [0:6] [0:2];
+  reg        [ 6:0] op_finite[0:2];
+  integer           k;
+  integer           c;
+
+  always @(posedge clk) begin
+    if (en) begin
+      for (k = 0; k < 7; k = k + 1) begin
+        op_d[k] <= d_row[k];
+        for (c = 0; c < 3; c = c + 1) begin
+          op_factor[k][c] <= (coefficient[k][c][15] ^ d_flip[k]) ? -$signed(
+              {1'b0, |coefficient[k][c][14:10], coefficient[k][c][9:0]}
+          ) : $signed(
+              {1'b0, |coefficient[k][c][14:10], coefficient[k][c][9:0]}
+          );
+          op_shift[k][c] <= (coefficient[k][c][14:10] == 5'd0) ? 5'd0 : coefficient[k][c][14:10] - 5'd1;
+          op_finite[c][k] <= (coefficient[k][c][14:10] != 5'h1F);
+        end
       end
     end
   end
 
   // THREE COLOURS
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg  [767:0] rotated;  // band 0 slots are copied, not rotated
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [ 47:0] results;
+  wire [47:0] results;
 
-  genvar colour;
   generate
-    for (colour = 0; colour < 3; colour = colour + 1) begin : g_colour
-      wire signed [83:0] term   [0:6];
-      wire        [ 6:0] finite;
-      genvar t;
+    for (colour = 0; colour < 3; colour = colour + 1) begin : g_sum
+      reg     [52:0] product                   [0:6];
+      reg     [ 4:0] shift                     [0:6];
+      reg     [ 6:0] finite;
+      reg     [83:0] low_sum;  // terms 0 to 3
+      reg     [83:0] high_sum;  // terms 4 to 6
+      reg     [ 3:0] finite_all;
+      reg            negative;
+      reg     [83:0] magnitude;
+      reg     [83:0] low;
+      reg     [83:0] high;
+      integer        u;
+
+      // The significand product is exact, and the exponent only shifts it.
       for (t = 0; t < 7; t = t + 1) begin : g_term
-        wire [6:0] index = row_first + 7'd3 * t + colour;
-        wire [15:0] h = (t < side) ? sh_in[16*index+:16] : 16'd0;
-        wire [4:0] field = h[14:10];
-        wire [10:0] significand = {(field != 5'd0), h[9:0]};
-        wire [4:0] shift = (field == 5'd0) ? 5'd0 : field - 5'd1;
-
-        // The significand product is exact, and the exponent only shifts it.
-        wire signed [52:0] product = $signed(d_row[t]) * $signed({1'b0, significand});
-        wire signed [52:0] signed_product = (h[15] ^ d_flip[t]) ? -product : product;
-
-        assign term[t]   = {{31{signed_product[52]}}, signed_product} <<< shift;
-        assign finite[t] = (field != 5'h1F);
+        always @(posedge clk) begin
+          if (en) begin
+            product[t] <= $signed(op_d[t]) * op_factor[t][colour];
+            shift[t]   <= op_shift[t][colour];
+          end
+        end
       end
 
-      wire signed [83:0] total = term[0] + term[1] + term[2] + term[3] + term[4] + term[5] + term[6];
-      wire [83:0] magnitude = total[83] ? -total : total;
-      wire [15:0] value;
+      always @(posedge clk) begin
+        if (en) finite <= op_finite[colour];
+      end
 
-      bw_ggu_round_fp #(
+      always @(*) begin
+        low  = 84'd0;
+        high = 84'd0;
+        for (u = 0; u < 4; u = u + 1) low = low + ({{31{product[u][52]}}, product[u]} << shift[u]);
+        for (u = 4; u < 7; u = u + 1)
+        high = high + ({{31{product[u][52]}}, product[u]} << shift[u]);
+      end
+
+      // The sum and its negation are formed side by side, and the sign picks one.
+      wire        [83:0] total = low_sum + high_sum;
+      wire        [83:0] negated = ~low_sum + ~high_sum + 84'd2;
+
+      // ROUNDING
+      wire        [ 6:0] zeros;
+      reg         [ 6:0] lead_zeros;
+      reg         [83:0] aligned_magnitude;
+      reg                aligned_negative;
+      wire        [10:0] kept;
+      wire               guard;
+      wire               sticky;
+      wire signed [17:0] target_exp;
+      reg         [10:0] round_kept;
+      reg                round_guard;
+      reg                round_sticky;
+      reg signed  [17:0] round_exp;
+      reg                round_negative;
+      reg                round_zero;
+
+      bw_lzc #(
+          .W(84)
+      ) u_lzc (
+          .in   (magnitude),
+          .count(zeros)
+      );
+
+      bw_ggu_align #(
           .W   (84),
           .MANW(10),
           .EXPW(5)
-      ) u_round (
-          .sign     (total[83]),
-          .magnitude(magnitude),
-          .lsb_exp  (-16'sd63),
-          .y        (value)
+      ) u_align (
+          .magnitude (aligned_magnitude),
+          .lsb_exp   (-16'sd63),
+          .zeros     (lead_zeros),
+          .kept      (kept),
+          .guard     (guard),
+          .sticky    (sticky),
+          .target_exp(target_exp)
       );
 
-      assign results[16*colour+:16] = (&finite) ? value : FP16_QNAN;
+      always @(posedge clk) begin
+        if (en) begin
+          low_sum           <= low;
+          high_sum          <= high;
+          finite_all[0]     <= &finite;
+          negative          <= total[83];
+          magnitude         <= total[83] ? negated : total;
+          finite_all[1]     <= finite_all[0];
+          lead_zeros        <= zeros;
+          aligned_magnitude <= magnitude;
+          aligned_negative  <= negative;
+          finite_all[2]     <= finite_all[1];
+          round_kept        <= kept;
+          round_guard       <= guard;
+          round_sticky      <= sticky;
+          round_exp         <= target_exp;
+          round_negative    <= aligned_negative;
+          round_zero        <= ~|aligned_magnitude;
+          finite_all[3]     <= finite_all[2];
+        end
+      end
+
+      wire [15:0] value;
+
+      bw_ggu_pack #(
+          .MANW(10),
+          .EXPW(5)
+      ) u_pack (
+          .sign      (round_negative),
+          .zero      (round_zero),
+          .kept      (round_kept),
+          .guard     (round_guard),
+          .sticky    (round_sticky),
+          .target_exp(round_exp),
+          .y         (value)
+      );
+
+      assign results[16*colour+:16] = finite_all[3] ? value : FP16_QNAN;
     end
   endgenerate
 
-  integer c;
+  // RESULTS
+  // The row is decoded a cycle ahead of its write.
+  reg [719:0] rotated;
+  wire [3:0] next = phase - LATENCY + 4'd1;
+  wire [4:0] next_row = row_of(next);
+  wire [1:0] next_band = next_row[4:3];
+  wire [  5:0] next_k = {2'b00, next_band} * {2'b00, next_band} + {3'd0, next_row[2:0]} - 6'd3 +
+      {4'd0, next_band} - 6'd1;  // l^2 + l + m, less one for band 0
+  reg write;
+  reg [5:0] write_k;
+  integer r;
 
-  always @(posedge clk) begin
-    if (en && phase < 4'd15) begin
-      for (c = 0; c < 3; c = c + 1) rotated[16*({25'd0, row_out}+c)+:16] <= results[16*c+:16];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write   <= 1'b0;
+      write_k <= 6'd0;
+    end else if (en) begin
+      write   <= (next != 4'd15);
+      write_k <= next_k;
     end
   end
 
-  // BAND 0 AND DEGREE MASK
+  always @(posedge clk) begin
+    if (en && write) begin
+      for (r = 0; r < 3; r = r + 1) rotated[16*(3*write_k+r)+:16] <= results[16*r+:16];
+    end
+  end
+
+  // DEGREE MASK
   genvar j;
   generate
-    for (j = 0; j < 48; j = j + 1) begin : g_mask
-      localparam [1:0] BAND_J = (j < 3) ? 2'd0 : (j < 12) ? 2'd1 : (j < 27) ? 2'd2 : 2'd3;
-      if (j < 3) begin : g_dc
-        assign sh_out[16*j+:16] = sh_in[16*j+:16];
-      end else begin : g_rotated
-        wire keep = (degree >= BAND_J) && (HAS_SH23 != 0 || j < 12);
-        assign sh_out[16*j+:16] = keep ? rotated[16*j+:16] : 16'd0;
-      end
+    for (j = 3; j < 48; j = j + 1) begin : g_mask
+      localparam [1:0] BAND_J = (j < 12) ? 2'd1 : (j < 27) ? 2'd2 : 2'd3;
+      wire keep = (degree >= BAND_J) && (HAS_SH23 != 0 || j < 12);
+      assign sh_out[16*(j-3)+:16] = keep ? rotated[16*(j-3)+:16] : 16'd0;
     end
   endgenerate
 

@@ -3,6 +3,7 @@ module bw_ggu_wigner #(
     parameter BAND = 2
 ) (
     input  wire                                                     clk,
+    input  wire                                                     rst_n,
     input  wire                                                     en,
     input  wire [                                              3:0] phase,
     input  wire [                                            368:0] r1,
@@ -30,6 +31,9 @@ module bw_ggu_wigner #(
           .PRODUCTS (PRODUCTS[8*lane+:8]),
           .CONSTANTS(CONSTANTS[8*lane+:8])
       ) u_lane (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .en   (en),
           .phase(phase),
           .r1   (r1),
           .prev (prev),

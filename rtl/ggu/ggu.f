@@ -1,8 +1,11 @@
+rtl/ggu/bw_ggu_align.v
+rtl/ggu/bw_ggu_pack.v
 rtl/ggu/bw_ggu_round_fp.v
 rtl/ggu/bw_ggu_to_e.v
 rtl/ggu/bw_ggu_efma.v
 rtl/ggu/bw_ggu_f32_fix.v
 rtl/ggu/bw_ggu_rnd_fix.v
+rtl/ggu/bw_ggu_mul.v
 rtl/ggu/bw_ggu_backproj.v
 rtl/ggu/bw_ggu_extrinsic.v
 rtl/ggu/bw_ggu_quat.v
@@ -17,4 +20,5 @@ rtl/ggu/bw_ggu_shrot.v
 rtl/ggu/bw_ggu_pipe.v
 rtl/ggu/bw_ggu_core.v
 rtl/ggu/bw_ggu_queue.v
+rtl/ggu/bw_ggu_pair_queue.v
 rtl/ggu/bw_ggu.v

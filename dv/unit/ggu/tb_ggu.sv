@@ -64,23 +64,23 @@ module tb_ggu;
   reg  [2585:0] job_cfg;
   reg           abort = 1'b0;
   wire          idle;
-  reg           gin_valid = 1'b0;
-  wire          gin_ready;
-  reg  [  79:0] gin_item;
-  wire          gout_valid;
-  reg           gout_ready;
-  wire [1087:0] gout_rec;
-  wire [  16:0] gout_pix;
-  wire          gout_fault;
-  wire          spm_req_valid;
-  reg           spm_req_ready;
-  wire          spm_req_write;
-  wire [  12:0] spm_req_addr;
-  wire [ 511:0] spm_req_wdata;
-  wire [  63:0] spm_req_wstrb;
-  wire          spm_rsp_valid;
-  wire [ 511:0] spm_rsp_data;
-  wire          perf_gauss;
+  reg  [   1:0] gin_valid = 2'b00;
+  wire [   1:0] gin_ready;
+  reg  [ 159:0] gin_item;
+  wire [   1:0] gout_valid;
+  reg  [   1:0] gout_ready;
+  wire [2175:0] gout_rec;
+  wire [  33:0] gout_pix;
+  wire [   1:0] gout_fault;
+  wire [   3:0] spm_req_valid;
+  reg  [   3:0] spm_req_ready;
+  wire [   3:0] spm_req_write;
+  wire [  51:0] spm_req_addr;
+  wire [2047:0] spm_req_wdata;
+  wire [ 255:0] spm_req_wstrb;
+  wire [   3:0] spm_rsp_valid;
+  wire [2047:0] spm_rsp_data;
+  wire [   1:0] perf_gauss;
 
   bw_ggu #(
       .PIPES(PIPES)
@@ -114,7 +114,7 @@ module tb_ggu;
   integer quiet = 0;
 
   always @(posedge clk) begin
-    if (!rst_n || (gin_valid && gin_ready) || (gout_valid && gout_ready)) quiet <= 0;
+    if (!rst_n || |(gin_valid & gin_ready) || |(gout_valid & gout_ready)) quiet <= 0;
     else quiet <= quiet + 1;
     if (quiet == 5000) begin
       $display("FAIL no progress for 5000 cycles");
@@ -124,28 +124,44 @@ module tb_ggu;
   end
 
   // SCRATCHPAD MODEL
+  // One read lane per tile-region bank, each with its own backpressure.
   reg [511:0] spm[0:8191];
-  reg [RD_LAT-1:0] rd_valid_pipe = '0;
-  reg [511:0] rd_data_pipe[0:RD_LAT-1];
   integer k;
 
-  always @(posedge clk) begin
-    spm_req_ready <= ($urandom_range(99) < ready_pct);
-    gout_ready <= ($urandom_range(99) < ready_pct);
-    rd_valid_pipe <= rst_n ? {rd_valid_pipe[RD_LAT-2:0], 1'b0} : {RD_LAT{1'b0}};
-    for (k = RD_LAT - 1; k > 0; k = k - 1) rd_data_pipe[k] <= rd_data_pipe[k-1];
-    if (rst_n && spm_req_valid && spm_req_ready) begin
-      if (spm_req_write) begin
-        failed = failed + 1;
-        $display("FAIL the Gaussian unit wrote the scratchpad");
-      end
-      rd_valid_pipe[0] <= 1'b1;
-      rd_data_pipe[0]  <= spm[spm_req_addr];
-    end
-  end
+  genvar lane;
+  generate
+    for (lane = 0; lane < 4; lane = lane + 1) begin : g_lane
+      reg [RD_LAT-1:0] rd_valid_pipe = '0;
+      reg [511:0] rd_data_pipe[0:RD_LAT-1];
+      wire [12:0] addr = spm_req_addr[13*lane+:13];
 
-  assign spm_rsp_valid = rd_valid_pipe[RD_LAT-1];
-  assign spm_rsp_data  = rd_data_pipe[RD_LAT-1];
+      always @(posedge clk) begin
+        spm_req_ready[lane] <= ($urandom_range(99) < ready_pct);
+        rd_valid_pipe <= rst_n ? {rd_valid_pipe[RD_LAT-2:0], 1'b0} : {RD_LAT{1'b0}};
+        for (k = RD_LAT - 1; k > 0; k = k - 1) rd_data_pipe[k] <= rd_data_pipe[k-1];
+        if (rst_n && spm_req_valid[lane] && spm_req_ready[lane]) begin
+          if (spm_req_write[lane]) begin
+            failed = failed + 1;
+            $display("FAIL the Gaussian unit wrote the scratchpad");
+          end
+          if (addr[1:0] != lane) begin
+            failed = failed + 1;
+            $display("FAIL lane %0d read word %h", lane, addr);
+          end
+          rd_valid_pipe[0] <= 1'b1;
+          rd_data_pipe[0]  <= spm[addr];
+        end
+      end
+
+      assign spm_rsp_valid[lane] = rd_valid_pipe[RD_LAT-1];
+      assign spm_rsp_data[512*lane+:512] = rd_data_pipe[RD_LAT-1];
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    gout_ready[0] <= ($urandom_range(99) < ready_pct);
+    gout_ready[1] <= ($urandom_range(99) < ready_pct);
+  end
 
   // RESULT CHECK
   integer received = 0;
@@ -153,26 +169,33 @@ module tb_ggu;
   bit checking = 1'b1;
   integer stray = 0;
 
+  task automatic take(input integer out);
+    if (first_out < 0) first_out = cycle;
+    last_out = cycle;
+    if (perf_mode) begin
+      // the rate run repeats one item and checks only the count
+    end else if (!checking) begin
+      stray = stray + 1;
+    end else if ({gout_fault[out], gout_pix[17*out+:17], gout_rec[1088*out+:1088]}
+                 !== expect_rec[expected_next]) begin
+      failed = failed + 1;
+      if (failed <= 10) $display("FAIL item %0d", expected_next);
+    end else begin
+      passed = passed + 1;
+    end
+    expected_next = expected_next + 1;
+  endtask
+
+  // Lane 1 is taken only together with lane 0.
   always @(posedge clk) begin
-    if (rst_n && gout_valid && gout_ready) begin
-      if (first_out < 0) first_out = cycle;
-      last_out = cycle;
-      if (perf_mode) begin
-        // the rate run repeats one item and checks only the count
-      end else if (!checking) begin
-        stray = stray + 1;
-      end else if ({gout_fault, gout_pix, gout_rec} !== expect_rec[expected_next]) begin
-        failed = failed + 1;
-        if (failed <= 10) $display("FAIL item %0d", expected_next);
-      end else begin
-        passed = passed + 1;
-      end
-      expected_next = expected_next + 1;
+    if (rst_n && gout_valid[0] && gout_ready[0]) begin
+      take(0);
+      if (gout_valid[1] && gout_ready[1]) take(1);
     end
   end
 
   // DRIVER
-  task automatic send(input integer index);
+  function automatic [79:0] gin_word(input integer index);
     reg [ITEM_W-1:0] item;
     reg [12:0] row;
     begin
@@ -180,31 +203,40 @@ module tb_ggu;
       row = 13'h0100 + 13'(2 * (index % 1024));
       spm[row] = item[67+:512];
       spm[row+1] = item[579+:512];
+      gin_word = {item[50+:17], row, item[18+:32], item[9+:9], item[0+:9]};
+    end
+  endfunction
+
+  task automatic send(input integer index);
+    begin
       @(negedge clk);
-      gin_item  = {item[50+:17], row, item[18+:32], item[9+:9], item[0+:9]};
-      gin_valid = 1'b1;
+      gin_item  = {80'd0, gin_word(index)};
+      gin_valid = 2'b01;
       @(posedge clk);
-      while (!gin_ready) @(posedge clk);
+      while (!gin_ready[0]) @(posedge clk);
       @(negedge clk);
-      gin_valid = 1'b0;
+      gin_valid = 2'b00;
     end
   endtask
 
-  // Rate runs hold gin_valid high and present the next item right after each
-  // acceptance.
-  task automatic stream(input integer index);
-    reg [ITEM_W-1:0] item;
-    reg [12:0] row;
+  // Rate runs present two items a cycle and move on by what was taken.
+  task automatic stream(input integer first, input integer last);
+    integer next;
     begin
-      item = items[index];
-      row = 13'h0100 + 13'(2 * (index % 1024));
-      spm[row] = item[67+:512];
-      spm[row+1] = item[579+:512];
+      next = first;
+      while (next < last) begin
+        @(negedge clk);
+        gin_item[0+:80] = gin_word(next);
+        gin_valid = 2'b01;
+        if (next + 1 < last) begin
+          gin_item[80+:80] = gin_word(next + 1);
+          gin_valid = 2'b11;
+        end
+        @(posedge clk);
+        next = next + (gin_valid[0] && gin_ready[0]) + (gin_valid[1] && gin_ready[1] && gin_ready[0]);
+      end
       @(negedge clk);
-      gin_item  = {item[50+:17], row, item[18+:32], item[9+:9], item[0+:9]};
-      gin_valid = 1'b1;
-      @(posedge clk);
-      while (!gin_ready) @(posedge clk);
+      gin_valid = 2'b00;
     end
   endtask
 
@@ -230,14 +262,17 @@ module tb_ggu;
       while (expected_next < sent) @(posedge clk);
       job_cfg = cfgs[job];
       repeat (3) @(posedge clk);
-      while (sent < count && item_job[sent] == job) begin
-        if (perf_mode) stream(sent);
-        else send(sent);
-        sent = sent + 1;
-      end
       if (perf_mode) begin
-        @(negedge clk);
-        gin_valid = 1'b0;
+        integer last;
+        last = sent;
+        while (last < count && item_job[last] == job) last = last + 1;
+        stream(sent, last);
+        sent = last;
+      end else begin
+        while (sent < count && item_job[sent] == job) begin
+          send(sent);
+          sent = sent + 1;
+        end
       end
 
       // abort in mid-traffic after the second job, then resume cleanly
@@ -255,7 +290,7 @@ module tb_ggu;
         join_any
         @(negedge clk);
         abort = 1'b1;
-        gin_valid = 1'b0;
+        gin_valid = 2'b00;
         disable fork;
         wait_cycles = 0;
         while (!idle && wait_cycles < 1000) begin
@@ -272,7 +307,7 @@ module tb_ggu;
         if (stray != 0) $display("note: %0d results taken before the abort", stray);
         expected_next = sent;
         checking = 1'b1;
-        if (gout_valid) begin
+        if (|gout_valid) begin
           failed = failed + 1;
           $display("FAIL result left over after abort");
         end

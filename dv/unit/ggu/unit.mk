@@ -48,6 +48,33 @@ test-ggu: $(GGU_DIR)/vectors.txt $(GGU_DIR)/minimal.txt $(GGU_DIR)/core/tb $(GGU
 	  END {if (n != 9) f++; printf "test-ggu: %d passed, %d failed\n", p, f; exit (f > 0 || status != 0)}' \
 	  $(GGU_DIR)/results.txt
 
+# Extended multiply-add of the position chain against exactly rounded results,
+# with random stalls of its stage enable
+UNIT_TESTS += test-ggu-efma
+
+.PHONY: test-ggu-efma
+
+$(GGU_DIR)/efma/tb: rtl/common/bw_lzc.v rtl/ggu/bw_ggu_efma.v rtl/include/bw_ggu.vh dv/unit/ggu/tb_ggu_efma.sv
+	mkdir -p $(GGU_DIR)
+	verilator $(VL_FLAGS) -Mdir $(GGU_DIR)/efma rtl/common/bw_lzc.v rtl/ggu/bw_ggu_efma.v \
+	  dv/unit/ggu/tb_ggu_efma.sv --top-module tb_ggu_efma -o tb > $(GGU_DIR)/efma.log 2>&1
+
+$(GGU_DIR)/efma_%.txt: dv/unit/ggu/gen_efma_vectors.py dv/unit/ggu/ggu_ref.py | venv
+	mkdir -p $(GGU_DIR)
+	$(PY) dv/unit/ggu/gen_efma_vectors.py --seed $* --count 20000 --out $@
+
+test-ggu-efma: $(GGU_DIR)/efma/tb $(GGU_DIR)/efma_1.txt $(GGU_DIR)/efma_2.txt
+	@set -o pipefail; status=0; rm -f $(GGU_DIR)/efma_results.txt; \
+	for run in "+vectors=$(GGU_DIR)/efma_1.txt +seed=1" "+vectors=$(GGU_DIR)/efma_2.txt +seed=2 +stall=30"; do \
+	  $(GGU_DIR)/efma/tb $$run $(VL_RUN_FLAGS) | tee -a $(GGU_DIR)/efma_results.txt | grep -E "FAIL|passed" || status=1; \
+	done; \
+	$(call sim_run,rtl/common/bw_lzc.v rtl/ggu/bw_ggu_efma.v -Irtl/include dv/unit/ggu/tb_ggu_efma.sv \
+	  +vectors=$(GGU_DIR)/efma_2.txt +stall=10,tb_ggu_efma,3) 2>&1 | tee -a $(GGU_DIR)/efma_results.txt \
+	  | grep -E "FAIL|passed|ERROR" || status=1; \
+	awk -v status=$$status '/: [0-9]+ passed, [0-9]+ failed/ {p += $$(NF-3); f += $$(NF-1); n++} /^ERROR/ {f++} \
+	  END {if (n != 3) f++; printf "test-ggu-efma: %d passed, %d failed\n", p, f; exit (f > 0 || status != 0)}' \
+	  $(GGU_DIR)/efma_results.txt
+
 # The rate is measured with 32 pipelines in the simulator, which builds them in
 # seconds where the Verilator build takes about twenty minutes: once at the
 # core fed directly and once at the unit's own ports behind the scratchpad model.
@@ -66,3 +93,18 @@ perf-ggu: | venv
 .PHONY: synth-ggu-pipe
 synth-ggu-pipe:
 	$(call synth_run,rtl/common/common.f rtl/ggu/ggu.f,bw_ggu_pipe,,$(BUILD)/syn/ggu_pipe,syn/bw_top.sdc,include=rtl/include)
+
+# The band 3 recurrence and the SH rotation alone, so that their timing is not
+# hidden behind the worst path of the whole pipeline
+.PHONY: synth-ggu-band3 synth-ggu-shrot
+synth-ggu-band3:
+	$(call synth_run,rtl/common/common.f rtl/ggu/ggu.f,bw_ggu_wigner,BAND=3,$(BUILD)/syn/ggu_band3,syn/bw_top.sdc,include=rtl/include)
+synth-ggu-shrot:
+	$(call synth_run,rtl/common/common.f rtl/ggu/ggu.f,bw_ggu_shrot,,$(BUILD)/syn/ggu_shrot,syn/bw_top.sdc,include=rtl/include)
+
+# The extended-precision position chain on its own, each half with its own
+# multiply-add
+.PHONY: synth-ggu-chain
+synth-ggu-chain:
+	$(call synth_run,rtl/common/common.f rtl/ggu/ggu.f,bw_ggu_backproj,,$(BUILD)/syn/ggu_backproj,syn/bw_top.sdc,include=rtl/include) && \
+	$(call synth_run,rtl/common/common.f rtl/ggu/ggu.f,bw_ggu_extrinsic,,$(BUILD)/syn/ggu_extrinsic,syn/bw_top.sdc,include=rtl/include)

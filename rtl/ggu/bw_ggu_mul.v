@@ -1,0 +1,82 @@
+// Signed product over two cycles, from the partial products of operand pieces.
+module bw_ggu_mul #(
+    parameter AW = 41,  // operand bits, signed
+    parameter BW = 41,
+    parameter AP = 21,  // bits of a lower piece of a
+    parameter BP = 14   // bits of a lower piece of b
+) (
+    input  wire             clk,
+    input  wire             en,
+    input  wire [   AW-1:0] a,
+    input  wire [   BW-1:0] b,
+    output reg  [AW+BW-1:0] y
+);
+
+  localparam NA = (AW + AP - 1) / AP;  // pieces of a, the top one signed
+  localparam NB = (BW + BP - 1) / BP;
+  localparam TOPA = AW - (NA - 1) * AP;  // bits of the top pieces
+  localparam TOPB = BW - (NB - 1) * BP;
+  localparam PAW = (TOPA > AP + 1) ? TOPA : AP + 1;  // every piece as a signed value
+  localparam PBW = (TOPB > BP + 1) ? TOPB : BP + 1;
+  localparam PW = AW + BW;
+
+  // PIECES
+  wire [PAW*NA-1:0] a_pieces;
+  wire [PBW*NB-1:0] b_pieces;
+
+  genvar i;
+  genvar j;
+  generate
+    for (i = 0; i < NA; i = i + 1) begin : g_a
+      if (i == NA - 1) begin : g_top
+        assign a_pieces[PAW*i+:PAW] = {{(PAW - TOPA) {a[AW-1]}}, a[AW-1:AP*i]};
+      end else begin : g_low
+        assign a_pieces[PAW*i+:PAW] = {{(PAW - AP) {1'b0}}, a[AP*i+:AP]};
+      end
+    end
+    for (j = 0; j < NB; j = j + 1) begin : g_b
+      if (j == NB - 1) begin : g_top
+        assign b_pieces[PBW*j+:PBW] = {{(PBW - TOPB) {b[BW-1]}}, b[BW-1:BP*j]};
+      end else begin : g_low
+        assign b_pieces[PBW*j+:PBW] = {{(PBW - BP) {1'b0}}, b[BP*j+:BP]};
+      end
+    end
+  endgenerate
+
+  // PARTIAL PRODUCTS
+  reg [(PAW+PBW)*NA*NB-1:0] partials;
+  integer p;
+  integer q;
+
+  always @(posedge clk) begin
+    if (en) begin
+      for (p = 0; p < NA; p = p + 1) begin
+        for (q = 0; q < NB; q = q + 1) begin
+          partials[(PAW+PBW)*(NB*p+q)+:(PAW+PBW)] <= $signed(a_pieces[PAW*p+:PAW]) *
+              $signed(b_pieces[PBW*q+:PBW]);
+        end
+      end
+    end
+  end
+
+  // SUM
+  reg [PW-1:0] sum;
+  reg [PW-1:0] term;
+  integer r;
+
+  always @(*) begin
+    sum  = {PW{1'b0}};
+    term = {PW{1'b0}};
+    for (r = 0; r < NA * NB; r = r + 1) begin
+      term = {
+        {(PW - PAW - PBW) {partials[(PAW+PBW)*r+PAW+PBW-1]}}, partials[(PAW+PBW)*r+:(PAW+PBW)]
+      };
+      sum = sum + (term << (AP * (r / NB) + BP * (r % NB)));
+    end
+  end
+
+  always @(posedge clk) begin
+    if (en) y <= sum;
+  end
+
+endmodule

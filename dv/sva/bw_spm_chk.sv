@@ -7,8 +7,9 @@ module bw_spm_chk #(
     parameter SW = 64,
     parameter BANKS = 28,
     parameter BW = 5,
-    parameter GRANT_BOUND = 19,  // cycles a request can wait
-    parameter READ_LATENCY = 4
+    parameter GRANT_BOUND = 23,  // cycles a request can wait
+    parameter READ_LATENCY = 4,
+    parameter GGU_FIRST = 9  // four Gaussian read lanes from here
 ) (
     input wire                clk,
     input wire                rst_n,
@@ -64,6 +65,17 @@ module bw_spm_chk #(
                        lane_rsp_valid[lane] |-> $past(accept && !lane_req_write[lane], READ_LATENCY))
       else $error("lane %0d response without a read", lane);
 
+      // GAUSSIAN LANES
+      // Lane k of the Gaussian unit reads only words whose address ends in k,
+      // so at most one of them meets the other lanes on a bank. The grant
+      // bound depends on it.
+      if (lane >= GGU_FIRST && lane < GGU_FIRST + 4) begin : g_ggu
+        assert property (@(posedge clk) disable iff (!rst_n)
+                         lane_req_valid[lane] |-> !lane_req_write[lane]
+                             && (lane_req_addr[lane*AW+:2] == 2'(lane - GGU_FIRST)))
+        else $error("Gaussian lane %0d off its banks", lane);
+      end
+
       // BANK EXCLUSIVITY
       assert property (@(posedge clk) disable iff (!rst_n)
                        accept && (bank < BANKS) |-> !bank_busy[bank])
@@ -80,7 +92,10 @@ module bw_spm_chk #(
 
 endmodule
 
-bind bw_spm bw_spm_chk u_bw_spm_chk (
+bind bw_spm bw_spm_chk #(
+    .LANES    (LANES),
+    .GGU_FIRST(BW_LANE_GGU)
+) u_bw_spm_chk (
     .clk           (clk),
     .rst_n         (rst_n),
     .lane_req_valid(lane_req_valid),

@@ -1,21 +1,22 @@
-// Banked scratchpad with a full crossbar from ten lanes to 28 banks.
-module bw_spm (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire [   9:0] lane_req_valid,
-    output wire [   9:0] lane_req_ready,
-    input  wire [   9:0] lane_req_write,
-    input  wire [ 129:0] lane_req_addr,
-    input  wire [5119:0] lane_req_wdata,
-    input  wire [ 639:0] lane_req_wstrb,
-    output reg  [   9:0] lane_rsp_valid,
-    output reg  [5119:0] lane_rsp_data
+// Banked scratchpad with a full crossbar from its lanes to 28 banks.
+module bw_spm #(
+    parameter LANES = 13
+) (
+    input  wire                 clk,
+    input  wire                 rst_n,
+    input  wire [    LANES-1:0] lane_req_valid,
+    output wire [    LANES-1:0] lane_req_ready,
+    input  wire [    LANES-1:0] lane_req_write,
+    input  wire [ 13*LANES-1:0] lane_req_addr,
+    input  wire [512*LANES-1:0] lane_req_wdata,
+    input  wire [ 64*LANES-1:0] lane_req_wstrb,
+    output reg  [    LANES-1:0] lane_rsp_valid,
+    output reg  [512*LANES-1:0] lane_rsp_data
 );
 
   // The shared definitions hold far more than the scratchpad uses.
   `include "bw_defs.vh"
 
-  localparam LANES = BW_SPM_LANES;
   localparam AW = BW_SPM_AW;
   localparam DW = BW_SPM_DW;
   localparam SW = BW_SPM_SW;

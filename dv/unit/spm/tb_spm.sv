@@ -1,13 +1,15 @@
 // Testbench for the scratchpad: reference memory, exact read latency and the grant bound.
 module tb_spm;
 
-  localparam LANES = 10;
+  `include "bw_defs.vh"
+
+  localparam LANES = BW_SPM_LANES;
   localparam AW = 13;
   localparam DW = 512;
   localparam SW = 64;
   localparam WORDS = 7168;
   localparam READ_LATENCY = 4;
-  localparam GRANT_BOUND = 19;  // cycles with valid high and ready low
+  localparam GRANT_BOUND = 23;  // cycles with valid high and ready low
 
   typedef enum int {
     MODE_INIT,
@@ -29,7 +31,9 @@ module tb_spm;
 
   always #5 clk = !clk;
 
-  bw_spm u_dut (
+  bw_spm #(
+      .LANES(LANES)
+  ) u_dut (
       .clk           (clk),
       .rst_n         (rst_n),
       .lane_req_valid(req_valid),
@@ -128,6 +132,19 @@ module tb_spm;
   end
 
   // LANE DRIVERS
+  // The Gaussian lanes only read, lane k only words whose address ends in k.
+  // The initial fill goes through the other lanes.
+  function automatic bit gaussian_lane(int l);
+    return l >= BW_LANE_GGU && l < BW_LANE_GGU + 4;
+  endfunction
+
+  localparam WRITERS = LANES - 4;
+  localparam logic [LANES-1:0] SMP_LANES = LANES'(4'b1111) << BW_LANE_SMP;
+
+  function automatic int writer_index(int l);
+    return (l < BW_LANE_GGU) ? l : l - 4;
+  endfunction
+
   mode_t mode = MODE_INIT;
   int init_next[LANES];
   int rate = 100;
@@ -166,7 +183,7 @@ module tb_spm;
           return;
         end
         addr = init_next[l];
-        init_next[l] += LANES;
+        init_next[l] += WRITERS;
         write = 1'b1;
       end
       MODE_HAMMER: begin
@@ -176,7 +193,7 @@ module tb_spm;
       end
       MODE_GROUPS: begin
         addr = AW'($urandom_range(0, 4095));
-        addr[4:3] = 2'(l - 4);
+        addr[4:3] = 2'(l - BW_LANE_SMP);
         write = 1'b0;
       end
       default: begin
@@ -187,6 +204,10 @@ module tb_spm;
         strobe = random_strobe();
       end
     endcase
+    if (gaussian_lane(l)) begin
+      addr[1:0] = 2'(l - BW_LANE_GGU);
+      write = 1'b0;
+    end
     req_valid[l] = 1'b1;
     req_write[l] = write;
     req_addr[l*AW+:AW] = addr;
@@ -233,7 +254,7 @@ module tb_spm;
     rst_n = 1'b1;
 
     // fill every word with full writes
-    for (int l = 0; l < LANES; l++) init_next[l] = l;
+    for (int l = 0; l < LANES; l++) init_next[l] = gaussian_lane(l) ? WORDS : writer_index(l);
     mode = MODE_INIT;
     active = '1;
     for (int l = 0; l < LANES; l++) wait (init_next[l] >= WORDS);
@@ -247,7 +268,7 @@ module tb_spm;
     if (worst_wait < 10) fail("hammer phase did not load the bank");
 
     // the four sampler lanes read their own groups without waiting
-    phase(MODE_GROUPS, 10'b00_1111_0000, 100, 1000);
+    phase(MODE_GROUPS, SMP_LANES, 100, 1000);
     if (worst_wait != 0) fail("sampler group reads waited");
 
     // random traffic with backpressure from idle lanes

@@ -257,16 +257,21 @@ Timing
 ^^^^^^
 
 The unit is a pipeline that accepts one beat a cycle. A beat is one
-scratchpad word, or one value the unit holds (a sum, a scalar of a pixel),
-and it carries the configuration of its step through a fixed chain of
-stages: multiply, add, exponential, add, reciprocal or root, multiply,
-multiply, add. A stage that the step does not use passes the value on with
-the same latency, so beats leave the chain in the order they entered it. At
-the end of the chain a beat is written, added into a lane accumulator, or
-kept as a scalar of its pixel. A completed sum goes through a pipelined
-five-level tree in the order of the reduction above.
+scratchpad word of FP16 data, two words of FP32 data, or one value the unit
+holds (a sum, a scalar of a pixel), and it carries the configuration of its
+step through a fixed chain of stages: multiply, add, exponential, add,
+reciprocal or root, multiply, multiply, add. A stage that the step does not
+use passes the value on with the same latency, so beats leave the chain in
+the order they entered it. At the end of the chain a beat is written, added
+into an accumulator, or kept as a scalar of its pixel. A completed sum goes
+through a pipelined five-level tree in the order of the reduction above.
 
-Every function is a short list of steps for a group of two pixels:
+Softmax and the depth expectation work on pixel pairs. A beat carries word
+``s`` of pixel ``2i`` in lanes 0 to 15 and word ``s`` of pixel ``2i + 1`` in
+lanes 16 to 31, and the tree stops one level early, so each pixel keeps its
+own ``R_16`` order. The other functions put one pixel in a beat.
+
+Every function is a short list of steps for a group of pixels:
 
 .. list-table::
    :header-rows: 1
@@ -288,22 +293,60 @@ BatchNorm and LayerNorm first load their parameters into the unit. The
 reductions over pixels and the tile statistics run as one sequence of
 steps over the whole operation.
 
-Two groups are in progress at the same time. A step that needs a result of
-an earlier step of its group (the maximum before the exponentials, the
-mean before the deviations) waits until the beats of that group have left
-the pipeline, and the other group issues in the meantime. A beat may enter
-an accumulator only five cycles after the previous beat of the same
-accumulator, when that sum has been written back, so the two pixels of a
-group, and the two groups, take turns word by word. Results and commits of
-different groups are written in pixel order.
+A group is four accumulator slots, that is four pixels, or four pairs for
+softmax and the expectation. Within a step the group issues word by word,
+slot after slot. A beat may enter an accumulator only six cycles after the
+previous beat of the same accumulator, when that sum has been written back,
+so a group alone issues four beats in six cycles and another group fills
+the rest.
 
-The scratchpad lane carries one word a cycle, reads and writes together,
-and bounds the rate in steady state. FP32 data (softmax, expectation) hold
-16 values per word and FP16 data 32. We count throughput in 32-lane vector
-passes: softmax reads its scores in three passes (maximum, sum, output) and
-the expectation in one, and LayerNorm reads its input in three. With every
-score read three times and the probabilities read once more, the lane
-alone limits softmax with expectation to 0.4 vector passes a cycle, and
-LayerNorm to 0.75.
+Eight contexts each run one group at a time, and group ``k`` of an
+operation runs on context ``k mod 8``. A step that needs a result of an
+earlier step of its group (the maximum before the exponentials, the mean
+before the deviations) waits until the beats of that group have left the
+pipeline. The oldest group issues first, so the younger groups fill the
+cycles in which it waits. Results and commits of different groups are written in pixel order.
+
+The unit has three scratchpad lanes: ``spma`` reads the first pixel of a
+beat, ``spmb`` the second pixel of a pair, and ``spmw`` writes results. Each
+lane carries one word a cycle. A beat waits until both of its reads have
+been accepted. The two words of a pair are ``CW + 1`` words apart, so at
+``CW + 1`` of 8 or 16 they fall in different feature banks. Results wait in
+a queue of 64 entries of one or two words, and commits in a queue of 32
+entries of one or two commits. A beat that writes or commits issues only
+when its entry is reserved, so neither queue refuses a push.
+
+We count throughput in 32-lane vector passes over 64 pixels, from the
+retirement of the previous operation. ``make perf-vec`` measures it on the
+unit's own ports with a scratchpad model that never stalls:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operations
+     - Vectors
+     - Cycles
+     - Vectors per cycle
+   * - softmax and expectation, ``D`` = 128
+     - 1,024
+     - 1,423
+     - 0.720
+   * - softmax and expectation, ``D`` = 256
+     - 2,048
+     - 2,523
+     - 0.812
+   * - LayerNorm, 256 channels
+     - 1,536
+     - 1,893
+     - 0.811
+
+The target is 0.8 for each, and softmax with expectation at ``D`` = 128
+misses it. What remains is latency that no other group can fill. A wait for
+a sum takes about 75 cycles (read, chain, accumulator and tree) and a wait
+for a scalar step about 45, and the last groups of an operation wait with
+nothing younger behind them, three times per group in softmax. At ``D`` =
+128 a group's steps are short against these waits. The output step of
+softmax also writes two words a beat on one write lane, so softmax ends with
+a backlog of writes.
 
 Results do not depend on the timing.

@@ -1,37 +1,53 @@
-module bw_vec_chk (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        abort,
-    input logic        idle,
-    input logic        spm_req_valid,
-    input logic        spm_req_ready,
-    input logic        spm_req_write,
-    input logic [12:0] spm_req_addr,
-    input logic        spm_rsp_valid,
-    input logic        commit_valid,
-    input logic        commit_ready,
-    input logic [16:0] commit_seq,
-    input logic [31:0] commit_depth,
-    input logic        commit_null,
-    input logic        ret_valid,
-    input logic        wq_push,
-    input logic [ 5:0] wq_count,
-    input logic        cq_push,
-    input logic [ 2:0] cq_count
+module bw_vec_chk #(
+    parameter WQ_DEPTH = 16,
+    parameter WQ_CW = 5,
+    parameter CQ_DEPTH = 4,
+    parameter CQ_CW = 3
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             abort,
+    input logic             idle,
+    input logic [      2:0] spm_req_valid,  // {write lane, read lane b, read lane a}
+    input logic [      2:0] spm_req_ready,
+    input logic [      2:0] spm_req_write,
+    input logic [     38:0] spm_req_addr,
+    input logic [      1:0] spm_rsp_valid,
+    input logic             commit_valid,
+    input logic             commit_ready,
+    input logic [     16:0] commit_seq,
+    input logic [     31:0] commit_depth,
+    input logic             commit_null,
+    input logic             ret_valid,
+    input logic             wq_push,
+    input logic [WQ_CW-1:0] wq_count,
+    input logic             cq_push,
+    input logic [CQ_CW-1:0] cq_count,
+    input logic             acc_read_clash
 );
 
-  // LANE HANDSHAKE
-  a_spm_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    spm_req_valid && !spm_req_ready |=> spm_req_valid && $stable(
-      spm_req_addr
-  ) && $stable(
-      spm_req_write
-  ));
-  a_spm_rsp :
-  assert property (@(posedge clk) disable iff (!rst_n) spm_rsp_valid |-> $past(
-      spm_req_valid && spm_req_ready && !spm_req_write, 4
-  ));
+  // LANE HANDSHAKES
+  for (genvar l = 0; l < 3; l++) begin : g_lane
+    a_spm_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      spm_req_valid[l] && !spm_req_ready[l] |=> spm_req_valid[l] && $stable(
+        spm_req_addr[l*13+:13]
+    ) && $stable(
+        spm_req_write[l]
+    ));
+  end
+
+  for (genvar l = 0; l < 2; l++) begin : g_read_lane
+    a_spm_rsp :
+    assert property (@(posedge clk) disable iff (!rst_n) spm_rsp_valid[l] |-> $past(
+        spm_req_valid[l] && spm_req_ready[l], 4
+    ));
+    a_read_only :
+    assert property (@(posedge clk) disable iff (!rst_n) spm_req_valid[l] |-> !spm_req_write[l]);
+  end
+
+  a_write_only :
+  assert property (@(posedge clk) disable iff (!rst_n) spm_req_valid[2] |-> spm_req_write[2]);
 
   // COMMITS
   a_commit_hold :
@@ -62,27 +78,35 @@ module bw_vec_chk (
   // QUEUES
   // Results and commits are pushed without a ready, on the room reserved when their beat issued.
   a_wq_room :
-  assert property (@(posedge clk) disable iff (!rst_n) wq_push |-> wq_count < 6'd32);
+  assert property (@(posedge clk) disable iff (!rst_n) wq_push |-> wq_count < WQ_DEPTH);
   a_cq_room :
-  assert property (@(posedge clk) disable iff (!rst_n) cq_push |-> cq_count < 3'd4);
+  assert property (@(posedge clk) disable iff (!rst_n) cq_push |-> cq_count < CQ_DEPTH);
+
+  // ACCUMULATOR RAM
+  a_acc_one_read :
+  assert property (@(posedge clk) disable iff (!rst_n) !acc_read_clash);
 
   // IDLE
   a_idle_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    idle |-> !spm_req_valid && !commit_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) idle |-> !(|spm_req_valid) && !commit_valid);
 
 endmodule
 
-bind bw_vec bw_vec_chk u_chk (
+bind bw_vec bw_vec_chk #(
+    .WQ_DEPTH(BW_VEC_WQ_DEPTH),
+    .WQ_CW(WQ_CW),
+    .CQ_DEPTH(BW_VEC_CQ_DEPTH),
+    .CQ_CW(CQ_CW)
+) u_chk (
     .clk(clk),
     .rst_n(rst_n),
     .abort(abort),
     .idle(idle),
-    .spm_req_valid(spm_req_valid),
-    .spm_req_ready(spm_req_ready),
-    .spm_req_write(spm_req_write),
-    .spm_req_addr(spm_req_addr),
-    .spm_rsp_valid(spm_rsp_valid),
+    .spm_req_valid({spmw_req_valid, spmb_req_valid, spma_req_valid}),
+    .spm_req_ready({spmw_req_ready, spmb_req_ready, spma_req_ready}),
+    .spm_req_write({spmw_req_write, spmb_req_write, spma_req_write}),
+    .spm_req_addr({spmw_req_addr, spmb_req_addr, spma_req_addr}),
+    .spm_rsp_valid({spmb_rsp_valid, spma_rsp_valid}),
     .commit_valid(commit_valid),
     .commit_ready(commit_ready),
     .commit_seq(commit_seq),
@@ -91,6 +115,7 @@ bind bw_vec bw_vec_chk u_chk (
     .ret_valid(ret_valid),
     .wq_push(wq_push),
     .wq_count(wq_count),
-    .cq_push(cq_push),
-    .cq_count(cq_count)
+    .cq_push(u_out.cq_push),
+    .cq_count(cq_count),
+    .acc_read_clash(pre_acc && rd_acc)
 );

@@ -1,5 +1,5 @@
 // Vector unit fields: NORM, ACTIVATION and REDUCE bits and the beat encoding of the pipeline.
-// Every module includes the whole file and reads only some of its fields.
+// Every module includes the whole file and reads only some of its fields. bw_fp.vh comes first.
 // verilator lint_off UNUSEDPARAM
 
 // INSTRUCTION
@@ -43,18 +43,21 @@ localparam BW_VEC_C_TSB = 28;  // tree result goes to sb instead of sa
 localparam BW_VEC_CFG_W = 29;
 
 // BEAT TAG
-localparam BW_VEC_T_J = 29;  // 2 bits, accumulator and scalar slot
-localparam BW_VEC_T_S = 31;  // 5 bits, word
-localparam BW_VEC_T_P = 36;  // 13 bits, pixel
-localparam BW_VEC_T_MASK = 49;  // 32 bits
-localparam BW_VEC_T_FIRST = 81;
-localparam BW_VEC_T_LAST = 82;
-localparam BW_VEC_T_FLUSH = 83;
-localparam BW_VEC_T_WOK = 84;  // 2 bits, one per written word
-localparam BW_VEC_T_WADDR = 86;  // 13 bits
-localparam BW_VEC_T_ZERO = 99;  // read outside its range
-localparam BW_VEC_T_H = 100;  // 2 bits, parameter quarter
-localparam BW_VEC_TAG_W = 102;
+localparam BW_VEC_JW = 5;  // accumulator and scalar slot
+localparam BW_VEC_T_J = 29;
+localparam BW_VEC_T_S = BW_VEC_T_J + BW_VEC_JW;  // 5 bits, word
+localparam BW_VEC_T_P = BW_VEC_T_S + 5;  // 13 bits, pixel, the first of a pair
+localparam BW_VEC_T_MASK = BW_VEC_T_P + 13;  // 32 bits
+localparam BW_VEC_T_FIRST = BW_VEC_T_MASK + 32;
+localparam BW_VEC_T_LAST = BW_VEC_T_FIRST + 1;
+localparam BW_VEC_T_FLUSH = BW_VEC_T_FIRST + 2;
+localparam BW_VEC_T_WOK = BW_VEC_T_FIRST + 3;  // 2 bits, one per written word
+localparam BW_VEC_T_WADDR = BW_VEC_T_WOK + 2;  // 13 bits
+localparam BW_VEC_T_PAIR = BW_VEC_T_WADDR + 13;  // the upper half holds the next pixel
+localparam BW_VEC_T_ZERO = BW_VEC_T_PAIR + 1;  // read outside its range
+localparam BW_VEC_T_ZEROB = BW_VEC_T_PAIR + 2;  // read of the upper half outside its range
+localparam BW_VEC_T_H = BW_VEC_T_PAIR + 3;  // 2 bits, parameter quarter
+localparam BW_VEC_TAG_W = BW_VEC_T_H + 2;
 
 // SOURCES
 localparam [2:0] BW_VEC_SRC_RA = 3'd0;
@@ -118,16 +121,18 @@ localparam [3:0] BW_VEC_F_MEAN_P = 4'd11;
 localparam [3:0] BW_VEC_F_EXPECT = 4'd12;
 localparam [3:0] BW_VEC_F_STATS = 4'd13;
 
-localparam BW_VEC_ADD_LAT = 4;
-localparam BW_VEC_MUL_LAT = 3;
-localparam BW_VEC_ROOT_LAT = 8;  // reciprocal and root stage
-localparam BW_VEC_GROUP = 2;  // pixels of a context interleaved, one per accumulator slot
-localparam BW_VEC_CONTEXTS = 2;
+localparam BW_VEC_ADD_LAT = BW_FP32_ADD_LAT;
+localparam BW_VEC_MUL_LAT = BW_FP32_MUL_LAT;
+localparam BW_VEC_RECIP_LAT = 8;  // the unit's reciprocal copy
+localparam BW_VEC_RSQRT_LAT = 7;  // the unit's root copy
+localparam BW_VEC_ROOT_LAT = BW_VEC_RECIP_LAT;  // reciprocal and root stage
+localparam BW_VEC_GROUP = 4;  // accumulator slots of a context, each a pixel or a pixel pair
+localparam BW_VEC_CONTEXTS = 8;
 localparam BW_VEC_SLOTS = BW_VEC_GROUP * BW_VEC_CONTEXTS;
-localparam BW_VEC_ACC_SPACING = BW_VEC_ADD_LAT + 1;  // cycles between beats into one accumulator
+localparam BW_VEC_ACC_SPACING = BW_VEC_ADD_LAT + 2;  // accumulator RAM read a cycle ahead
 localparam BW_VEC_EXP_LAT = 7;
 localparam BW_VEC_CHAIN_LAT = 3 * BW_VEC_MUL_LAT + 3 * BW_VEC_ADD_LAT + BW_VEC_EXP_LAT +
     BW_VEC_ROOT_LAT + 1;
-localparam BW_VEC_WQ_DEPTH = 32;
-localparam BW_VEC_CQ_DEPTH = 4;
+localparam BW_VEC_WQ_DEPTH = 64;  // entries of one or two words
+localparam BW_VEC_CQ_DEPTH = 32;  // entries of one or two commits
 // verilator lint_on UNUSEDPARAM

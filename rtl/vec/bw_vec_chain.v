@@ -1,30 +1,36 @@
 // Operator chain of the vector unit: every beat passes every stage, bypassed or not.
 /* verilator lint_off PINCONNECTEMPTY */  // unused outputs of shared blocks are left open
 module bw_vec_chain #(
-    parameter TW = 1
+    parameter TW = 1,
+    parameter SLOTS = 32
 ) (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire          flush,
-    input  wire          in_valid,
-    input  wire [TW-1:0] in_tag,
-    input  wire [1023:0] in_x,
-    input  wire [ 127:0] sa_all,
-    input  wire [ 127:0] sb_all,
-    input  wire [1023:0] vreg,
-    input  wire [  31:0] inv_c,
-    input  wire [  31:0] inv_n,
-    input  wire [  31:0] invd_base,
-    input  wire [  31:0] invd_step,
-    input  wire [  31:0] epsilon,
-    input  wire          param_we,
-    input  wire [   2:0] param_addr,
-    input  wire [   1:0] param_quarter,
-    input  wire [ 511:0] param_data,
-    output wire          out_valid,
+    input wire clk,
+    input wire rst_n,
+    input wire flush,
+    input wire in_valid,
+    input wire [TW-1:0] in_tag,
+    input wire [1023:0] in_x,
+    input wire [511:0] hyp_index,  // FP32 hypothesis indices of the beat one cycle after in_x
+    input wire [32*SLOTS-1:0] sa_lo,
+    input wire [32*SLOTS-1:0] sa_hi,
+    input wire [32*SLOTS-1:0] sb_lo,
+    input wire [32*SLOTS-1:0] sb_hi,
+    input wire [1023:0] vreg,
+    input wire [31:0] inv_c,
+    input wire [31:0] inv_n,
+    input wire [31:0] invd_base,
+    input wire [31:0] invd_step,
+    input wire [31:0] epsilon,
+    input wire param_we,
+    input wire [2:0] param_addr,
+    input wire [1:0] param_quarter,
+    input wire [511:0] param_data,
+    output wire pre_valid,
+    output wire [TW-1:0] pre_tag,
+    output wire out_valid,
     output wire [TW-1:0] out_tag,
-    output reg  [1023:0] out_y,
-    output wire          busy
+    output reg [1023:0] out_y,
+    output wire busy
 );
 
   `include "bw_fp.vh"
@@ -56,6 +62,8 @@ module bw_vec_chain #(
     for (k = 1; k <= LAST; k = k + 1) tag_pipe[k] <= tag_pipe[k-1];
   end
 
+  assign pre_valid = valid_pipe[LAST-1];
+  assign pre_tag = tag_pipe[LAST-1];
   assign out_valid = valid_pipe[LAST];
   assign out_tag = tag_pipe[LAST];
   assign busy = |valid_pipe;
@@ -72,8 +80,12 @@ module bw_vec_chain #(
     end
   endfunction
 
-  function [31:0] slot(input [127:0] all, input [1:0] j);
+  function [31:0] slot(input [32*SLOTS-1:0] all, input [BW_VEC_JW-1:0] j);
     slot = all[j*32+:32];
+  endfunction
+
+  function [1023:0] halves(input [31:0] lo, input [31:0] hi);
+    halves = {{16{hi}}, {16{lo}}};
   endfunction
 
   // INPUT REGISTER
@@ -98,24 +110,11 @@ module bw_vec_chain #(
       .q  (window_e)
   );
 
-  // HYPOTHESIS INDEX
-  wire [1023:0] hyp_index;
-  wire [4:0] word0 = tag_pipe[0][BW_VEC_T_S+:5];
-
   genvar g;
-  generate
-    for (g = 0; g < 16; g = g + 1) begin : g_index
-      bw_int32_to_fp32 u_k (
-          .a({23'd0, word0, 4'd0} + g),
-          .y(hyp_index[g*32+:32])
-      );
-    end
-  endgenerate
-  assign hyp_index[1023:512] = {512{1'b0}};
 
   // FIRST MULTIPLY
   wire [2:0] m1_op = tag_pipe[0][BW_VEC_C_M1+:3];
-  wire [1023:0] m1_a = (m1_op == BW_VEC_M1_STEP) ? hyp_index : x0;
+  wire [1023:0] m1_a = (m1_op == BW_VEC_M1_STEP) ? {hyp_index, hyp_index} : x0;
   reg [31:0] m1_scalar;
 
   always @(*) begin
@@ -133,9 +132,10 @@ module bw_vec_chain #(
 
   bw_vec_lanes_mul u_m1 (
       .clk(clk),
-      .a  (m1_a),
-      .b  (broadcast(m1_scalar)),
-      .y  (m1_product)
+      .rst_n(rst_n),
+      .a(m1_a),
+      .b(broadcast(m1_scalar)),
+      .y(m1_product)
   );
 
   bw_vec_delay #(
@@ -160,12 +160,14 @@ module bw_vec_chain #(
 
   // FIRST ADD
   wire [2:0] a1_op = tag_pipe[C_A1][BW_VEC_C_A1+:3];
-  wire [1:0] j_a1 = tag_pipe[C_A1][BW_VEC_T_J+:2];
+  wire [BW_VEC_JW-1:0] j_a1 = tag_pipe[C_A1][BW_VEC_T_J+:BW_VEC_JW];
+  wire [31:0] sa_lo_a1 = slot(sa_lo, j_a1);
+  wire [31:0] sa_hi_a1 = slot(sa_hi, j_a1);
   reg [1023:0] a1_b;
 
   always @(*) begin
     case (a1_op)
-      BW_VEC_A1_SUBA: a1_b = negate(broadcast(slot(sa_all, j_a1)));
+      BW_VEC_A1_SUBA: a1_b = negate(halves(sa_lo_a1, sa_hi_a1));
       BW_VEC_A1_BASE: a1_b = broadcast(invd_base);
       BW_VEC_A1_EPS: a1_b = broadcast(epsilon);
       default: a1_b = negate(vreg);
@@ -173,14 +175,14 @@ module bw_vec_chain #(
   end
 
   // No score in window leaves the maximum at -inf, and the whole pixel is written as +0.
-  wire none_m2;
+  wire [1:0] none_m2;
 
   bw_vec_delay #(
-      .W(1),
+      .W(2),
       .N(C_M2 - C_A1)
   ) u_none (
       .clk(clk),
-      .d  (slot(sa_all, j_a1) == BW_VEC_NEG_INF),
+      .d  ({sa_hi_a1 == BW_VEC_NEG_INF, sa_lo_a1 == BW_VEC_NEG_INF}),
       .q  (none_m2)
   );
 
@@ -189,9 +191,10 @@ module bw_vec_chain #(
 
   bw_vec_lanes_add u_a1 (
       .clk(clk),
-      .a  (v_a1),
-      .b  (a1_b),
-      .y  (a1_sum)
+      .rst_n(rst_n),
+      .a(v_a1),
+      .b(a1_b),
+      .y(a1_sum)
   );
 
   bw_vec_delay #(
@@ -255,9 +258,10 @@ module bw_vec_chain #(
 
   bw_vec_lanes_add u_a2 (
       .clk(clk),
-      .a  (v_a2),
-      .b  (broadcast(BW_VEC_ONE)),
-      .y  (a2_sum)
+      .rst_n(rst_n),
+      .a(v_a2),
+      .b(broadcast(BW_VEC_ONE)),
+      .y(a2_sum)
   );
 
   bw_vec_delay #(
@@ -274,9 +278,16 @@ module bw_vec_chain #(
   // RECIPROCAL AND ROOT
   wire [1023:0] r_y;
   wire [  31:0] root_y;
-  reg  [  31:0] root_y_late;  // the root is a cycle shorter than the reciprocal
+  wire [  31:0] root_y_late;  // the root is shorter than the reciprocal
 
-  always @(posedge clk) root_y_late <= root_y;
+  bw_vec_delay #(
+      .W(32),
+      .N(BW_VEC_RECIP_LAT - BW_VEC_RSQRT_LAT)
+  ) u_root_late (
+      .clk(clk),
+      .d  (root_y),
+      .q  (root_y_late)
+  );
   wire [1023:0] a2_bypass;
 
   generate
@@ -310,27 +321,32 @@ module bw_vec_chain #(
 
   // SECOND MULTIPLY
   wire [1:0] m2_op = tag_pipe[C_M2][BW_VEC_C_M2+:2];
-  wire [1:0] j_m2 = tag_pipe[C_M2][BW_VEC_T_J+:2];
-  wire [1023:0] m2_b = (m2_op == BW_VEC_M2_KEEP) ? keep_m2 : broadcast(slot(sb_all, j_m2));
+  wire [BW_VEC_JW-1:0] j_m2 = tag_pipe[C_M2][BW_VEC_T_J+:BW_VEC_JW];
+  wire [1023:0] m2_b = (m2_op == BW_VEC_M2_KEEP) ? keep_m2 : halves(
+      slot(sb_lo, j_m2), slot(sb_hi, j_m2)
+  );
   wire [1023:0] m2_product;
+
   wire [1023:0] r_bypass;
-  wire zero_m3;
+  wire zzero_m2 = tag_pipe[C_M2][BW_VEC_C_ZZERO] && (keep_m2[30:0] == 31'd0);
+  wire znone_m2 = tag_pipe[C_M2][BW_VEC_C_ZNONE];
+  wire [1:0] zero_m3;
 
   bw_vec_delay #(
-      .W(1),
+      .W(2),
       .N(BW_VEC_MUL_LAT)
   ) u_zero (
       .clk(clk),
-      .d((tag_pipe[C_M2][BW_VEC_C_ZZERO] && (keep_m2[30:0] == 31'd0)) ||
-         (tag_pipe[C_M2][BW_VEC_C_ZNONE] && none_m2)),
-      .q(zero_m3)
+      .d  ({zzero_m2 || (znone_m2 && none_m2[1]), zzero_m2 || (znone_m2 && none_m2[0])}),
+      .q  (zero_m3)
   );
 
   bw_vec_lanes_mul u_m2 (
       .clk(clk),
-      .a  (v_m2),
-      .b  (m2_b),
-      .y  (m2_product)
+      .rst_n(rst_n),
+      .a(v_m2),
+      .b(m2_b),
+      .y(m2_product)
   );
 
   bw_vec_delay #(
@@ -342,8 +358,10 @@ module bw_vec_chain #(
       .q  (r_bypass)
   );
 
-  wire [1023:0] v_m3 = zero_m3 ? {1024{1'b0}} :
-      ((tag_pipe[C_M3][BW_VEC_C_M2+:2] == BW_VEC_M2_BYP) ? r_bypass : m2_product);
+  wire [1023:0] m3_pick = (tag_pipe[C_M3][BW_VEC_C_M2+:2] == BW_VEC_M2_BYP) ? r_bypass : m2_product;
+  wire [1023:0] v_m3 = {
+    zero_m3[1] ? 512'd0 : m3_pick[1023:512], zero_m3[0] ? 512'd0 : m3_pick[511:0]
+  };
 
   // PARAMETERS
   wire [511:0] param_q[0:3];
@@ -383,9 +401,10 @@ module bw_vec_chain #(
 
   bw_vec_lanes_mul u_m3 (
       .clk(clk),
-      .a  (v_m3),
-      .b  (m3_b),
-      .y  (m3_product)
+      .rst_n(rst_n),
+      .a(v_m3),
+      .b(m3_b),
+      .y(m3_product)
   );
 
   bw_vec_delay #(
@@ -405,9 +424,10 @@ module bw_vec_chain #(
 
   bw_vec_lanes_add u_a3 (
       .clk(clk),
-      .a  (v_a3),
-      .b  (beta_a3),
-      .y  (a3_sum)
+      .rst_n(rst_n),
+      .a(v_a3),
+      .b(beta_a3),
+      .y(a3_sum)
   );
 
   bw_vec_delay #(

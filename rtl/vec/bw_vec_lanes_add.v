@@ -1,6 +1,8 @@
-// Thirty-two lanes of the pipelined FP32 adder.
+// Thirty-two lanes of the shared FP32 adder.
+/* verilator lint_off PINCONNECTEMPTY */  // the lanes run without valids
 module bw_vec_lanes_add (
     input  wire          clk,
+    input  wire          rst_n,
     input  wire [1023:0] a,
     input  wire [1023:0] b,
     output wire [1023:0] y
@@ -9,11 +11,15 @@ module bw_vec_lanes_add (
   genvar l;
   generate
     for (l = 0; l < 32; l = l + 1) begin : g_lane
-      bw_vec_add u_add (
+      bw_fp32_add u_add (
           .clk(clk),
-          .a  (a[l*32+:32]),
-          .b  (b[l*32+:32]),
-          .y  (y[l*32+:32])
+          .rst_n(rst_n),
+          .en(1'b1),
+          .in_valid(1'b0),
+          .a(a[l*32+:32]),
+          .b(b[l*32+:32]),
+          .out_valid(),
+          .y(y[l*32+:32])
       );
     end
   endgenerate

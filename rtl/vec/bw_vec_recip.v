@@ -122,15 +122,19 @@ module bw_vec_recip (
     s4_special <= s3_special;
   end
 
-  // STAGE 5: REFINEMENT FACTOR
-  reg [33:0] s4b_factor;
+  // STAGE 5: REFINEMENT TERMS
+  // The factor 2^32 + error + square is positive and below 2^34, so its product with the seed
+  // splits into exact terms: the seed times the error and the seed times the square.
+  reg signed [42:0] s4b_error_term;
+  reg [31:0] s4b_square_term;
   reg [15:0] s4b_seed;
   reg signed [9:0] s4b_exp;
   reg s4b_sign;
   reg [1:0] s4b_special;
 
   always @(posedge clk) begin
-    s4b_factor <= 34'h1_0000_0000 + {{8{s4_error[25]}}, s4_error} + {18'd0, s4_square};
+    s4b_error_term <= $signed({1'b0, s4_seed}) * s4_error;
+    s4b_square_term <= s4_seed * s4_square;
     s4b_seed <= s4_seed;
     s4b_exp <= s4_exp;
     s4b_sign <= s4_sign;
@@ -140,7 +144,8 @@ module bw_vec_recip (
   // STAGE 6: REFINEMENT
   // Products are truncated by the algorithm.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [49:0] refined = s4b_seed * s4b_factor;
+  wire [49:0] refined = {2'b00, s4b_seed, 32'd0} + {{7{s4b_error_term[42]}}, s4b_error_term} +
+      {18'd0, s4b_square_term};
   /* verilator lint_on UNUSEDSIGNAL */
 
   reg [31:0] s5_value;

@@ -8,6 +8,7 @@ module bw_vec_seq #(
     enable,
     func,
     fmt32,
+    pair,
     seqf,
     cw,
     pixels,
@@ -26,7 +27,9 @@ module bw_vec_seq #(
     beat_tag,
     beat_port,
     beat_addr,
-    beat_wneed,
+    beat_port_b,
+    beat_addr_b,
+    beat_reserve,
     beat_writes,
     beat_commits,
     beat_fault,
@@ -35,12 +38,14 @@ module bw_vec_seq #(
     stats_step,
     outpix_step,
     outpix_end,
+    group_end,
     params_done,
     done,
     w_ok
 );
 
   `include "bw_defs.vh"
+  `include "bw_fp.vh"
   `include "bw_vec.vh"
 
   input wire clk;
@@ -49,6 +54,7 @@ module bw_vec_seq #(
   input wire enable;  // this context takes part
   input wire [3:0] func;
   input wire fmt32;
+  input wire pair;  // FP32 beats carry two pixels, one per half
   input wire seqf;
   input wire [4:0] cw;
   input wire [12:0] pixels;
@@ -67,15 +73,18 @@ module bw_vec_seq #(
   output wire [BW_VEC_TAG_W-1:0] beat_tag;
   output wire beat_port;
   output wire [BW_SPM_AW-1:0] beat_addr;
-  output wire [1:0] beat_wneed;
+  output wire beat_port_b;
+  output wire [BW_SPM_AW-1:0] beat_addr_b;
+  output wire beat_reserve;
   output wire beat_writes;
   output wire beat_commits;
   output wire beat_fault;
   output wire beat_accumulates;
-  output wire [1:0] beat_slot;
+  output wire [BW_VEC_JW-1:0] beat_slot;
   output wire stats_step;
   output wire outpix_step;
   output wire outpix_end;
+  output wire group_end;  // last beat of the last step of a group
   output wire params_done;
   output wire done;
   output wire w_ok;
@@ -120,14 +129,15 @@ module bw_vec_seq #(
   localparam [2:0] L_NONE = 3'd7;
 
   // STATE
-  localparam [12:0] FIRST_PIXEL = CONTEXT * BW_VEC_GROUP;
-  localparam [12:0] STRIDE = BW_VEC_CONTEXTS * BW_VEC_GROUP;
-  localparam [1:0] FIRST_SLOT = CONTEXT * BW_VEC_GROUP;
+  localparam [12:0] FIRST_SLOTS = CONTEXT * BW_VEC_GROUP;
+  localparam [12:0] STRIDE_SLOTS = BW_VEC_CONTEXTS * BW_VEC_GROUP;
+  localparam [BW_VEC_JW-1:0] FIRST_J = CONTEXT * BW_VEC_GROUP;
+  localparam [3:0] GROUP = BW_VEC_GROUP;
 
   reg [4:0] step;
   reg wait_drain;
   reg [4:0] cnt_s;
-  reg [1:0] cnt_g;
+  reg [2:0] cnt_g;
   reg [1:0] cnt_h;
   reg [12:0] cnt_p;
   reg [19:0] cnt_pw;  // cnt_p words
@@ -136,14 +146,19 @@ module bw_vec_seq #(
   reg [19:0] group_words;
   reg [4:0] slice;
 
-  wire [19:0] first_words = {15'd0, cw} * FIRST_PIXEL;
-  wire [19:0] stride_words = {15'd0, cw} * STRIDE;
+  wire [19:0] cw_words = {15'd0, cw};
+  wire [19:0] slot_words = pair ? {cw_words[18:0], 1'b0} : cw_words;
+  wire [12:0] first_pixel = pair ? {FIRST_SLOTS[11:0], 1'b0} : FIRST_SLOTS;
+  wire [12:0] stride = pair ? {STRIDE_SLOTS[11:0], 1'b0} : STRIDE_SLOTS;
+  wire [19:0] first_words = cw_words * {7'd0, first_pixel};
+  wire [19:0] stride_words = cw_words * {7'd0, stride};
   wire [12:0] group_left = pixels - group_base;
-  wire [2:0] group_size = (group_left >= BW_VEC_GROUP) ? BW_VEC_GROUP : group_left[2:0];
-  wire group_more = (group_base + STRIDE) < pixels;
+  wire [12:0] slots_left = pair ? ({1'b0, group_left[12:1]} + {12'd0, group_left[0]}) : group_left;
+  wire [3:0] group_size = (slots_left >= {9'd0, GROUP}) ? GROUP : slots_left[3:0];
+  wire group_more = (group_base + stride) < pixels;
   wire slice_more = ({1'b0, slice} + 6'd1) < {1'b0, cw};
   wire s_last = ({1'b0, cnt_s} + 6'd1) >= {1'b0, cw};
-  wire g_last = ({1'b0, cnt_g} + 3'd1) >= group_size;
+  wire g_last = ({1'b0, cnt_g} + 4'd1) >= group_size;
   wire p_last = (cnt_p + 13'd1) >= pixels;
   wire dw_last = ({1'b0, cnt_s} + 6'd1) >= {3'd0, dwords};
 
@@ -354,7 +369,7 @@ module bw_vec_seq #(
   };
 
   // BEAT FIELDS AND ADDRESSES
-  reg [1:0] b_j;
+  reg [BW_VEC_JW-1:0] b_j;
   reg [4:0] b_s;
   reg [12:0] b_p;
   reg [31:0] b_mask;
@@ -364,14 +379,16 @@ module bw_vec_seq #(
   reg [19:0] b_offset;  // read offset in its range
   reg b_from_rb;
   reg [19:0] b_woffset;
+  reg b_group;  // a beat of one group slot, which may hold a pixel pair
 
   wire [12:0] depth_left = pixels - {4'd0, cnt_s, 4'd0};
   wire [31:0] depth_mask = (depth_left >= 13'd16) ? 32'h0000_FFFF :
       ((32'd1 << depth_left[3:0]) - 32'd1);
   wire [31:0] data_mask = fmt32 ? 32'h0000_FFFF : 32'hFFFF_FFFF;
+  wire [12:0] slot_pixel = group_base + ({10'd0, cnt_g} << pair);
 
   always @(*) begin
-    b_j = 2'd0;
+    b_j = {BW_VEC_JW{1'b0}};
     b_s = cnt_s;
     b_p = cnt_p;
     b_mask = data_mask;
@@ -381,6 +398,7 @@ module bw_vec_seq #(
     b_offset = cnt_pw + {15'd0, cnt_s};
     b_from_rb = 1'b0;
     b_woffset = cnt_pw + {15'd0, cnt_s};
+    b_group = 1'b0;
     case (loop)
       L_ELEM:  b_end = p_last && s_last;
       L_PARAM: begin
@@ -390,23 +408,25 @@ module bw_vec_seq #(
         b_end = s_last && (cnt_h == 2'd3);
       end
       L_GROUP: begin
-        b_j = FIRST_SLOT + cnt_g;
-        b_p = group_base + {11'd0, cnt_g};
+        b_j = FIRST_J + {1'b0, cnt_g};
+        b_p = slot_pixel;
         b_offset = group_words + cnt_gw + {15'd0, cnt_s};
         b_woffset = b_offset;
         b_first = (cnt_s == 5'd0);
         b_last = s_last;
         b_end = s_last && g_last;
+        b_group = 1'b1;
       end
       L_POST: begin
-        b_j = FIRST_SLOT + cnt_g;
-        b_p = group_base + {11'd0, cnt_g};
+        b_j = FIRST_J + {1'b0, cnt_g};
+        b_p = slot_pixel;
         b_mask = 32'hFFFF_FFFF;
         b_woffset = {11'd0, b_p[12:4]};
         b_end = g_last;
+        b_group = 1'b1;
       end
       L_COLUMN: begin
-        b_j = (step == P_ST1) ? 2'd1 : 2'd0;
+        b_j = {{(BW_VEC_JW - 1) {1'b0}}, step == P_ST1};
         b_s = slice;
         b_offset = cnt_pw + {15'd0, slice};
         b_first = (cnt_p == 13'd0) && ((step != P_ST3) || (slice == 5'd0));
@@ -414,7 +434,7 @@ module bw_vec_seq #(
         b_end = p_last;
       end
       L_ONE: begin
-        b_j = (step == P_ST2) ? 2'd1 : 2'd0;
+        b_j = {{(BW_VEC_JW - 1) {1'b0}}, step == P_ST2};
         b_s = slice;
         b_mask = 32'hFFFF_FFFF;
         b_woffset = {14'd0, slice, 1'b0};
@@ -432,33 +452,46 @@ module bw_vec_seq #(
     endcase
   end
 
+  // The second pixel of a pair is the next one, cw words further on.
+  wire b_pair = pair && b_group && ((b_p + 13'd1) < pixels);
+  wire [31:0] beat_mask = (pair && b_group && (loop == L_GROUP)) ?
+      {b_pair ? 16'hFFFF : 16'h0000, 16'hFFFF} : b_mask;
+  wire [12:0] b_p_last = b_pair ? b_p + 13'd1 : b_p;
+
   wire [BW_SPM_AW-1:0] b_base = b_from_rb ? rb_base : ra_base;
   wire [BW_SPM_AW-1:0] b_len = b_from_rb ? rb_len : ra_len;
   wire [19:0] b_top = {7'd0, b_base} + b_offset;
+  wire [19:0] b_top_b = b_top + cw_words;
   wire b_read = (c_src == BW_VEC_SRC_RA) || (c_src == BW_VEC_SRC_RB);
+  wire b_read_b = b_read && b_pair;
   wire b_read_ok = (b_offset < {7'd0, b_len}) && (b_top < BW_SPM_WORDS);
+  wire b_read_ok_b = ((b_offset + cw_words) < {7'd0, b_len}) && (b_top_b < BW_SPM_WORDS);
+  wire [19:0] b_wstep = pair ? cw_words : 20'd1;
   wire [19:0] b_wtop = {7'd0, w_base} + b_woffset;
   wire b_wok0 = (b_woffset < {7'd0, w_len}) && (b_wtop < BW_SPM_WORDS);
-  wire b_wok1 = ((b_woffset + 20'd1) < {7'd0, w_len}) && ((b_wtop + 20'd1) < BW_SPM_WORDS);
-  wire b_flush = (b_p[3:0] == 4'd15) || ((b_p + 13'd1) >= pixels);
+  wire b_wok1 = ((b_woffset + b_wstep) < {7'd0, w_len}) && ((b_wtop + b_wstep) < BW_SPM_WORDS);
+  wire b_flush = (b_p_last[3:0] == 4'd15) || ((b_p_last + 13'd1) >= pixels);
   wire b_outpix = (c_dst == BW_VEC_DST_OUTPIX);
   wire b_writes = (c_dst == BW_VEC_DST_WR) || (c_dst == BW_VEC_DST_WR2) || (b_outpix && b_flush);
+  wire b_two = (c_dst == BW_VEC_DST_WR2) || ((c_dst == BW_VEC_DST_WR) && b_pair);
   wire b_commits = b_outpix && seqf;
-  wire [1:0] b_wok = {b_wok1, b_wok0};
-  wire [1:0] b_wneed = (c_dst == BW_VEC_DST_WR2) ? {1'b0, b_wok0} + {1'b0, b_wok1} :
-      {1'b0, b_writes && b_wok0};
-  wire b_fault = (b_read && !b_read_ok) || (b_writes && !b_wok0) ||
-      ((c_dst == BW_VEC_DST_WR2) && !b_wok1);
+  wire b_w0 = b_writes && b_wok0;
+  wire b_w1 = b_two && b_wok1;
+  wire b_fault = (b_read && !b_read_ok) || (b_read_b && !b_read_ok_b) || (b_writes && !b_wok0) ||
+      (b_two && !b_wok1);
 
   assign beat_tag = {
     cnt_h,
+    b_read_b && !b_read_ok_b,
     b_read && !b_read_ok,
+    b_pair,
     b_wtop[BW_SPM_AW-1:0],
-    b_wok,
+    b_w1,
+    b_w0,
     b_flush,
     b_last,
     b_first,
-    b_mask,
+    beat_mask,
     b_p,
     b_s,
     b_j,
@@ -468,7 +501,9 @@ module bw_vec_seq #(
   assign ready = (loop != L_NONE) && !(wait_drain && busy) && !hold;
   assign beat_port = b_read && b_read_ok;
   assign beat_addr = b_top[BW_SPM_AW-1:0];
-  assign beat_wneed = b_wneed;
+  assign beat_port_b = b_read_b && b_read_ok_b;
+  assign beat_addr_b = b_top_b[BW_SPM_AW-1:0];
+  assign beat_reserve = b_w0 || b_w1;
   assign beat_writes = b_writes;
   assign beat_commits = b_commits;
   assign beat_fault = b_fault;
@@ -477,6 +512,8 @@ module bw_vec_seq #(
   assign stats_step = (step == P_ST9) && !wait_drain && !busy;
   assign outpix_step = b_outpix && (loop == L_POST);
   assign outpix_end = outpix_step && b_end;
+  assign group_end = b_end && ((step == P_LN5) || (step == P_SM4) || (step == P_RC2) ||
+                               (step == P_EX2));
   assign params_done = (step != P_PARAM) && !wait_drain;
   assign done = (step == P_END);
   assign w_ok = b_wok0;
@@ -487,7 +524,7 @@ module bw_vec_seq #(
       step <= P_END;
       wait_drain <= 1'b0;
       cnt_s <= 5'd0;
-      cnt_g <= 2'd0;
+      cnt_g <= 3'd0;
       cnt_h <= 2'd0;
       cnt_p <= 13'd0;
       cnt_pw <= 20'd0;
@@ -497,12 +534,12 @@ module bw_vec_seq #(
       slice <= 5'd0;
     end else if (start) begin
       cnt_s <= 5'd0;
-      cnt_g <= 2'd0;
+      cnt_g <= 3'd0;
       cnt_h <= 2'd0;
       cnt_p <= 13'd0;
       cnt_pw <= 20'd0;
       cnt_gw <= 20'd0;
-      group_base <= FIRST_PIXEL;
+      group_base <= first_pixel;
       group_words <= first_words;
       slice <= 5'd0;
       wait_drain <= 1'b0;
@@ -537,15 +574,15 @@ module bw_vec_seq #(
             end
             L_GROUP: begin
               if (g_last) begin
-                cnt_g  <= 2'd0;
+                cnt_g  <= 3'd0;
                 cnt_gw <= 20'd0;
                 cnt_s  <= cnt_s + 5'd1;
               end else begin
-                cnt_g  <= cnt_g + 2'd1;
-                cnt_gw <= cnt_gw + {15'd0, cw};
+                cnt_g  <= cnt_g + 3'd1;
+                cnt_gw <= cnt_gw + slot_words;
               end
             end
-            L_POST:  cnt_g <= cnt_g + 2'd1;
+            L_POST:  cnt_g <= cnt_g + 3'd1;
             L_COLUMN: begin
               cnt_p  <= cnt_p + 13'd1;
               cnt_pw <= cnt_pw + {15'd0, cw};
@@ -554,7 +591,7 @@ module bw_vec_seq #(
           endcase
         end else begin
           cnt_s <= 5'd0;
-          cnt_g <= 2'd0;
+          cnt_g <= 3'd0;
           cnt_gw <= 20'd0;
           cnt_h <= 2'd0;
           cnt_p <= 13'd0;
@@ -599,7 +636,7 @@ module bw_vec_seq #(
             P_LN5, P_SM4, P_RC2, P_EX2: begin
               wait_drain <= 1'b0;
               if (group_more) begin
-                group_base  <= group_base + STRIDE;
+                group_base  <= group_base + stride;
                 group_words <= group_words + stride_words;
                 case (step)
                   P_LN5:   step <= P_LN1;

@@ -1,4 +1,5 @@
 // Fixed-order reduction tree: five levels of pairwise sums or maxima with empty lanes.
+/* verilator lint_off PINCONNECTEMPTY */  // the adders run without valids
 module bw_vec_tree #(
     parameter TW = 4
 ) (
@@ -7,17 +8,18 @@ module bw_vec_tree #(
     input  wire          flush,
     input  wire          in_valid,
     input  wire          in_max,
+    input  wire          in_pair,       // the two 16-lane halves are separate sums
     input  wire [TW-1:0] in_tag,
     input  wire [1023:0] in_value,
     input  wire [  31:0] in_mask,
     output wire          out_valid,
     output wire [TW-1:0] out_tag,
     output wire [  31:0] out_value,
+    output wire [  31:0] out_value_hi,
     output wire          busy
 );
 
   `include "bw_fp.vh"
-
   `include "bw_vec.vh"
 
   localparam STAGE = BW_VEC_ADD_LAT + 1;
@@ -40,7 +42,7 @@ module bw_vec_tree #(
 
   // CONTROL PIPELINE
   reg [LAT:0] valid_pipe;
-  reg [TW:0] tag_pipe[0:LAT];
+  reg [TW+1:0] tag_pipe[0:LAT];
   integer k;
 
   always @(posedge clk or negedge rst_n) begin
@@ -50,7 +52,7 @@ module bw_vec_tree #(
   end
 
   always @(posedge clk) begin
-    tag_pipe[0] <= {in_max, in_tag};
+    tag_pipe[0] <= {in_pair, in_max, in_tag};
     for (k = 1; k <= LAT; k = k + 1) tag_pipe[k] <= tag_pipe[k-1];
   end
 
@@ -80,6 +82,7 @@ module bw_vec_tree #(
     for (v = 0; v < 5; v = v + 1) begin : g_level
       localparam N = 16 >> v;
       wire level_max = tag_pipe[STAGE*v][TW];
+      wire level_keep = (v == 4) && tag_pipe[STAGE*v][TW+1];
       wire [N*32-1:0] sum;
       wire [N*32-1:0] even_now;
       wire [N*32-1:0] odd_now;
@@ -92,6 +95,7 @@ module bw_vec_tree #(
       wire [N-1:0] even_mask_late;
       wire [N-1:0] odd_mask_late;
       wire max_mode_late;
+      wire keep_late;
       reg [1023:0] next_value;
       reg [31:0] next_mask;
 
@@ -101,23 +105,29 @@ module bw_vec_tree #(
         assign even_mask_now[i] = level_mask[v*32+2*i];
         assign odd_mask_now[i] = level_mask[v*32+2*i+1];
 
-        bw_vec_add u_add (
+        bw_fp32_add u_add (
             .clk(clk),
-            .a  (even_now[i*32+:32]),
-            .b  (odd_now[i*32+:32]),
-            .y  (sum[i*32+:32])
+            .rst_n(rst_n),
+            .en(1'b1),
+            .in_valid(1'b0),
+            .a(even_now[i*32+:32]),
+            .b(odd_now[i*32+:32]),
+            .out_valid(),
+            .y(sum[i*32+:32])
         );
 
         always @(*) max_now[i*32+:32] = fmax(even_now[i*32+:32], odd_now[i*32+:32]);
       end
 
       bw_vec_delay #(
-          .W(N * 96 + 2 * N + 1),
+          .W(N * 96 + 2 * N + 2),
           .N(BW_VEC_ADD_LAT)
       ) u_operands (
           .clk(clk),
-          .d  ({level_max, odd_mask_now, even_mask_now, max_now, odd_now, even_now}),
-          .q  ({max_mode_late, odd_mask_late, even_mask_late, max_late, odd_late, even_late})
+          .d({level_keep, level_max, odd_mask_now, even_mask_now, max_now, odd_now, even_now}),
+          .q({
+            keep_late, max_mode_late, odd_mask_late, even_mask_late, max_late, odd_late, even_late
+          })
       );
 
       // Merge: both lanes present take the result, one present passes, none stays empty.
@@ -126,11 +136,15 @@ module bw_vec_tree #(
         next_value <= {1024{1'b0}};
         next_mask  <= 32'd0;
         for (m = 0; m < N; m = m + 1) begin
-          if (even_mask_late[m] && odd_mask_late[m])
+          if (keep_late) begin
+            next_value[31:0]  <= even_mask_late[0] ? even_late[31:0] : 32'd0;
+            next_value[63:32] <= odd_mask_late[0] ? odd_late[31:0] : 32'd0;
+          end else if (even_mask_late[m] && odd_mask_late[m])
             next_value[m*32+:32] <= max_mode_late ? max_late[m*32+:32] : sum[m*32+:32];
           else if (even_mask_late[m]) next_value[m*32+:32] <= even_late[m*32+:32];
           else next_value[m*32+:32] <= odd_late[m*32+:32];
           next_mask[m] <= even_mask_late[m] | odd_mask_late[m];
+          if (keep_late) next_mask[1:0] <= 2'b11;
         end
       end
 
@@ -140,5 +154,6 @@ module bw_vec_tree #(
   endgenerate
 
   assign out_value = level_mask[5*32] ? level_value[5*1024+:32] : 32'd0;
+  assign out_value_hi = level_value[5*1024+32+:32];
 
 endmodule

@@ -16,10 +16,10 @@ module tb_vec;
   logic ret_valid;
   logic [2:0] ret_tag;
   logic [4:0] ret_fault;
-  logic req_valid, req_ready, req_write, rsp_valid;
-  logic [12:0] req_addr;
-  logic [511:0] req_wdata, rsp_data;
-  logic [63:0] req_wstrb;
+  logic [2:0] req_valid, req_ready, req_write, rsp_valid;  // read lanes a and b, write lane
+  logic [38:0] req_addr;
+  logic [1535:0] req_wdata, rsp_data;
+  logic [191:0] req_wstrb;
   logic commit_valid;
   logic commit_ready;
   logic [16:0] commit_seq;
@@ -41,14 +41,30 @@ module tb_vec;
       .ret_valid(ret_valid),
       .ret_tag(ret_tag),
       .ret_fault(ret_fault),
-      .spm_req_valid(req_valid),
-      .spm_req_ready(req_ready),
-      .spm_req_write(req_write),
-      .spm_req_addr(req_addr),
-      .spm_req_wdata(req_wdata),
-      .spm_req_wstrb(req_wstrb),
-      .spm_rsp_valid(rsp_valid),
-      .spm_rsp_data(rsp_data),
+      .spma_req_valid(req_valid[0]),
+      .spma_req_ready(req_ready[0]),
+      .spma_req_write(req_write[0]),
+      .spma_req_addr(req_addr[12:0]),
+      .spma_req_wdata(req_wdata[511:0]),
+      .spma_req_wstrb(req_wstrb[63:0]),
+      .spma_rsp_valid(rsp_valid[0]),
+      .spma_rsp_data(rsp_data[511:0]),
+      .spmb_req_valid(req_valid[1]),
+      .spmb_req_ready(req_ready[1]),
+      .spmb_req_write(req_write[1]),
+      .spmb_req_addr(req_addr[25:13]),
+      .spmb_req_wdata(req_wdata[1023:512]),
+      .spmb_req_wstrb(req_wstrb[127:64]),
+      .spmb_rsp_valid(rsp_valid[1]),
+      .spmb_rsp_data(rsp_data[1023:512]),
+      .spmw_req_valid(req_valid[2]),
+      .spmw_req_ready(req_ready[2]),
+      .spmw_req_write(req_write[2]),
+      .spmw_req_addr(req_addr[38:26]),
+      .spmw_req_wdata(req_wdata[1535:1024]),
+      .spmw_req_wstrb(req_wstrb[191:128]),
+      .spmw_rsp_valid(rsp_valid[2]),
+      .spmw_rsp_data(rsp_data[1535:1024]),
       .commit_valid(commit_valid),
       .commit_ready(commit_ready),
       .commit_seq(commit_seq),
@@ -57,7 +73,7 @@ module tb_vec;
   );
 
   spm_model #(
-      .LANES(1)
+      .LANES(3)
   ) u_spm (
       .clk(clk),
       .rst_n(rst_n),

@@ -4,11 +4,6 @@ module tb_vec_fp;
   always #1 clk = ~clk;
 
   logic [31:0] a;
-  logic [31:0] b;
-  logic [31:0] add_ref;
-  logic [31:0] add_vec;
-  logic [31:0] mul_ref;
-  logic [31:0] mul_vec;
   logic [31:0] exp_ref;
   logic [31:0] exp_vec;
   logic [31:0] root_ref;
@@ -16,39 +11,14 @@ module tb_vec_fp;
   logic [31:0] recip_ref;
   logic [31:0] recip_vec;
 
+  `include "bw_fp.vh"
+  `include "bw_vec.vh"
+
+  localparam EXP_SKEW = BW_VEC_EXP_LAT - BW_FP32_EXP_LAT;
+  localparam ROOT_SKEW = BW_VEC_RSQRT_LAT - BW_FP32_RSQRT_LAT;
+  localparam RECIP_SKEW = BW_VEC_RECIP_LAT - BW_FP32_RECIP_LAT;
+
   // SHARED UNITS AND THE UNIT'S PIPELINED COPIES
-  bw_fp32_add u_add_ref (
-      .clk(clk),
-      .rst_n(rst_n),
-      .en(1'b1),
-      .in_valid(1'b1),
-      .a(a),
-      .b(b),
-      .out_valid(),
-      .y(add_ref)
-  );
-  bw_vec_add u_add_vec (
-      .clk(clk),
-      .a  (a),
-      .b  (b),
-      .y  (add_vec)
-  );
-  bw_fp32_mul u_mul_ref (
-      .clk(clk),
-      .rst_n(rst_n),
-      .en(1'b1),
-      .in_valid(1'b1),
-      .a(a),
-      .b(b),
-      .out_valid(),
-      .y(mul_ref)
-  );
-  bw_vec_mul u_mul_vec (
-      .clk(clk),
-      .a  (a),
-      .b  (b),
-      .y  (mul_vec)
-  );
   bw_fp32_exp u_exp_ref (
       .clk(clk),
       .rst_n(rst_n),
@@ -93,28 +63,30 @@ module tb_vec_fp;
       .y  (recip_vec)
   );
 
-  // The copies are one or two cycles longer than the shared units.
-  logic [31:0] add_mid;
-  logic [31:0] add_late;
-  logic [31:0] mul_late;
-  logic [31:0] exp_late;
-  logic [31:0] root_late;
-  logic [31:0] recip_mid;
-  logic [31:0] recip_late;
+  // The copies are longer than the shared units, so the shared results are delayed to meet them.
+  logic [31:0] exp_pipe  [0:7];
+  logic [31:0] root_pipe [0:7];
+  logic [31:0] recip_pipe[0:7];
   always_ff @(posedge clk) begin
-    recip_mid <= recip_ref;
-    recip_late <= recip_mid;
-    add_mid   <= add_ref;
-    add_late  <= add_mid;
-    mul_late  <= mul_ref;
-    exp_late  <= exp_ref;
-    root_late <= root_ref;
+    exp_pipe[0]   <= exp_ref;
+    root_pipe[0]  <= root_ref;
+    recip_pipe[0] <= recip_ref;
+    for (int k = 1; k < 8; k++) begin
+      exp_pipe[k]   <= exp_pipe[k-1];
+      root_pipe[k]  <= root_pipe[k-1];
+      recip_pipe[k] <= recip_pipe[k-1];
+    end
   end
+  wire [31:0] exp_late = (EXP_SKEW == 0) ? exp_ref : exp_pipe[EXP_SKEW-1];
+  wire [31:0] root_late = (ROOT_SKEW == 0) ? root_ref : root_pipe[ROOT_SKEW-1];
+  wire [31:0] recip_late = (RECIP_SKEW == 0) ? recip_ref : recip_pipe[RECIP_SKEW-1];
 
   function automatic logic [31:0] operand();
     logic [31:0] v;
     v = $urandom;
-    case ($urandom_range(9))
+    case ($urandom_range(
+        9
+    ))
       0: v[30:23] = 8'hFF;  // infinities and NaNs
       1: v[30:23] = 8'h00;  // zeros and subnormals
       2: v[30:23] = 8'd127 + $urandom_range(8) - 4;
@@ -131,26 +103,30 @@ module tb_vec_fp;
   initial begin
     void'($value$plusargs("count=%d", count));
     a = '0;
-    b = '0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     for (int i = 0; i < count + 8; i++) begin
       @(negedge clk);
       a = operand();
-      b = $urandom_range(3) == 0 ? {~a[31], a[30:0]} : operand();
       if (i >= 8) begin
         checked++;
-        if (add_vec !== add_late || mul_vec !== mul_late || exp_vec !== exp_late ||
-            root_vec !== root_late || recip_vec !== recip_late) begin
+        if (exp_vec !== exp_late || root_vec !== root_late || recip_vec !== recip_late) begin
           if (errors < 5)
-            $display("ERROR: add %08x/%08x mul %08x/%08x exp %08x/%08x root %08x/%08x recip %08x/%08x",
-                     add_vec, add_late, mul_vec, mul_late, exp_vec, exp_late, root_vec, root_late,
-                     recip_vec, recip_late);
+            $display(
+                "ERROR: a %08x exp %08x/%08x root %08x/%08x recip %08x/%08x",
+                a,
+                exp_vec,
+                exp_late,
+                root_vec,
+                root_late,
+                recip_vec,
+                recip_late
+            );
           errors++;
         end
       end
     end
-    $display("tb_vec_fp: %0d operand pairs, %0d errors", checked, errors);
+    $display("tb_vec_fp: %0d operands, %0d errors", checked, errors);
     if (errors != 0) $fatal(1, "tb_vec_fp failed");
     $finish;
   end

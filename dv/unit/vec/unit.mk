@@ -2,13 +2,13 @@ UNIT_TESTS += test-vec
 
 VEC_SOURCES := $(shell cat rtl/common/common.f rtl/vec/vec.f) dv/sva/bw_vec_chk.sv \
 	dv/unit/mx/spm_model.sv dv/unit/vec/tb_vec.sv
-VEC_FP_SOURCES := $(shell cat rtl/common/common.f) rtl/vec/bw_vec_add.v rtl/vec/bw_vec_mul.v \
+VEC_FP_SOURCES := $(shell cat rtl/common/common.f) \
 	rtl/vec/bw_vec_exp.v rtl/vec/bw_vec_rsqrt.v rtl/vec/bw_vec_recip.v dv/unit/vec/tb_vec_fp.sv
 VEC_BUILD := $(BUILD)/vec
 # seed : kind : operations : scratchpad stall percent : issue gap percent : commit stall percent : abort cycle
 # The inverse runs take means over 1 to 256 pixels (by seed) to read every entry of the 1/n table.
 VEC_RUNS := 1:mixed:8:0:0:0:-1 2:mixed:8:30:20:30:-1 3:norm:5:50:0:0:-1 4:act:6:20:10:0:-1 \
-	5:reduce:8:30:0:60:-1 6:fault:9:20:20:20:-1 7:fault:9:40:0:40:-1 8:mixed:4:10:0:10:300 \
+	5:reduce:8:30:0:60:-1 6:fault:9:20:20:20:-1 7:fault:9:40:0:40:-1 8:mixed:4:10:0:10:120 \
 	9:reduce:4:20:0:80:120 10:reduce:4:20:0:80:150 12:inverse:0:0:0:0:-1 13:inverse:0:10:0:0:-1 \
 	14:inverse:0:0:0:0:-1 15:inverse:0:10:0:0:-1
 
@@ -39,8 +39,8 @@ $(VEC_BUILD)/tb_vec_fp: $(VEC_FP_SOURCES)
 	@$(call sim_launcher,-Irtl/include $(VEC_FP_SOURCES),tb_vec_fp,bw_vec_add,$@)
 endif
 
-# The first run compares the unit's pipelined adder, multiplier, exponential, root and reciprocal
-# with the shared ones on random and special operands.
+# The first run compares the unit's pipelined exponential, root and reciprocal with the shared ones
+# on random and special operands.
 test-vec: $(PY) $(VEC_BUILD)/tb_vec $(VEC_BUILD)/tb_vec_fp
 	@pass=0; fail=0; \
 	if $(VEC_BUILD)/tb_vec_fp $(VL_RUN_FLAGS) > $(VEC_BUILD)/fp.log 2>&1; then pass=$$((pass+1)); \

@@ -74,7 +74,8 @@ An instruction is illegal at decode when any of these holds:
 * it is neither a SET nor a FENCE, and ``NPIX`` is above 64;
 * it is neither a SET nor a FENCE, and a range with a nonzero length has base
   plus length above 7,168;
-* it is a BILINEAR that breaks the lag rule below.
+* it is a BILINEAR that breaks the lag rule below;
+* it breaks one of the weight ring rules below.
 
 Other encodings of the class-specific fields are checked by the unit that runs
 the operation, which retires it with the illegal bit set and without effect.
@@ -94,6 +95,33 @@ with ``SEQF`` and ``NPIX`` greater than zero. Its last lookup is
 ``n_last - LAG >= commits``, because lookup ``n_last`` would wait for a commit
 that no earlier operation makes. For example, with ``LAG`` at 64 a first batch
 of 64 lookups is legal, and a second batch before any commit is illegal.
+
+Weight ring rules. The weight ring handshake of the MAC array pairs ring loads
+(DMA loads with ``WSYNC``) with ring CONVs (CONVs with ``WSYNC``) by program
+order. Two counters start from zero at START and after every FENCE: ``chunks``,
+the chunks of the ring CONVs decoded so far, and ``loads``, the ring loads
+decoded so far. The first ring CONV after START or a FENCE sets the ring (its
+``RB_BASE`` and ``WRING``), and ``Q`` is a quarter of the ring. Then:
+
+* a ring CONV is illegal when its ``WRING`` is below 4 or above 8, when its ``RB_BASE``
+  or ``WRING`` differ from the ring already set, when its ``WFIRST`` differs
+  from ``chunks mod 4``, or when its ``PMASK`` is nonzero. Otherwise it adds
+  ``ceil(OW K^2 CW 32 / Q)`` to ``chunks``;
+* a ring load is illegal when ``loads`` is not below ``chunks`` (its slot
+  would wait for a release that no decoded CONV makes), when ``TABLE`` is set,
+  or when its ``W`` range does not lie inside slot ``loads mod 4`` of the ring.
+  Otherwise it adds one to ``loads``;
+* while ``loads + 4 < chunks``, the last ring CONV still waits for chunks that
+  only later ring loads bring, so every instruction other than a ring load or
+  a SET is illegal. A FENCE there is illegal too.
+
+These rules make every legal ring program free of deadlock. A CONV with
+``WSYNC`` whose own fields are illegal is rejected by the MAC array, which
+ends the job before any ring load waits on it. An illegal instruction after a
+ring CONV can leave the CONV waiting for a chunk that no load will bring, so
+while a fault is pending every ring slot counts as loaded for the MAC array.
+The CONV then finishes with unspecified weights, which is allowed because the
+memory of an aborted job is unspecified.
 
 Parameter slots
 ~~~~~~~~~~~~~~~
@@ -155,14 +183,23 @@ Issue
 
 An operation leaves the issue stage when it conflicts with no operation in
 flight, a slot is free and its unit takes it. A FENCE leaves once nothing is
-in flight. Issue is in order, so a blocked operation holds every younger one,
-and the issue stall counter counts the cycles in which that happens.
+in flight. Issue is in order, so a blocked operation holds every younger one.
+The issue stall counter counts the cycles in which the head operation waits
+for a conflict to clear or, for a ring load, for its ring slot. A FENCE
+waiting for operations in flight, a wait for a free slot and a wait for the
+unit to take the operation are not counted.
 
 * ``op_skip`` is set for an operation with a nonzero ``PMASK`` when the bit of
   the current tile path is clear, or the path is not L0, L1 or Full. The path
   is read when the operation issues, which is after every earlier PATH.BEGIN
   and PATH.DECIDE has retired. ``bw_tile`` must drive the new path no later
   than the cycle in which it retires the DECIDE.
+* A ring load leaves only when its ring slot is free. The four slots are
+  full at START, after every FENCE and after an abort. A ring load makes its
+  slot loading when it issues and full when it retires, and the MAC array
+  makes a full slot free when it releases its chunk. A ring load does not
+  wait for a ring CONV in flight because of the CONV's ``RB`` range, and every
+  other conflict is checked as usual.
 * A write notice is sent one cycle after each issue of an operation that has a
   W range or writes system memory. Its scratchpad fields are zero when there
   is no W range, and its system-memory fields are zero unless the class writes

@@ -43,7 +43,10 @@ Fields
    * - instr 125:114
      - ``SY``
      - scratchpad row stride, words
-   * - instr 127:126
+   * - instr 126
+     - ``WSYNC``
+     - ring load of the MAC array's weight ring (load only)
+   * - instr 127
      - reserved
      - must be zero
    * - ext 85:72
@@ -118,6 +121,14 @@ bytes. Table word ``w`` is the 32 bytes at ``D0 + 32 w``, for ``w`` from 0 to
 section. Such a load must be one row (``YCNT = 0``, ``ZCNT = 0``, ``BLOCK``
 clear), ``NX`` must be a multiple of 32 up to 16,384, and ``W_LEN`` must be
 zero. The command processor treats it as the writer of the hyperplane table.
+
+Ring loads
+^^^^^^^^^^
+
+A load with ``WSYNC`` set moves its bytes like any other load. The command
+processor issues it only when its slot of the weight ring is free, as given
+in the MAC array section "Weight ring handshake", and marks the slot full when
+the load retires. A store with ``WSYNC`` set is illegal.
 
 Streams and completion
 ^^^^^^^^^^^^^^^^^^^^^^
@@ -201,7 +212,10 @@ The following are illegal instructions, in addition to the common rules:
 * ``XUSE`` clear, or a slot length of zero;
 * reserved bits, ``NPIX``, ``SEQF`` or ``RB_LEN`` nonzero;
 * a load without ``TABLE`` and ``W_LEN`` zero, or with ``RA_LEN`` nonzero;
-* a store with ``RA_LEN`` zero, or with ``W_LEN`` or ``TABLE`` nonzero;
+* a store with ``RA_LEN`` zero, or with ``W_LEN``, ``TABLE`` or ``WSYNC``
+  nonzero;
+* a load with ``WSYNC`` that breaks the weight ring rules of the command
+  processor;
 * ``TABLE`` with any of ``BLOCK``, ``YCNT``, ``ZCNT`` or ``W_LEN`` nonzero,
   or with ``NX`` not a multiple of 32;
 * ``BLOCK`` with ``DY`` zero.

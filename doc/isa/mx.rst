@@ -77,7 +77,10 @@ system-memory fields are ignored.
    * - instr 125:122
      - ``WRING``
      - weight ring: 0 none, ``n`` from 1 to 8 gives ``2^(n+3)`` words
-   * - instr 127:126
+   * - instr 126
+     - ``WSYNC``
+     - weight ring with load handshake (see below)
+   * - instr 127
      - reserved
      - must be zero
    * - ext 79:72
@@ -98,7 +101,10 @@ system-memory fields are ignored.
    * - ext 119:112
      - ``OTH``
      - output tile height minus one
-   * - ext 127:120
+   * - ext 121:120
+     - ``WFIRST``
+     - ring quarter that holds the first weight word
+   * - ext 127:122
      - reserved
      - must be zero
 
@@ -132,14 +138,55 @@ Without a weight ring, the weight word for tap ``t = ky K + kx``, input word
   ``RB_BASE + ((t CW + s) 32 + c) OW + g``
 
 With a weight ring of ``R = 2^(WRING+3)`` words the weights are stored in the
-order in which the array finishes with them, output word outermost:
+order in which the array finishes with them, output word outermost, starting
+at quarter ``WFIRST`` of the ring:
 
-  ``L = ((g K^2 + t) CW + s) 32 + c``, at ``RB_BASE + (L mod R)``
+  ``L = ((g K^2 + t) CW + s) 32 + c``, at ``RB_BASE + ((L + WFIRST R / 4) mod R)``
 
 The scale and bias words stay in the last ``4 OW`` words of ``RB``, so ``RB``
 must be at least ``R + 4 OW`` words long when ``SB`` is set and ``R`` words
-otherwise. The weight ring changes the address rule only. The scoreboard
-still sees the whole ``RB`` range as read by the CONV.
+otherwise. Without ``WSYNC`` the weight ring changes the address rule only, and
+the scoreboard sees the whole ``RB`` range as read by the CONV.
+
+Weight ring handshake
+^^^^^^^^^^^^^^^^^^^^^
+
+With ``WSYNC`` set, the weights of one CONV can be longer than the ring. The
+program streams them into the ring with DMA loads that also have ``WSYNC`` set
+(ring loads), and these run while the CONV reads the ring. We split the ring
+into four quarters of ``Q = R / 4`` words, which we call ring slots, and the
+weight stream into chunks of ``Q`` words. Chunk ``n`` of the stream is held in
+slot ``n mod 4``.
+
+Chunks are counted from the first ring CONV after START or a FENCE, across
+every ring CONV up to the next FENCE. A ring CONV that follows ring CONVs with
+``N`` chunks in all reads chunks ``N`` onward, so its ``WFIRST`` is ``N mod 4``,
+and it reads ``ceil(OW K^2 CW 32 / Q)`` chunks. Its word ``L`` is word
+``L mod Q`` of chunk ``N + floor(L / Q)``.
+
+* Chunks 0 to 3 are loaded by ordinary DMA loads before the first ring CONV.
+  The scoreboard orders them, because the CONV reads the whole ``RB`` range.
+* Ring load ``j`` (counted from 0 after the same START or FENCE) writes chunk
+  ``j + 4`` into slot ``j mod 4``. Its ``W`` range must lie inside that slot
+  (``RB_BASE + (j mod 4) Q`` to ``RB_BASE + (j mod 4 + 1) Q``). A ring load
+  issues only when the slot has been released by the CONV that read the
+  chunk before it (chunk ``j``). It is not held back by the CONV's read of
+  ``RB`` otherwise.
+* The CONV reads a chunk only after the ring load that writes it has
+  completed. It releases a chunk once it has read the last weight word of the
+  last output word that uses it, so every pixel block of that output word has
+  read it. The release is sent once the scratchpad has accepted that read,
+  so a load into the slot can never overtake it.
+
+The ring must hold the weights of one output word with a quarter to spare:
+``K^2 CW 32 <= 3 Q``. Then at most four chunks are in use at once, and the
+loads for the next output word run while the current one is read. The ring
+should lie in the weight region of the scratchpad, because ring loads into
+the banks that the activation reads use take cycles from the array. The
+command processor checks the rules that tie ring loads to ring CONVs at
+decode (see the command processor section). Results are those of the same
+CONV with its whole weight stream resident, and do not depend on when the
+loads complete.
 
 Deconvolution
 ^^^^^^^^^^^^^
@@ -352,7 +399,10 @@ The MAC array checks these fields and retires the operation with the
 illegal-instruction fault and no access:
 
 * CONV: ``KSIZE`` 0, ``RING`` above 9, ``WRING`` above 8, ``XUSE`` clear, or
-  a nonzero reserved field (instr 127:126, ext 127:120);
+  a nonzero reserved field (instr 127, ext 127:122);
+* CONV: ``WFIRST`` nonzero with ``WRING`` 0;
+* CONV with ``WSYNC``: ``WRING`` below 4, ``DECONV`` set, or
+  ``K^2 CW 32 > 3 Q``;
 * CONV with ``DECONV``: ``STRIDE2`` clear, or ``KSIZE`` other than 2, 3 or 4;
 * GEMM: bit 127 set;
 * attention GEMM: ``XUSE`` clear, a nonzero reserved slot field, or a

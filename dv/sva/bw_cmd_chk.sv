@@ -82,11 +82,12 @@ module bw_cmd_issue_chk (
     input logic clk,
     input logic rst_n,
     input logic head_issue,
-    input logic [171:0] head_res,
-    input logic [171:0] slot_res[8],
+    input logic [175:0] head_res,
+    input logic [175:0] slot_res[8],
     input logic [7:0] slot_valid,
     input logic [7:0] slot_free,
-    input logic [2:0] free_slot
+    input logic [2:0] free_slot,
+    input logic [1:0] wstate[4]
 );
 
   function automatic logic hit(logic [12:0] a_s, logic [13:0] a_e, logic [12:0] b_s,
@@ -95,12 +96,12 @@ module bw_cmd_issue_chk (
   endfunction
 
   // resource block fields as in bw_cmd.vh
-  function automatic logic clash(logic [171:0] n, logic [171:0] s);
+  function automatic logic clash(logic [175:0] n, logic [175:0] s);
     logic spm, dram, pseudo;
     spm = (n[0] && s[56] && hit(n[13:1], n[27:14], s[69:57], s[83:70])) ||
         (n[28] && s[56] && hit(n[41:29], n[55:42], s[69:57], s[83:70])) ||
         (n[56] && s[0] && hit(n[69:57], n[83:70], s[13:1], s[27:14])) ||
-        (n[56] && s[28] && hit(n[69:57], n[83:70], s[41:29], s[55:42])) ||
+        (n[56] && s[28] && !(n[172] && s[173]) && hit(n[69:57], n[83:70], s[41:29], s[55:42])) ||
         (n[56] && s[56] && hit(n[69:57], n[83:70], s[69:57], s[83:70]));
     dram = ((n[84] && s[85]) || (n[85] && (s[84] || s[85]))) &&
         {1'b0, n[125:86]} < s[166:126] && {1'b0, s[125:86]} < n[166:126];
@@ -115,6 +116,12 @@ module bw_cmd_issue_chk (
   assert property (@(posedge clk) disable iff (!rst_n) head_issue |-> live == 8'd0);
   assert property (@(posedge clk) disable iff (!rst_n) head_issue |-> !slot_valid[free_slot]);
   assert property (@(posedge clk) disable iff (!rst_n) (slot_free & ~slot_valid) == 8'd0);
+
+  // A ring load leaves only into a free ring slot (state 1), and leaves it loading (state 2).
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   head_issue && head_res[172] |-> wstate[head_res[175:174]] == 2'd1);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   head_issue && head_res[172] |=> wstate[$past(head_res[175:174])] == 2'd2);
 
 endmodule
 
@@ -154,5 +161,6 @@ bind bw_cmd_issue bw_cmd_issue_chk u_bw_cmd_issue_chk (
     .slot_res(slot_res),
     .slot_valid(slot_valid),
     .slot_free(slot_free),
-    .free_slot(free_slot)
+    .free_slot(free_slot),
+    .wstate(wstate)
 );

@@ -42,6 +42,9 @@ module bw_cmd (
     wnote_dram_base,
     wnote_dram_bytes,
     tile_path,
+    wring_full,
+    wring_open,
+    wring_rel,
     perf_retired,
     perf_stall
 );
@@ -115,6 +118,9 @@ module bw_cmd (
   output wire [31:0] wnote_dram_bytes;
 
   input wire [1:0] tile_path;
+  output wire [BW_CMD_RSLOTS-1:0] wring_full;  // weight ring slots
+  output wire wring_open;
+  input wire [BW_CMD_RSLOTS-1:0] wring_rel;
   output wire perf_retired;
   output wire perf_stall;
 
@@ -324,6 +330,9 @@ module bw_cmd (
       .ret_tag(ret_tag),
       .ret_fault(ret_fault),
       .tile_path(tile_path),
+      .wring_full(wring_full),
+      .wring_open(wring_open),
+      .wring_rel(wring_rel),
       .wnote_valid(wnote_valid),
       .wnote_spm_base(wnote_spm_base),
       .wnote_spm_len(wnote_spm_len),

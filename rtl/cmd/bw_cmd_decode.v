@@ -149,6 +149,16 @@ module bw_cmd_decode (
   reg [BW_SEQ_W-1:0] s1_seq;
   reg [CNT_W-1:0] s1_last_plus;  // last lookup plus one
   reg [CNT_W-1:0] s1_limit;  // commits plus lag
+  reg s1_ring_conv;
+  reg s1_ring_load;
+  reg [11:0] s1_pitch;  // K^2 CW OW, weight words over 32
+
+  // ring chunk size of one CONV, from the instruction alone
+  wire [2:0] conv_k = in_instr[BW_I_CONV_KSIZE+:3];
+  wire [5:0] conv_kk = conv_k * conv_k;
+  wire [3:0] conv_cw = {1'b0, in_instr[BW_I_CONV_CINW+:3]} + 4'd1;
+  wire [3:0] conv_ow = {1'b0, in_instr[BW_I_CONV_COUTW+:3]} + 4'd1;
+  wire [6:0] conv_cwow = {3'd0, conv_cw} * {3'd0, conv_ow};
 
   wire s2_fault;
   wire s1_advance = ~s1_valid | push_ready;
@@ -167,10 +177,10 @@ module bw_cmd_decode (
   wire rb_none = in_instr[BW_I_RB_LEN+:13] == 13'd0;
   wire w_none = in_instr[BW_I_W_LEN+:13] == 13'd0;
   wire slot_empty = param[xslot][BW_X_DRAM_BYTES+:32] == 32'd0;
-  wire dma_common_bad = ~xuse | slot_empty | (in_instr[BW_DMA_RSVD+:2] != 2'b00) |
+  wire dma_common_bad = ~xuse | slot_empty | in_instr[BW_DMA_RSVD] |
       (npix != 7'd0) | in_instr[BW_I_SEQF] | ~rb_none;
   wire dma_load_bad = (~dma_table & w_none) | ~ra_none;
-  wire dma_store_bad = ra_none | ~w_none | dma_table;
+  wire dma_store_bad = ra_none | ~w_none | dma_table | in_instr[BW_DMA_WSYNC];
   wire dma_table_bad = dma_table & (dma_block | (dma_ycnt != 0) |
       (in_instr[BW_DMA_ZCNT+:BW_DMA_ZCNT_W] != 0) | ~w_none |
       (dma_xcnt_low != 5'h1F));
@@ -221,6 +231,9 @@ module bw_cmd_decode (
       s1_seq <= takes_commits ? commits[BW_SEQ_W-1:0] : lookups[BW_SEQ_W-1:0];
       s1_last_plus <= lookups + npix_ext;
       s1_limit <= commits + {{(CNT_W - 8) {1'b0}}, lag};
+      s1_ring_conv <= (opcode == BW_OPC_CONV) & in_instr[BW_I_WSYNC];
+      s1_ring_load <= is_dma_load & in_instr[BW_I_WSYNC];
+      s1_pitch <= {6'd0, conv_kk} * {5'd0, conv_cwow};
       if (!takes_lookups && !takes_commits) s1_seq <= {BW_SEQ_W{1'b0}};
     end
   end
@@ -248,8 +261,60 @@ module bw_cmd_decode (
   wire dram_used = dram_bytes != 32'd0;
   wire [40:0] dram_end = {1'b0, dram_base} + {9'd0, dram_bytes};
 
+  // WEIGHT RING RULES
+  // The counters follow decode order and restart at START and at every FENCE. Only the
+  // difference of chunks and loads and both counts mod 4 matter, so nothing grows without bound.
+  reg ring_set;
+  reg [12:0] ring_base;
+  reg [3:0] ring_wring;
+  reg [BW_CMD_AHEAD_W-1:0] ring_ahead;  // chunks decoded minus ring loads decoded
+  reg [1:0] chunks_mod;
+  reg [1:0] loads_mod;
+  wire [3:0] s2_wring = s1_instr[BW_I_CONV_WRING+:4];
+  wire [2:0] s2_shift = s2_wring[2:0] - 3'd4;
+  wire [12:0] pitch_round = ({13'd1} << s2_shift) - 13'd1;
+  wire [12:0] conv_chunks = ({1'b0, s1_pitch} + pitch_round) >> s2_shift;
+  wire [13:0] slot_words = 14'd2 << ring_wring;  // a quarter of the ring
+  wire [15:0] slot_lo = {3'd0, ring_base} + {14'd0, loads_mod} * {2'd0, slot_words};
+  wire [15:0] slot_hi = slot_lo + {2'd0, slot_words};
+  wire s2_ring_conv = s1_ring_conv & (s2_opcode == BW_OPC_CONV);
+  wire s2_ring_load = s1_ring_load & s2_load;
+  wire ring_conv_bad = s2_ring_conv & ((ring_set & ((rb_start != ring_base) |
+      (s2_wring != ring_wring))) | (s1_ext[BW_X_CONV_WFIRST+:2] != chunks_mod) | (pmask != 3'd0) |
+      (s2_wring < 4'd4) | (s2_wring > 4'd8));
+  wire ring_load_bad = s2_ring_load & ((ring_ahead == {BW_CMD_AHEAD_W{1'b0}}) |
+      s1_instr[BW_I_DMA_TABLE] | ({3'd0, w_start} < slot_lo) | ({2'd0, s1_w_end} > slot_hi));
+  wire ring_owed = ring_ahead > 4;
+  wire ring_bad = ring_conv_bad | ring_load_bad | (ring_owed & ~s2_ring_load);
+
   wire s2_fetch_error = s1_resp != BW_RESP_OKAY;
-  assign s2_fault = s2_fetch_error | s1_illegal | lag_bad;
+  assign s2_fault = s2_fetch_error | s1_illegal | lag_bad | ring_bad;
+  wire s2_push = s1_valid & push_ready & ~s2_fault;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_set   <= 1'b0;
+      ring_base  <= 13'd0;
+      ring_wring <= 4'd0;
+      ring_ahead <= {BW_CMD_AHEAD_W{1'b0}};
+      chunks_mod <= 2'd0;
+      loads_mod  <= 2'd0;
+    end else if (start || flush || (s2_push && s1_fence)) begin
+      ring_set   <= 1'b0;
+      ring_ahead <= {BW_CMD_AHEAD_W{1'b0}};
+      chunks_mod <= 2'd0;
+      loads_mod  <= 2'd0;
+    end else if (s2_push && s2_ring_conv) begin
+      ring_set   <= 1'b1;
+      ring_base  <= rb_start;
+      ring_wring <= s2_wring;
+      ring_ahead <= ring_ahead + conv_chunks;
+      chunks_mod <= chunks_mod + conv_chunks[1:0];
+    end else if (s2_push && s2_ring_load) begin
+      ring_ahead <= ring_ahead - 1'b1;
+      loads_mod  <= loads_mod + 2'd1;
+    end
+  end
 
   reg [4:0] fault_code;
   always @(*) begin
@@ -278,6 +343,9 @@ module bw_cmd_decode (
   assign res[BW_RES_PATH_RD] = (s2_opcode == BW_OPC_PATH_GATHER) | s2_emit | (pmask != 3'd0);
   assign res[BW_RES_PATH_WR] = (s2_opcode == BW_OPC_PATH_BEGIN) | (s2_opcode == BW_OPC_PATH_DECIDE);
   assign res[BW_RES_WRITER_WR] = s2_emit;
+  assign res[BW_RES_RING_LD] = s2_ring_load;
+  assign res[BW_RES_RING_CONV] = s2_ring_conv;
+  assign res[BW_RES_RSLOT+:2] = loads_mod;
 
   wire [1:0] kind = s2_fault ? BW_KIND_FAULT : s1_fence ? BW_KIND_FENCE : BW_KIND_OP;
 

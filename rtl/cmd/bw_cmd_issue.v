@@ -18,6 +18,9 @@ module bw_cmd_issue (
     ret_tag,
     ret_fault,
     tile_path,
+    wring_full,
+    wring_open,
+    wring_rel,
     wnote_valid,
     wnote_spm_base,
     wnote_spm_len,
@@ -65,6 +68,11 @@ module bw_cmd_issue (
   input wire [NU*BW_TAG_W-1:0] ret_tag;
   input wire [NU*BW_FAULT_W-1:0] ret_fault;
   input wire [1:0] tile_path;
+
+  // WEIGHT RING SLOTS
+  output wire [BW_CMD_RSLOTS-1:0] wring_full;
+  output wire wring_open;  // a fault is pending, every slot may be read
+  input wire [BW_CMD_RSLOTS-1:0] wring_rel;
 
   // WRITE NOTICE
   output reg wnote_valid;
@@ -117,7 +125,8 @@ module bw_cmd_issue (
           overlap(n[BW_RES_RB_S+:13], n[BW_RES_RB_E+:14], s[BW_RES_W_S+:13], s[BW_RES_W_E+:14]);
       war_a = n[BW_RES_W_V] & s[BW_RES_RA_V] &
           overlap(n[BW_RES_W_S+:13], n[BW_RES_W_E+:14], s[BW_RES_RA_S+:13], s[BW_RES_RA_E+:14]);
-      war_b = n[BW_RES_W_V] & s[BW_RES_RB_V] &
+      // A ring load is ordered against a ring CONV's weight reads by the slot credit.
+      war_b = n[BW_RES_W_V] & s[BW_RES_RB_V] & ~(n[BW_RES_RING_LD] & s[BW_RES_RING_CONV]) &
           overlap(n[BW_RES_W_S+:13], n[BW_RES_W_E+:14], s[BW_RES_RB_S+:13], s[BW_RES_RB_E+:14]);
       waw = n[BW_RES_W_V] & s[BW_RES_W_V] &
           overlap(n[BW_RES_W_S+:13], n[BW_RES_W_E+:14], s[BW_RES_W_S+:13], s[BW_RES_W_E+:14]);
@@ -223,8 +232,16 @@ module bw_cmd_issue (
     end
   end
 
+  // RING SLOT STATE
+  localparam [1:0] WS_FULL = 2'd0;
+  localparam [1:0] WS_FREE = 2'd1;
+  localparam [1:0] WS_LOADING = 2'd2;
+  reg [1:0] wstate[0:BW_CMD_RSLOTS-1];
+  wire [1:0] head_rslot = head_res[BW_RES_RSLOT+:2];
+  wire ring_wait = head_res[BW_RES_RING_LD] & (wstate[head_rslot] != WS_FREE);
+
   // HEAD DECISIONS
-  wire head_blocked = |(head_wait & slot_valid);
+  wire head_blocked = |(head_wait & slot_valid) | ring_wait;
   wire head_go = head_valid & run & ~pend_valid & ~abort;
   wire head_issue = head_go & (head_kind == BW_KIND_OP) & ~head_blocked & free_any &
       (~out_valid | out_accept);
@@ -470,6 +487,41 @@ module bw_cmd_issue (
       slot_ring[free_slot] <= head[BW_DOP_RING+:16];
     end
   end
+
+  // RING SLOT UPDATE
+  // A ring load makes its slot loading at issue and full at retire, and a release from the
+  // MAC array frees it. Every slot counts as full outside a ring segment.
+  reg [BW_CMD_RSLOTS-1:0] ring_loaded;
+  reg [BW_RES_W-1:0] ret_res;
+  integer li;
+  always @(*) begin
+    ring_loaded = {BW_CMD_RSLOTS{1'b0}};
+    ret_res = {BW_RES_W{1'b0}};
+    for (li = 0; li < NU; li = li + 1) begin
+      ret_res = slot_res[r_tag[li*BW_TAG_W+:BW_TAG_W]];
+      if (r_valid[li] && ret_res[BW_RES_RING_LD]) ring_loaded[ret_res[BW_RES_RSLOT+:2]] = 1'b1;
+    end
+  end
+
+  genvar rs;
+  generate
+    for (rs = 0; rs < BW_CMD_RSLOTS; rs = rs + 1) begin : g_wslot
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) wstate[rs] <= WS_FULL;
+        else if (clear || head_fence) wstate[rs] <= WS_FULL;
+        else if (head_issue && head_res[BW_RES_RING_LD] && (head_rslot == rs))
+          wstate[rs] <= WS_LOADING;
+        else if (ring_loaded[rs]) wstate[rs] <= WS_FULL;
+        else if (wring_rel[rs]) wstate[rs] <= WS_FREE;
+      end
+      assign wring_full[rs] = wstate[rs] == WS_FULL;
+    end
+  endgenerate
+
+  // A pending fault stops issue, so a ring CONV older than it could wait for a ring load that
+  // never issues. The slots are opened instead, and the job's memory is unspecified after the
+  // abort anyway.
+  assign wring_open = pend_valid;
 
   assign fault_code = pend_code;
   assign fault_index = pend_ring;

@@ -4,6 +4,12 @@
 
 // CLASS-SPECIFIC BITS SEEN BY THE SCOREBOARD
 localparam BW_I_DMA_TABLE = 102;  // DMA load into the hyperplane table
+localparam BW_I_WSYNC = 126;  // weight ring handshake, CONV and DMA load
+localparam BW_I_CONV_KSIZE = 104;  // 3 bits
+localparam BW_I_CONV_CINW = 110;  // 3 bits
+localparam BW_I_CONV_COUTW = 113;  // 3 bits
+localparam BW_I_CONV_WRING = 122;  // 4 bits
+localparam BW_X_CONV_WFIRST = 120;  // 2 bits, in the parameter slot
 
 // SIZES
 localparam BW_CMD_SLOTS = 8;  // operations in flight
@@ -13,6 +19,8 @@ localparam BW_CMD_IDX_W = 5;  // issue index, compared modulo 32
 localparam BW_CMD_QUEUE = 4;  // decoded operations ahead of the issue head
 localparam BW_CMD_UNITS = 5;
 localparam BW_CMD_FETCH_OUT = 4;  // outstanding fetch bursts
+localparam BW_CMD_RSLOTS = 4;  // weight ring slots
+localparam BW_CMD_AHEAD_W = 13;  // ring chunks decoded ahead of ring loads
 
 // UNITS ON THE ISSUE BUS
 localparam [2:0] BW_UNIT_DMA = 3'd0;
@@ -40,7 +48,10 @@ localparam BW_RES_HYP_WR = 168;
 localparam BW_RES_PATH_RD = 169;
 localparam BW_RES_PATH_WR = 170;
 localparam BW_RES_WRITER_WR = 171;
-localparam BW_RES_W = 172;
+localparam BW_RES_RING_LD = 172;  // ring load of the weight ring
+localparam BW_RES_RING_CONV = 173;  // CONV with the weight ring handshake
+localparam BW_RES_RSLOT = 174;  // 2 bits, ring slot of a ring load
+localparam BW_RES_W = 176;
 
 // DECODED OPERATION RECORD
 localparam [1:0] BW_KIND_OP = 2'd0;

@@ -9,7 +9,8 @@ localparam BW_DMA_BLOCK = 105;
 localparam BW_DMA_ZCNT = 106;  // 3 bits, planes minus one
 localparam BW_DMA_SX = 109;  // 5 bits, words
 localparam BW_DMA_SY = 114;  // 12 bits, words
-localparam BW_DMA_RSVD = 126;  // 2 bits
+localparam BW_DMA_WSYNC = 126;  // ring load of the MAC array's weight ring
+localparam BW_DMA_RSVD = 127;
 
 // EXTENSION FIELDS (bit positions in op_desc, ext starts at 128)
 localparam BW_DMA_XCNT = 128 + 72;  // 14 bits, bytes or columns minus one

@@ -13,14 +13,16 @@ localparam BW_MX_C_SB = 116;
 localparam BW_MX_C_RELU = 117;
 localparam BW_MX_C_RING = 118;  // 4 bits
 localparam BW_MX_C_WRING = 122;  // 4 bits
-localparam BW_MX_C_RSVD = 126;  // 2 bits
+localparam BW_MX_C_WSYNC = 126;  // weight ring with load handshake
+localparam BW_MX_C_RSVD = 127;
 localparam BW_MX_X_INW = 128 + 72;  // extension bits, in the 256-bit descriptor
 localparam BW_MX_X_INH = 128 + 80;
 localparam BW_MX_X_OX0 = 128 + 88;
 localparam BW_MX_X_OY0 = 128 + 96;
 localparam BW_MX_X_OTW = 128 + 104;
 localparam BW_MX_X_OTH = 128 + 112;
-localparam BW_MX_X_RSVD = 128 + 120;  // 8 bits
+localparam BW_MX_X_WFIRST = 128 + 120;  // 2 bits, ring quarter of the first weight word
+localparam BW_MX_X_RSVD = 128 + 122;  // 6 bits
 
 // GEMM INSTRUCTION
 localparam BW_MX_G_MODE = 102;  // 2 bits: 0 plain, 1 A transposed, 2 B transposed
@@ -78,7 +80,13 @@ localparam BW_MX_F_KXN = 224;  // 3 bits, kernel columns walked
 localparam BW_MX_F_KYN = 227;  // 3 bits, kernel rows walked
 localparam BW_MX_F_KX0 = 230;  // first kernel column of a deconvolution class
 localparam BW_MX_F_KY0 = 231;
-localparam BW_MX_CFG_W = 232;
+localparam BW_MX_F_WSYNC = 232;
+localparam BW_MX_F_WFIRST = 233;  // 2 bits
+localparam BW_MX_CFG_W = 235;
+
+// WEIGHT RING HANDSHAKE
+localparam BW_MX_RSLOTS = 4;  // ring slots, a quarter of the ring each
+localparam BW_MX_WSYNC_MIN = 4;  // smallest WRING with the handshake, 32-word slots
 
 // ARRAY
 localparam BW_MX_SLOTS = 4;  // interleaved accumulations per element

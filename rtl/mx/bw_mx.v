@@ -32,6 +32,9 @@ module bw_mx #(
     spmb_req_wstrb,
     spmb_rsp_valid,
     spmb_rsp_data,
+    wring_full,
+    wring_open,
+    wring_rel,
     perf_active
 );
 
@@ -69,6 +72,9 @@ module bw_mx #(
   output wire [BW_SPM_SW-1:0] spmb_req_wstrb;
   input wire spmb_rsp_valid;
   input wire [BW_SPM_DW-1:0] spmb_rsp_data;
+  input wire [BW_MX_RSLOTS-1:0] wring_full;
+  input wire wring_open;
+  output wire [BW_MX_RSLOTS-1:0] wring_rel;
   output wire perf_active;
 
   localparam [3:0] ST_IDLE = 4'd0;
@@ -123,9 +129,17 @@ module bw_mx #(
   wire [1:0] g_mode = d[BW_MX_G_MODE+:2];
   wire deconv_bad = c_mode[1] && (!d[BW_MX_C_STRIDE2] || (d[BW_MX_C_KSIZE+:3] < 3'd2) ||
       (d[BW_MX_C_KSIZE+:3] > 3'd4));
-  wire conv_bad = deconv_bad || (d[BW_MX_C_KSIZE+:3] == 3'd0) || !d[BW_I_XUSE] ||
-      (d[BW_MX_C_RSVD+:2] != 2'd0) || (d[BW_MX_X_RSVD+:8] != 8'd0) ||
-      (d[BW_MX_C_RING+:4] > 4'd9) || (d[BW_MX_C_WRING+:4] > 4'd8);
+  wire [3:0] c_wring = d[BW_MX_C_WRING+:4];
+  wire [2:0] c_ksize = d[BW_MX_C_KSIZE+:3];
+  wire [5:0] c_square = c_ksize * c_ksize;
+  wire [9:0] c_pitch = {4'd0, c_square} * ({7'd0, d[BW_MX_C_CINW+:3]} + 10'd1);  // K^2 CW
+  // The handshake needs 32-word slots and one output word within three of them.
+  wire [9:0] c_pitch_max = 10'd3 << (c_wring - 4'd4);
+  wire wsync_bad = d[BW_MX_C_WSYNC] && ((c_wring < BW_MX_WSYNC_MIN[3:0]) || c_mode[1] ||
+      (c_pitch > c_pitch_max));
+  wire conv_bad = deconv_bad || (c_ksize == 3'd0) || !d[BW_I_XUSE] || d[BW_MX_C_RSVD] ||
+      (d[BW_MX_X_RSVD+:6] != 6'd0) || (d[BW_MX_C_RING+:4] > 4'd9) || (c_wring > 4'd8) ||
+      ((c_wring == 4'd0) && (d[BW_MX_X_WFIRST+:2] != 2'd0)) || wsync_bad;
   wire att_bad = !d[BW_I_XUSE] || (d[BW_MX_A_RSVD+:79] != 79'd0) ||
       (!d[BW_MX_G_INT8] && (d[BW_MX_A_TAIL+:6] >= 6'd32));
   wire gemm_bad = d[BW_MX_G_RSVD] || ((g_mode == 2'd3) && att_bad);
@@ -222,6 +236,8 @@ module bw_mx #(
         cfg[BW_MX_F_PAD+:2] <= d[BW_MX_C_PAD+:2];
         cfg[BW_MX_F_RING+:4] <= d[BW_MX_C_RING+:4];
         cfg[BW_MX_F_WRING+:4] <= d[BW_MX_C_WRING+:4];
+        cfg[BW_MX_F_WSYNC] <= d[BW_MX_C_WSYNC];
+        cfg[BW_MX_F_WFIRST+:2] <= d[BW_MX_X_WFIRST+:2];
         cfg[BW_MX_F_CW+:5] <= {2'd0, d[BW_MX_C_CINW+:3]} + 5'd1;
         cfg[BW_MX_F_OW+:5] <= {2'd0, d[BW_MX_C_COUTW+:3]} + 5'd1;
         cfg[BW_MX_F_IW+:9] <= {1'b0, d[BW_MX_X_INW+:8]} + 9'd1;
@@ -414,81 +430,10 @@ module bw_mx #(
   assign idle = alive && ((state == ST_IDLE) || (state == ST_ABORT)) && !q_valid &&
       !afetch_busy && !bfetch_busy && !drain_busy && !cap_busy;
 
-  // ISSUE
-  reg [1:0] phase;
-  reg in_group;
-  reg [4:0] quad;
-  reg [23:0] group_m;
-  reg [23:0] rel_count;
+  // GROUP ISSUE
   wire [23:0] a_filled;
   wire [23:0] b_filled;
   wire shadow_busy;
-  wire [3:0] iw_g;
-  wire [1:0] iw_h;
-  wire [11:0] iw_b;
-  wire [3:0] iw_s;
-  wire iw_first;
-  wire iw_last;
-  wire iw_done;
-  wire running = (state == ST_RUN);
-  wire group_go = running && (phase == 2'd0) && !in_group && !iw_done &&
-      (group_m < a_filled) && (group_m < b_filled) && !(iw_last && shadow_busy);
-  wire step = group_go || in_group;
-  wire [4:0] step_c = group_go ? 5'd0 : quad;
-  wire group_end = in_group && (phase == 2'd3) && (quad == 5'd31);
-
-  assign issue_done = iw_done && !in_group;
-
-  bw_mx_walk #(
-      .DIM(DIM)
-  ) u_issue_walk (
-      .clk(clk),
-      .rst_n(rst_n),
-      .cfg(cfg),
-      .start(start),
-      .stop(flush),
-      .step(group_end),
-      .g(iw_g),
-      .h(iw_h),
-      .b(iw_b),
-      .gi(),
-      .ky(),
-      .kx(),
-      .s(iw_s),
-      .first_grp(iw_first),
-      .last_grp(iw_last),
-      .last_pass(),
-      .done(iw_done)
-  );
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      phase <= 2'd0;
-      in_group <= 1'b0;
-      quad <= 5'd0;
-      group_m <= 24'd0;
-      rel_count <= 24'd0;
-    end else begin
-      phase <= phase + 2'd1;
-      if (start || flush) begin
-        in_group <= 1'b0;
-        quad <= 5'd0;
-        group_m <= 24'd0;
-        rel_count <= 24'd0;
-      end else begin
-        if (group_go) in_group <= 1'b1;
-        else if (group_end) in_group <= 1'b0;
-        if (step && (phase == 2'd3)) quad <= (quad == 5'd31) ? 5'd0 : quad + 5'd1;
-        if (group_end) group_m <= group_m + 24'd1;
-
-        // Release the buffers of a group one quad before it ends. Refill writes take at
-        // least seven cycles to land, so they never overtake the last reads.
-        if (step && (phase == 2'd0) && (step_c == 5'd31)) rel_count <= rel_count + 24'd1;
-      end
-    end
-  end
-
-  // BUFFERS
   wire a_wr_valid;
   wire a_wr_half;
   wire [6:0] a_wr_addr;
@@ -498,122 +443,52 @@ module bw_mx #(
   wire [4:0] b_wr_addr;
   wire [DIM*16-1:0] b_wr_data;
   wire [BW_SPM_DW-1:0] sb_data;
-  wire [DIM*16-1:0] a_rd_data;
-  wire [DIM*16-1:0] b_rd_data;
-  wire b_read = step && (phase == 2'd0);
-
-  bw_mx_opbuf #(
-      .DIM  (DIM),
-      .DEPTH(128)
-  ) u_abuf (
-      .clk(clk),
-      .wr_valid(a_wr_valid),
-      .wr_half(a_wr_half),
-      .wr_addr(a_wr_addr),
-      .wr_data(a_wr_data),
-      .rd_valid(step),
-      .rd_half(group_m[0]),
-      .rd_addr({phase, step_c}),
-      .rd_data(a_rd_data)
-  );
-
-  bw_mx_opbuf #(
-      .DIM  (DIM),
-      .DEPTH(32)
-  ) u_bbuf (
-      .clk(clk),
-      .wr_valid(b_wr_valid),
-      .wr_half(b_wr_half),
-      .wr_addr(b_wr_addr),
-      .wr_data(b_wr_data),
-      .rd_valid(b_read),
-      .rd_half(group_m[0]),
-      .rd_addr(step_c),
-      .rd_data(b_rd_data)
-  );
-
-  // SEQUENCE TAIL
-  // Terms past the sequence length of a context GEMM become bubbles. In INT8 a pair index can
-  // hold one element of the sequence and one past it, and then only the odd element is zeroed.
-  wire [5:0] tail = cfg[BW_MX_F_TAIL+:6];
-  wire tail_word = cfg[BW_MX_F_CTX] && (tail != 6'd0) && ({1'b0, iw_s} == cfg_cw - 5'd1);
-  wire [5:0] tail_pairs = cfg[BW_MX_F_INT8] ? {1'b0, tail[5:1]} : tail;
-  wire tail_kill = tail_word && ({1'b0, step_c} >= tail_pairs + {5'd0, cfg[BW_MX_F_INT8] & tail[0]});
-  wire tail_half = tail_word && cfg[BW_MX_F_INT8] && tail[0] && ({1'b0, step_c} == tail_pairs);
-
-  // ARRAY EDGE
-  // The buffers answer a cycle after the read, and a register follows them before the array.
-  reg step_read;
-  reg kill_read;
-  reg half_read;
-  reg b_read_q;
-  reg first_read;
-  reg last_read;
-  reg [1:0] slot_read;
-  reg [DIM*16-1:0] a_edge;
-  reg [DIM*16-1:0] b_edge;
-  reg first_edge;
-  reg last_edge;
-  reg [1:0] slot_edge;
-  reg [3:0] cap_line;
-  reg [1:0] slot_line[0:3];
-  reg active_edge;
-
-  always @(posedge clk) begin
-    b_read_q   <= b_read;
-    kill_read  <= tail_kill;
-    half_read  <= tail_half;
-    first_read <= step && iw_first && (step_c == 5'd0);
-    slot_read  <= phase;
-    if (!step_read || kill_read) a_edge <= {DIM{BW_MX_ACT_BUBBLE}};
-    else if (half_read) a_edge <= a_rd_data & {DIM{16'h00FF}};
-    else a_edge <= a_rd_data;
-    if (!step_read || kill_read) b_edge <= {DIM{BW_MX_WGT_BUBBLE}};
-    else if (b_read_q) b_edge <= b_rd_data;
-    first_edge <= first_read;
-    slot_edge <= slot_read;
-    slot_line[0] <= slot_edge;
-    slot_line[1] <= slot_line[0];
-    slot_line[2] <= slot_line[1];
-    slot_line[3] <= slot_line[2];
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      step_read <= 1'b0;
-      last_read <= 1'b0;
-      last_edge <= 1'b0;
-      cap_line <= 4'd0;
-      active_edge <= 1'b0;
-    end else begin
-      step_read <= step;
-      last_read <= step && iw_last && (step_c == 5'd31);
-      last_edge <= last_read;
-      cap_line <= {cap_line[2:0], last_edge};
-      active_edge <= step_read;
-    end
-  end
-
-  assign cap_busy = last_read || last_edge || (|cap_line);
-  assign perf_active = active_edge;
-
+  wire [23:0] rel_count;
+  wire [1:0] read_group;
+  wire reserve;
+  wire [3:0] iw_g;
+  wire [1:0] iw_h;
+  wire [11:0] iw_b;
+  wire cap_valid;
+  wire [1:0] cap_slot;
   wire [DIM*32-1:0] head;
   wire shift;
 
-  bw_mx_array #(
+  bw_mx_issue #(
       .DIM(DIM)
-  ) u_array (
+  ) u_issue (
       .clk(clk),
       .rst_n(rst_n),
-      .int8(cfg[BW_MX_F_INT8]),
-      .a_vec(a_edge),
-      .b_vec(b_edge),
-      .first(first_edge),
-      .cap_valid(cap_line[3]),
-      .cap_slot(slot_line[3]),
+      .cfg(cfg),
+      .start(start),
+      .flush(flush),
+      .running(state == ST_RUN),
+      .a_filled(a_filled),
+      .b_filled(b_filled),
+      .a_wr_valid(a_wr_valid),
+      .a_wr_half(a_wr_half),
+      .a_wr_addr(a_wr_addr),
+      .a_wr_data(a_wr_data),
+      .b_wr_valid(b_wr_valid),
+      .b_wr_half(b_wr_half),
+      .b_wr_addr(b_wr_addr),
+      .b_wr_data(b_wr_data),
+      .shadow_busy(shadow_busy),
       .shift(shift),
-      .head(head)
+      .issue_done(issue_done),
+      .cap_busy(cap_busy),
+      .rel_count(rel_count),
+      .read_group(read_group),
+      .reserve(reserve),
+      .iw_g(iw_g),
+      .iw_h(iw_h),
+      .iw_b(iw_b),
+      .cap_valid(cap_valid),
+      .cap_slot(cap_slot),
+      .head(head),
+      .perf_active(perf_active)
   );
+
 
   // FETCH AND DRAIN
   wire sb_start;
@@ -635,7 +510,7 @@ module bw_mx #(
       .start(start),
       .flush(flush),
       .rel_count(rel_count),
-      .read_group(group_m[1:0]),
+      .read_group(read_group),
       .spma_req_valid(spma_req_valid),
       .spma_req_ready(spma_req_ready),
       .spma_req_write(spma_req_write),
@@ -685,6 +560,9 @@ module bw_mx #(
       .sb_idx(sb_idx),
       .sb_data(sb_data),
       .filled_count(b_filled),
+      .wring_full(wring_full),
+      .wring_open(wring_open),
+      .wring_rel(wring_rel),
       .fault(bfetch_fault),
       .busy(bfetch_busy)
   );
@@ -697,12 +575,12 @@ module bw_mx #(
       .cfg(cfg),
       .start(start),
       .flush(flush),
-      .reserve(group_go && iw_last),
+      .reserve(reserve),
       .pass_g(iw_g),
       .pass_h(iw_h),
       .pass_b(iw_b),
-      .cap_valid(cap_line[3]),
-      .cap_slot(slot_line[3]),
+      .cap_valid(cap_valid),
+      .cap_slot(cap_slot),
       .head(head),
       .shift(shift),
       .sb_start(sb_start),

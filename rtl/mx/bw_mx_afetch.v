@@ -131,6 +131,7 @@ module bw_mx_afetch #(
       .first_grp(),
       .last_grp(walk_last_grp),
       .last_pass(),
+      .last_of_g(),
       .done(walk_done)
   );
 

@@ -32,6 +32,9 @@ module bw_mx_bfetch #(
     sb_idx,
     sb_data,
     filled_count,
+    wring_full,
+    wring_open,
+    wring_rel,
     fault,
     busy
 );
@@ -39,7 +42,12 @@ module bw_mx_bfetch #(
   `include "bw_defs.vh"
   `include "bw_mx.vh"
 
-  localparam TAGW = 1 + 1 + 2 + 5 + 2;  // last, half, kind, idx, part
+  localparam TAGW = 1 + 1 + 1 + 2 + 5 + 2;  // release, last, half, kind, idx, part
+  localparam T_REL = TAGW - 1;
+  localparam T_LAST = TAGW - 2;
+  localparam T_HALF = TAGW - 3;
+  localparam RS = BW_MX_RSLOTS;
+  localparam CHW = 13;  // ring chunk and group indices
   localparam DEPTH = 8;
   localparam FW = 1 + BW_SPM_AW + TAGW;
   localparam [1:0] KIND_PLAIN = 2'd0;
@@ -79,6 +87,9 @@ module bw_mx_bfetch #(
   output wire [1:0] sb_idx;
   output wire [BW_SPM_DW-1:0] sb_data;
   output reg [23:0] filled_count;
+  input wire [RS-1:0] wring_full;  // ring slot loaded and not yet released
+  input wire wring_open;  // every slot may be read, the job is being aborted
+  output reg [RS-1:0] wring_rel;  // release pulse per ring slot
   output reg fault;
   output wire busy;
 
@@ -92,6 +103,9 @@ module bw_mx_bfetch #(
   wire [BW_SPM_AW-1:0] ring_mask = (wring == 4'd0) ? {BW_SPM_AW{1'b1}} :
       ({{(BW_SPM_AW - 1) {1'b0}}, 1'b1} << (wring + 4'd3)) - 1'b1;
   wire [BW_SPM_AW-1:0] rb_base = cfg[BW_MX_F_RB_BASE+:BW_SPM_AW];
+  wire wsync = cfg[BW_MX_F_WSYNC];
+  wire [1:0] wfirst = cfg[BW_MX_F_WFIRST+:2];
+  wire [13:0] ring_first = {12'd0, wfirst} << (wring + 4'd1);  // WFIRST quarters of the ring
   wire [BW_SPM_AW-1:0] rb_len = cfg[BW_MX_F_RB_LEN+:BW_SPM_AW];
 
   // GROUP WALK
@@ -100,7 +114,11 @@ module bw_mx_bfetch #(
   wire [2:0] walk_ky;
   wire [2:0] walk_kx;
   wire [3:0] walk_s;
+  wire [8:0] walk_gi;
+  wire walk_last_pass;
+  wire walk_last_of_g;
   wire walk_done;
+  wire ring_ready;
   reg in_group;
   reg [4:0] entry;
   reg [23:0] group_n;
@@ -110,7 +128,7 @@ module bw_mx_bfetch #(
   wire sb_emit = (sb_left != 3'd0) && space && !flush;
   wire emit = in_group && space && !flush && !sb_emit;
   wire entry_last = bt ? (entry == LAST_TRANS[4:0]) : (entry == 5'd31);
-  wire group_go = !in_group && !walk_done && !flush && (group_n < rel_count + 24'd2);
+  wire group_go = !in_group && !walk_done && !flush && (group_n < rel_count + 24'd2) && ring_ready;
 
   bw_mx_walk #(
       .DIM(DIM)
@@ -124,13 +142,14 @@ module bw_mx_bfetch #(
       .g(walk_g),
       .h(walk_h),
       .b(),
-      .gi(),
+      .gi(walk_gi),
       .ky(walk_ky),
       .kx(walk_kx),
       .s(walk_s),
       .first_grp(),
       .last_grp(),
-      .last_pass(),
+      .last_pass(walk_last_pass),
+      .last_of_g(walk_last_of_g),
       .done(walk_done)
   );
 
@@ -220,7 +239,7 @@ module bw_mx_bfetch #(
       e_q = ring_pitch;
       e_x = {7'd0, tap_word};
       e_r = 6'd32;
-      e_s = {9'd0, entry};
+      e_s = {9'd0, entry} + ring_first;
       e_mask = ring_mask;
       e_kind = KIND_PLAIN;
       e_idx = entry;
@@ -232,6 +251,65 @@ module bw_mx_bfetch #(
       e_s = {10'd0, walk_g};
       e_kind = KIND_PLAIN;
       e_idx = entry;
+    end
+  end
+
+  // RING SLOTS
+  // Groups of a CONV with the handshake are counted from the ring's first quarter, so group G
+  // lies in chunk G >> (WRING - 4) and in slot chunk mod 4. A chunk is read only once the chunk
+  // four before it has been released here and the command processor reports its slot loaded.
+  reg [CHW-1:0] ring_gbase;  // group index of word 0 of output word g
+  reg [CHW-1:0] held_lo;  // oldest chunk not yet released
+  reg [CHW-1:0] rel_upto;  // chunks below this go at the next marked pop
+  reg [RS-1:0] stale;  // released here, the command processor not yet caught up
+  wire q_out_valid;
+  wire [FW-1:0] q_out_data;
+  wire q_pop;
+  wire [2:0] ring_shift = wring[2:0] - 3'd4;
+  wire [CHW-1:0] ring_group = ring_gbase + {{(CHW - 9) {1'b0}}, walk_gi};
+  wire [CHW-1:0] ring_chunk = ring_group >> ring_shift;
+  wire [CHW-1:0] ring_after = ring_group + {{(CHW - 1) {1'b0}}, 1'b1};
+  wire [CHW-1:0] ring_round = ({{(CHW - 1) {1'b0}}, 1'b1} << ring_shift) - 1'b1;
+  wire [CHW-1:0] upto_next = walk_last_pass ? (ring_after + ring_round) >> ring_shift :
+      ring_after >> ring_shift;
+  wire [1:0] ring_slot = ring_chunk[1:0];
+  wire rel_mark = wsync && emit && entry_last && walk_last_of_g;
+  wire rel_pop = q_pop && q_out_data[T_REL];
+
+  assign ring_ready = !wsync || wring_open || ((ring_chunk < held_lo + 4) &&
+      wring_full[ring_slot] && !stale[ring_slot]);
+
+  reg [RS-1:0] rel_mask;
+  reg [CHW-1:0] rel_chunk;
+  integer ri;
+  always @(*) begin
+    rel_mask = {RS{1'b0}};
+    for (ri = 0; ri < RS; ri = ri + 1) begin
+      rel_chunk = held_lo + ri[CHW-1:0];
+      if (rel_pop && (rel_chunk < rel_upto)) rel_mask[rel_chunk[1:0]] = 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_gbase <= {CHW{1'b0}};
+      held_lo <= {CHW{1'b0}};
+      rel_upto <= {CHW{1'b0}};
+      stale <= {RS{1'b0}};
+      wring_rel <= {RS{1'b0}};
+    end else begin
+      wring_rel <= rel_mask;
+      if (flush) stale <= {RS{1'b0}};
+      else stale <= (stale & wring_full) | rel_mask;
+      if (start) begin
+        ring_gbase <= {{(CHW - 2) {1'b0}}, wfirst} << ring_shift;
+        held_lo <= {{(CHW - 2) {1'b0}}, wfirst};
+      end else begin
+        if (emit && entry_last && walk_last_of_g)
+          ring_gbase <= ring_gbase + {{(CHW - 9) {1'b0}}, ring_pitch};
+        if (rel_mark) rel_upto <= upto_next;
+        if (rel_pop) held_lo <= rel_upto;
+      end
     end
   end
 
@@ -256,7 +334,7 @@ module bw_mx_bfetch #(
       .in_r(e_r),
       .in_s(e_s),
       .in_mask(e_mask),
-      .in_tag({emit && entry_last, group_n[0], e_kind, e_idx, walk_h}),
+      .in_tag({rel_mark, emit && entry_last, group_n[0], e_kind, e_idx, walk_h}),
       .base(rb_base),
       .len(rb_len),
       .out_valid(ag_valid),
@@ -268,14 +346,12 @@ module bw_mx_bfetch #(
   );
 
   // REQUEST QUEUE
-  wire q_out_valid;
-  wire [FW-1:0] q_out_data;
   wire [$clog2(DEPTH+1)-1:0] q_count;
   wire q_read = q_out_data[FW-1];
   reg read_hold;  // a read waiting for the lane keeps it, so its address stays put
   wire lane_write = wq_valid && !read_hold;
   wire lane_read = q_out_valid && q_read && !lane_write;
-  wire q_pop = q_out_valid && (!q_read || (!lane_write && spmb_req_ready));
+  assign q_pop = q_out_valid && (!q_read || (!lane_write && spmb_req_ready));
 
   assign space = ({28'd0, q_count} + {31'd0, ag_busy} + {31'd0, ag_valid}) < DEPTH - 1;
 
@@ -334,6 +410,8 @@ module bw_mx_bfetch #(
   wire out_valid = line_valid[BW_SPM_RD_LAT-1];
   wire [BW_SPM_DW-1:0] out_word = line_read[BW_SPM_RD_LAT-1] ? spmb_rsp_data : {BW_SPM_DW{1'b0}};
   wire [1:0] out_kind = out_tag[8:7];
+  wire out_last = out_tag[T_LAST];
+  wire out_half = out_tag[T_HALF];
   wire [1:0] out_part = out_tag[1:0];
 
   wire out_trans = out_valid && (out_kind == KIND_TRANS);
@@ -363,7 +441,7 @@ module bw_mx_bfetch #(
       .clear(start || flush),
       .in_valid(out_trans),
       .in_last(out_tag[6:2] == LAST_TRANS[4:0]),
-      .in_tag(out_tag[10:9]),
+      .in_tag({out_last, out_half}),
       .in_data(out_word),
       .start_ok(1'b1),
       .head_tag(),
@@ -379,7 +457,7 @@ module bw_mx_bfetch #(
   wire x_last = x_valid && x_tag[1] && (x_c == 5'd31);
 
   assign wr_valid = x_valid || out_plain;
-  assign wr_half  = x_valid ? x_tag[0] : out_tag[9];
+  assign wr_half  = x_valid ? x_tag[0] : out_half;
   assign wr_addr  = x_valid ? x_c : out_tag[6:2];
   assign wr_data  = x_valid ? x_data : plain_word[DIM*16-1:0];
 
@@ -392,7 +470,7 @@ module bw_mx_bfetch #(
       filled_count <= 24'd0;
       fault <= 1'b0;
     end else begin
-      if (x_last || (out_plain && out_tag[TAGW-1])) filled_count <= filled_count + 24'd1;
+      if (x_last || (out_plain && out_last)) filled_count <= filled_count + 24'd1;
       if (ag_valid && ag_fault) fault <= 1'b1;
     end
   end

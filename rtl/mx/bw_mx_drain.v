@@ -41,7 +41,7 @@ module bw_mx_drain #(
   localparam MADD_LAT = BW_FP32_MADD_LAT;
   localparam MUL_LAT = BW_FP32_MUL_LAT;
   localparam LINE_LAT = MUL_LAT + MADD_LAT;
-  localparam QDEPTH = 7;
+  localparam QDEPTH = 2;
   localparam integer DIM_LOW = DIM % 32;  // lane of part 1; the full array has one part
   localparam QW = DIM + 2 + BW_SPM_AW + DIM * 16;
 
@@ -96,11 +96,10 @@ module bw_mx_drain #(
   reg [11:0] drain_b;
   reg [EW-1:0] pop_count;
   reg [2:0] sb_seen;
-  reg [3:0] inflight;
+  reg [4:0] inflight;  // popped and not yet out of the scale stage
+  wire advance;  // every drain stage moves
   reg [2047:0] scale_bias;  // 32 scales then 32 biases of the output word
-  wire [$clog2(QDEPTH+1)-1:0] q_count;
-  wire room = ({1'b0, inflight} + {{(5 - $clog2(QDEPTH + 1)) {1'b0}}, q_count}) < QDEPTH;
-  wire pop = (state == ST_POP) && room && !flush;
+  wire pop = (state == ST_POP) && advance && !flush;
   wire pop_last = (pop_count == LAST_POP[EW-1:0]);
 
   assign shift = pop;
@@ -190,13 +189,21 @@ module bw_mx_drain #(
   endgenerate
 
   // The popped row is registered before the conversion, because it comes straight from the
-  // far side of the array.
+  // far side of the array. From here to the write queue every stage moves on advance, so a
+  // stalled lane holds the whole chain and the queue needs no room for what is in flight.
+  localparam CV_LAT = BW_INT32_TO_FP32_LAT;
   reg p1_valid;
   reg p1_write;
   reg [1:0] p1_h;
   reg [DIM-1:0] p1_lanes;
   reg [BW_SPM_AW-1:0] p1_addr;
   reg [DIM*32-1:0] p1_head;
+  reg [CV_LAT-1:0] cv_valid;
+  reg cv_write[0:CV_LAT-1];
+  reg [1:0] cv_h[0:CV_LAT-1];
+  reg [DIM-1:0] cv_lanes[0:CV_LAT-1];
+  reg [BW_SPM_AW-1:0] cv_addr[0:CV_LAT-1];
+  reg [DIM*32-1:0] cv_head[0:CV_LAT-1];
   reg s0_valid;
   reg s0_write;
   reg [1:0] s0_h;
@@ -205,45 +212,70 @@ module bw_mx_drain #(
   reg [DIM*32-1:0] s0_value;
   reg [DIM*32-1:0] s0_scale;
   reg [DIM*32-1:0] s0_bias;
-  wire [DIM*32-1:0] head_fp;
+  wire [DIM*32-1:0] converted;
+  integer k;
 
   generate
     for (j = 0; j < DIM; j = j + 1) begin : g_conv
-      wire [31:0] converted;
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire lane_valid;  // every lane runs in step with the delay line
+      /* verilator lint_on UNUSEDSIGNAL */
       bw_int32_to_fp32 u_conv (
+          .clk(clk),
+          .rst_n(rst_n),
+          .en(advance),
+          .in_valid(p1_valid),
           .a(p1_head[j*32+:32]),
-          .y(converted)
+          .out_valid(lane_valid),
+          .y(converted[j*32+:32])
       );
-      assign head_fp[j*32+:32] = int8 ? converted : p1_head[j*32+:32];
     end
   endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       p1_valid <= 1'b0;
+      cv_valid <= {CV_LAT{1'b0}};
       s0_valid <= 1'b0;
       fault <= 1'b0;
     end else begin
-      p1_valid <= pop;
-      s0_valid <= p1_valid;
+      if (advance) begin
+        p1_valid <= pop;
+        cv_valid <= {cv_valid[CV_LAT-2:0], p1_valid};
+        s0_valid <= cv_valid[CV_LAT-1];
+      end
       if (start) fault <= 1'b0;
       else if (pop && pop_exists && !pop_inside) fault <= 1'b1;
     end
   end
 
   always @(posedge clk) begin
-    p1_write <= pop_exists && pop_inside;
-    p1_addr <= w_base + pop_offset[BW_SPM_AW-1:0];
-    p1_head <= head;
-    p1_h <= drain_h;
-    p1_lanes <= pop_lanes;
-    s0_write <= p1_write;
-    s0_addr <= p1_addr;
-    s0_value <= head_fp;
-    s0_scale <= scale_bias[p1_h*DIM*32+:DIM*32];
-    s0_bias <= scale_bias[1024+p1_h*DIM*32+:DIM*32];
-    s0_h <= p1_h;
-    s0_lanes <= p1_lanes;
+    if (advance) begin
+      p1_write <= pop_exists && pop_inside;
+      p1_addr <= w_base + pop_offset[BW_SPM_AW-1:0];
+      p1_head <= head;
+      p1_h <= drain_h;
+      p1_lanes <= pop_lanes;
+      cv_write[0] <= p1_write;
+      cv_addr[0] <= p1_addr;
+      cv_head[0] <= p1_head;
+      cv_h[0] <= p1_h;
+      cv_lanes[0] <= p1_lanes;
+      for (k = 1; k < CV_LAT; k = k + 1) begin
+        cv_write[k] <= cv_write[k-1];
+        cv_addr[k] <= cv_addr[k-1];
+        cv_head[k] <= cv_head[k-1];
+        cv_h[k] <= cv_h[k-1];
+        cv_lanes[k] <= cv_lanes[k-1];
+      end
+      s0_write <= cv_write[CV_LAT-1];
+      s0_addr <= cv_addr[CV_LAT-1];
+      s0_value <= int8 ? converted : cv_head[CV_LAT-1];
+      s0_scale <= scale_bias[cv_h[CV_LAT-1]*DIM*32+:DIM*32];
+      s0_bias <= scale_bias[1024+cv_h[CV_LAT-1]*DIM*32+:DIM*32];
+      s0_h <= cv_h[CV_LAT-1];
+      s0_lanes <= cv_lanes[CV_LAT-1];
+    end
   end
 
   // ATTENTION SCALE
@@ -291,7 +323,6 @@ module bw_mx_drain #(
     endcase
   end
 
-  integer k;
   wire [DIM*32-1:0] mul_y;
   wire mul_valid;
   reg [DIM*32-1:0] mul_scale;
@@ -300,11 +331,13 @@ module bw_mx_drain #(
 
   always @(posedge clk) begin
     mul_scale <= {DIM{scores ? sigma : BW_MX_ONE}};
-    mid_scale[0] <= s0_scale;
-    mid_bias[0] <= s0_bias;
-    for (k = 1; k < MUL_LAT; k = k + 1) begin
-      mid_scale[k] <= mid_scale[k-1];
-      mid_bias[k]  <= mid_bias[k-1];
+    if (advance) begin
+      mid_scale[0] <= s0_scale;
+      mid_bias[0]  <= s0_bias;
+      for (k = 1; k < MUL_LAT; k = k + 1) begin
+        mid_scale[k] <= mid_scale[k-1];
+        mid_bias[k]  <= mid_bias[k-1];
+      end
     end
   end
 
@@ -316,7 +349,7 @@ module bw_mx_drain #(
       bw_fp32_mul u_mul (
           .clk(clk),
           .rst_n(rst_n),
-          .en(1'b1),
+          .en(advance),
           .in_valid(s0_valid),
           .a(s0_value[j*32+:32]),
           .b(mul_scale[j*32+:32]),
@@ -342,7 +375,7 @@ module bw_mx_drain #(
       bw_fp32_madd u_madd (
           .clk(clk),
           .rst_n(rst_n),
-          .en(1'b1),
+          .en(advance),
           .in_valid(mul_valid),
           .a(mul_y[j*32+:32]),
           .b(mid_scale[MUL_LAT-1][j*32+:32]),
@@ -361,12 +394,14 @@ module bw_mx_drain #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) write_line <= {LINE_LAT{1'b0}};
-    else write_line <= {write_line[LINE_LAT-2:0], s0_valid && s0_write};
+    else if (advance) write_line <= {write_line[LINE_LAT-2:0], s0_valid && s0_write};
   end
 
   always @(posedge clk) begin
-    addr_line[0] <= {s0_lanes, s0_h, s0_addr};
-    for (k = 1; k < LINE_LAT; k = k + 1) addr_line[k] <= addr_line[k-1];
+    if (advance) begin
+      addr_line[0] <= {s0_lanes, s0_h, s0_addr};
+      for (k = 1; k < LINE_LAT; k = k + 1) addr_line[k] <= addr_line[k-1];
+    end
   end
 
   // RELU AND FP16
@@ -384,16 +419,19 @@ module bw_mx_drain #(
     end
   endgenerate
 
-  wire out_push = madd_valid && write_line[LINE_LAT-1];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) inflight <= 4'd0;
-    else inflight <= inflight + {3'd0, pop} - {3'd0, madd_valid};
-  end
-
   // WRITE QUEUE
   wire q_valid;
+  wire q_in_ready;
   wire [QW-1:0] q_data;
+  wire out_last = madd_valid && write_line[LINE_LAT-1];
+  wire out_push = out_last && q_in_ready;
+
+  assign advance = !out_last || q_in_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) inflight <= 5'd0;
+    else inflight <= inflight + {4'd0, pop} - {4'd0, madd_valid && advance};
+  end
 
   bw_fifo #(
       .W(QW),
@@ -402,12 +440,12 @@ module bw_mx_drain #(
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(out_push),
-      .in_ready(),
+      .in_ready(q_in_ready),
       .in_data({addr_line[LINE_LAT-1], out_half}),
       .out_valid(q_valid),
       .out_ready(wq_ready),
       .out_data(q_data),
-      .count(q_count)
+      .count()
   );
 
   assign wq_valid = q_valid;
@@ -439,7 +477,7 @@ module bw_mx_drain #(
   assign wq_data = data_low << (lane0 * 16);
   assign wq_strb = strb_low << (lane0 * 2);
 
-  assign busy = (state != ST_IDLE) || p1_valid || s0_valid || (|write_line) || (inflight != 4'd0) || q_valid;
+  assign busy = (state != ST_IDLE) || (inflight != 5'd0) || q_valid;
 
 
 endmodule

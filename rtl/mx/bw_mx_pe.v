@@ -16,10 +16,11 @@ module bw_mx_pe (
 
   // OPERAND REGISTERS
   // The edge registers of the array drive a whole row or column, so each element takes its
-  // operands into its own registers first and the multiplier starts from there.
-  reg [15:0] a_q;
-  reg [15:0] b_q;
-  reg first_q;
+  // operands into its own registers first and the multiplier starts from there. They are kept,
+  // because synthesis would otherwise join the equal registers of a row into one driver.
+  (* keep *) reg [15:0] a_q;
+  (* keep *) reg [15:0] b_q;
+  (* keep *) reg first_q;
 
   always @(posedge clk) begin
     a_q <= a;

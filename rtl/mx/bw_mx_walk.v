@@ -18,6 +18,7 @@ module bw_mx_walk #(
     first_grp,
     last_grp,
     last_pass,
+    last_of_g,
     done
 );
 
@@ -43,6 +44,7 @@ module bw_mx_walk #(
   output wire first_grp;
   output wire last_grp;
   output wire last_pass;
+  output wire last_of_g;  // last group of the last pass of output word g
   output reg done;
 
   wire [2:0] kxn = cfg[BW_MX_F_KXN+:3];
@@ -62,6 +64,7 @@ module bw_mx_walk #(
   assign first_grp = (gi == 9'd0);
   assign last_grp  = (gi == ng - 9'd1);
   assign last_pass = b_end && h_end && g_end;
+  assign last_of_g = last_grp && b_end && h_end;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -8,4 +8,5 @@ rtl/mx/bw_mx_pe.v
 rtl/mx/bw_mx_array.v
 rtl/mx/bw_mx_drain.v
 rtl/mx/bw_mx_dcsub.v
+rtl/mx/bw_mx_issue.v
 rtl/mx/bw_mx.v

@@ -69,6 +69,9 @@ module tb_cmd;
   logic [1:0] tile_path;
   wire perf_retired;
   wire perf_stall;
+  wire [3:0] wring_full;
+  wire wring_open;
+  logic [3:0] wring_rel;
 
   bw_cmd dut (.*);
 
@@ -175,6 +178,36 @@ module tb_cmd;
   int idle_wait[NU];
   bit [1:0] path_now;
 
+  // Bit 126 is WSYNC in a CONV and a DMA load, so there the testbench fault field leaves out
+  // its bit 3.
+  function automatic bit is_ring_op(bit [127:0] i);
+    return i[126] && (i[5:0] == BW_OPC_CONV || i[5:0] == BW_OPC_DMA_LOAD);
+  endfunction
+  function automatic bit [4:0] tb_fault_of(bit [127:0] i);
+    if (i[126] && i[5:0] == BW_OPC_CONV) return {i[127], 4'd0};  // WRING and WSYNC
+    return is_ring_op(i) ? (i[TB_FAULT+:5] & 5'b10111) : i[TB_FAULT+:5];
+  endfunction
+  // chunks of a ring CONV, from the MAC array section
+  function automatic int ring_chunks_of(bit [127:0] i);
+    int k = i[106:104], cw = int'(i[112:110]) + 1, ow = int'(i[115:113]) + 1;
+    int shift = int'(i[125:122]) - 4;
+    return (k * k * cw * ow + (1 << shift) - 1) >> shift;
+  endfunction
+
+  // MAC ARRAY RING MODEL
+  // A ring CONV at the head of the MAC array queue reads its chunks in order, each once its slot
+  // is full and has been seen empty since this model released it, and releases each after a
+  // few cycles. It retires only after its last release.
+  int mx_chunk;  // next chunk of the head ring CONV, -1 when none is running
+  int mx_chunks;
+  int mx_hold;
+  bit [3:0] mx_stale;
+  bit [3:0] tb_loaded;  // testbench view: the slot's ring load has retired since the release
+  bit [3:0] tb_free;  // released, no ring load issued into it since
+  int ring_reads;
+  int ring_load_overlap;  // ring loads issued while a ring CONV was in flight
+  int last_issue_fence;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       for (int u = 0; u < NU; u++) begin
@@ -186,8 +219,41 @@ module tb_cmd;
       ret_valid <= 0;
       unit_idle <= '1;
       tile_path <= BW_PATH_FULL;
+      wring_rel <= 0;
+      mx_chunk = -1;
+      mx_stale = 0;
     end else begin
       if (job_start) tile_path <= BW_PATH_FULL;
+      wring_rel <= 0;
+      mx_stale &= wring_full;
+      if (abort) mx_chunk = -1;
+      else if (unit_q[1].size() > 0 && unit_q[1][0].desc[5:0] == BW_OPC_CONV &&
+               unit_q[1][0].desc[126] && !unit_q[1][0].skip) begin
+        automatic bit [127:0] c = unit_q[1][0].desc[127:0];
+        automatic int slot;
+        if (mx_chunk < 0) begin
+          mx_chunk  = 0;
+          mx_chunks = ring_chunks_of(c);
+          mx_hold   = $urandom_range(6);
+        end
+        slot = (int'(unit_q[1][0].desc[128+120+:2]) + mx_chunk) % 4;
+        if (mx_chunk < mx_chunks && (wring_open || (wring_full[slot] && !mx_stale[slot]))) begin
+          if (mx_hold > 0) mx_hold--;
+          else begin
+            if (!wring_open && !tb_loaded[slot])
+              fail($sformatf("ring slot %0d reported full before its load retired", slot));
+            ring_reads++;
+            wring_rel[slot] <= 1;
+            tb_free[slot] = 1;
+            mx_stale[slot] = 1;
+            tb_loaded[slot] = 0;
+            mx_chunk++;
+            mx_hold = $urandom_range(6);
+          end
+        end
+        if (mx_chunk < mx_chunks && unit_q[1][0].retire_at <= cycle)
+          unit_q[1][0].retire_at = cycle + 1;
+      end
       for (int u = 0; u < NU; u++) begin
         ret_valid[u] <= 0;
         if (abort) begin
@@ -215,7 +281,8 @@ module tb_cmd;
           automatic unit_op_t o = unit_q[u].pop_front();
           ret_valid[u] <= 1;
           ret_tag[3*u+:3] <= o.tag;
-          ret_fault[5*u+:5] <= o.desc[TB_FAULT+:5];
+          ret_fault[5*u+:5] <= tb_fault_of(o.desc[127:0]);
+          if (u == 1) mx_chunk = -1;
           if (u == 4 && o.desc[5:0] == BW_OPC_PATH_DECIDE) tile_path <= o.desc[TB_PATH+:2];
           if (u == 4 && o.desc[5:0] == BW_OPC_PATH_BEGIN) tile_path <= BW_PATH_FULL;
         end
@@ -239,6 +306,7 @@ module tb_cmd;
   } exp_op_t;
 
   exp_op_t exp_ops[$];
+  int exp_rslot[int];  // ring slot of each ring load, by operation index
   int exp_instr_count;  // instructions decoded up to the end or the fault
   bit exp_fault;
   bit [4:0] exp_code;
@@ -270,9 +338,9 @@ module tb_cmd;
     bit block = in[105];
     bit ra = in[41:29] != 0, rb = in[67:55] != 0, w = in[93:81] != 0;
     if (!in[13] || ext[71:40] == 0) return 1;
-    if (in[127:126] != 0 || in[100:94] != 0 || in[101] || rb) return 1;
+    if (in[127] || in[100:94] != 0 || in[101] || rb) return 1;
     if (load && ((!table_load && !w) || ra)) return 1;
-    if (!load && (!ra || w || table_load)) return 1;
+    if (!load && (!ra || w || table_load || in[126])) return 1;
     if (table_load && (block || ext[93:86] != 0 || in[108:106] != 0 || w || ext[76:72] != 5'h1F))
       return 1;
     if (block && ext[105:94] == 0) return 1;
@@ -289,8 +357,11 @@ module tb_cmd;
     longint lookups = 0, commits = 0;
     int last_fence = -1;
     bit [1:0] path = BW_PATH_FULL;
+    bit ring_set = 0;
+    int ring_rb = 0, ring_wr = 0, chunks = 0, loads = 0;
     int first_unit_fault = -1;
     exp_ops.delete();
+    exp_rslot.delete();
     exp_unit_fault = -1;
     exp_fault = 0;
     exp_frames = 0;
@@ -327,6 +398,37 @@ module tb_cmd;
           illegal = 1;
         if (opc == BW_OPC_DMA_LOAD || opc == BW_OPC_DMA_STORE)
           if (dma_illegal(in, in[13] ? slots[in[12:9]] : 128'd0)) illegal = 1;
+      end
+      // weight ring rules of the command processor section
+      begin
+        bit [127:0] x = in[13] ? slots[in[12:9]] : 128'd0;
+        bit r_conv = opc == BW_OPC_CONV && in[126];
+        bit r_load = opc == BW_OPC_DMA_LOAD && in[126];
+        int q = 2 << ring_wr;
+        int lo = ring_rb + (loads % 4) * q;
+        if (chunks - loads > 4 && !r_load) illegal = 1;
+        if (r_conv && (in[125:122] < 4 || in[125:122] > 8 || x[121:120] != 2'(chunks % 4) ||
+                       in[8:6] != 0 || (ring_set && (int'(in[54:42]) != ring_rb ||
+                                                     int'(in[125:122]) != ring_wr))))
+          illegal = 1;
+        if (r_load && (loads >= chunks || in[102] || int'(in[80:68]) < lo ||
+                       int'(in[80:68]) + int'(in[93:81]) > lo + q))
+          illegal = 1;
+        if (!illegal && r_conv) begin
+          ring_set = 1;
+          ring_rb = in[54:42];
+          ring_wr = in[125:122];
+          chunks += ring_chunks_of(in);
+        end
+        if (!illegal && r_load) begin
+          exp_rslot[exp_ops.size()] = loads % 4;
+          loads++;
+        end
+        if (!illegal && opc == BW_OPC_FENCE) begin
+          ring_set = 0;
+          chunks = 0;
+          loads = 0;
+        end
       end
       if (illegal) begin
         exp_fault = 1;
@@ -369,9 +471,9 @@ module tb_cmd;
         o.prog = p;
         o.fence_before = last_fence;
         exp_ops.push_back(o);
-        if (in[TB_FAULT+:5] != 0 && exp_unit_fault < 0) begin
+        if (tb_fault_of(in) != 0 && exp_unit_fault < 0) begin
           exp_unit_fault  = exp_ops.size() - 1;
-          exp_unit_code   = lowest(in[TB_FAULT+:5]);
+          exp_unit_code   = lowest(tb_fault_of(in));
           exp_unit_frames = exp_frames;
         end
       end
@@ -421,7 +523,9 @@ module tb_cmd;
     if (spm_hit(yi[28:16], yi[41:29], oi[80:68], oi[93:81])) return 1;
     if (spm_hit(yi[54:42], yi[67:55], oi[80:68], oi[93:81])) return 1;
     if (spm_hit(yi[80:68], yi[93:81], oi[28:16], oi[41:29])) return 1;
-    if (spm_hit(yi[80:68], yi[93:81], oi[54:42], oi[67:55])) return 1;
+    if (spm_hit(yi[80:68], yi[93:81], oi[54:42], oi[67:55]) &&
+        !(yc == BW_OPC_DMA_LOAD && yi[126] && oc == BW_OPC_CONV && oi[126]))
+      return 1;
     if (spm_hit(yi[80:68], yi[93:81], oi[80:68], oi[93:81])) return 1;
     // system memory
     y_dr = (yc == BW_OPC_DMA_LOAD || yc == BW_OPC_BILINEAR) && yl != 0;
@@ -455,6 +559,7 @@ module tb_cmd;
           foreach (flight[i]) if (flight[i].tag == ret_tag[3*u+:3]) found = i;
           if (found < 0) fail($sformatf("retire of tag %0d not in flight", ret_tag[3*u+:3]));
           else begin
+            if (exp_rslot.exists(flight[found].order)) tb_loaded[exp_rslot[flight[found].order]] = 1;
             retired_flag[flight[found].order] = 1;
             retired_ops++;
             flight.delete(found);
@@ -479,6 +584,22 @@ module tb_cmd;
               fail($sformatf("op %0d seq %0d expected %0d", issued, op_seq, e.seq));
             if (op_skip !== e.skip)
               fail($sformatf("op %0d skip %0d expected %0d", issued, op_skip, e.skip));
+            // the slots count as loaded again after every fence
+            if (e.fence_before != last_issue_fence) begin
+              tb_loaded = 4'hF;
+              tb_free = 0;
+              last_issue_fence = e.fence_before;
+            end
+            if (exp_rslot.exists(issued)) begin
+              automatic int q = exp_rslot[issued];
+              if (!tb_free[q]) fail($sformatf("ring load %0d issued into slot %0d before its release", issued, q));
+              tb_free[q] = 0;
+              foreach (flight[i])
+              if (flight[i].desc[5:0] == BW_OPC_CONV && flight[i].desc[126]) begin
+                ring_load_overlap++;
+                break;
+              end
+            end
             // every operation before the last fence has retired
             foreach (exp_ops[k])
             if (k < issued && exp_ops[k].prog < e.fence_before && !retired_flag.exists(k))
@@ -593,6 +714,11 @@ module tb_cmd;
     stall_cycles = 0;
     max_flight = 0;
     overlap_seen = 0;
+    ring_reads = 0;
+    ring_load_overlap = 0;
+    tb_loaded = 4'hF;
+    tb_free = 0;
+    last_issue_fence = -2;
     sw_next = 0;
     job_cfg <= make_cfg(lag);
 
@@ -869,6 +995,28 @@ module tb_cmd;
     prog.push_back(fence(1));
   endtask
 
+  // WEIGHT RING PROGRAMS
+  function automatic bit [127:0] ring_conv(int rb, int wring, int k, int cw, int ow, int xslot);
+    bit [127:0] i = op(BW_OPC_CONV, 0, 16, rb, 4 * (2 << wring), 5000, 16);
+    i[106:104] = 3'(k);
+    i[112:110] = 3'(cw - 1);
+    i[115:113] = 3'(ow - 1);
+    i[125:122] = 4'(wring);
+    i[126] = 1;
+    return with_slot(i, xslot);
+  endfunction
+  function automatic bit [127:0] ring_load(int w_base, int w_len);
+    bit [127:0] i = with_slot(op(BW_OPC_DMA_LOAD, 0, 0, 0, 0, w_base, w_len), 1);
+    i[126] = 1;
+    return i;
+  endfunction
+  // dram range for the loads in slot 1, WFIRST 0 in slot 4 and WFIRST 2 in slot 5
+  task automatic ring_slots();
+    prog.delete();
+    set_dram(1, 'h8000, 2048);
+    prog.push_back(set_half(5, 1, 64'd2 << 56));
+  endtask
+
   task automatic reset_block();
     rst_n <= 0;
     repeat (3) @(posedge clk);
@@ -1028,6 +1176,58 @@ module tb_cmd;
         fence(1)
     };
     run_job("lag_frame", 8, 0);
+    // weight ring: two ring CONVs of eight 32-word chunks each, loads streamed behind them
+    ring_slots();
+    prog.push_back(ring_conv(1024, 4, 1, 2, 4, 4));
+    for (int j = 0; j < 4; j++) prog.push_back(ring_load(1024 + 32 * j, 32));
+    prog.push_back(ring_conv(1024, 4, 1, 2, 4, 4));
+    for (int j = 4; j < 12; j++) prog.push_back(ring_load(1024 + 32 * (j % 4), 32));
+    prog.push_back(fence(1));
+    run_job("ring_stream", 64, 0);
+    checks++;
+    if (ring_reads != 16 || ring_load_overlap == 0)
+      fail($sformatf("ring_stream: %0d chunk reads, %0d ring loads beside a ring CONV",
+                     ring_reads, ring_load_overlap));
+    // two 64-word chunks, then a CONV that starts in slot 2, half-slot loads and four loads
+    // that no CONV reads
+    ring_slots();
+    prog.push_back(ring_conv(2048, 5, 1, 2, 2, 4));
+    for (int j = 0; j < 2; j++) prog.push_back(ring_load(2048 + 64 * j, 64));
+    prog.push_back(ring_conv(2048, 5, 2, 1, 4, 5));
+    for (int j = 2; j < 10; j++) prog.push_back(ring_load(2048 + 64 * (j % 4) + 32, 32));
+    prog.push_back(fence(0, 1));
+    prog.push_back(ring_conv(2048, 5, 1, 1, 2, 4));
+    prog.push_back(fence(1));
+    run_job("ring_wfirst", 64, 0);
+    ring_slots();
+    prog.push_back(ring_load(1024, 32));
+    prog.push_back(fence(1));
+    run_job("ring_load_first_illegal", 64, 0);
+    // the CONV still waits for chunks 6 and 7 when the NORM is found illegal
+    ring_slots();
+    prog.push_back(ring_conv(1024, 4, 1, 2, 4, 4));
+    for (int j = 0; j < 2; j++) prog.push_back(ring_load(1024 + 32 * j, 32));
+    prog.push_back(op(BW_OPC_NORM, 0, 4, 0, 0, 8, 4));
+    prog.push_back(fence(1));
+    run_job("ring_owed_illegal", 64, 0);
+    ring_slots();
+    prog.push_back(ring_conv(1024, 4, 1, 2, 4, 4));
+    prog.push_back(fence(1));
+    run_job("ring_fence_owed_illegal", 64, 0);
+    ring_slots();
+    prog.push_back(ring_conv(1024, 4, 1, 2, 4, 4));
+    prog.push_back(ring_load(1024 + 32, 32));
+    prog.push_back(fence(1));
+    run_job("ring_slot_illegal", 64, 0);
+    ring_slots();
+    prog.push_back(ring_conv(1024, 4, 1, 2, 4, 5));
+    prog.push_back(fence(1));
+    run_job("ring_wfirst_illegal", 64, 0);
+    ring_slots();
+    prog.push_back(ring_conv(1024, 4, 1, 1, 4, 4));
+    prog.push_back(ring_conv(1056, 4, 1, 1, 4, 4));
+    prog.push_back(fence(1));
+    run_job("ring_base_illegal", 64, 0);
 
     // Two FRAME fences in a row pulse frame_start on consecutive cycles, and the
     // second frame starts empty, so a full first batch after it is legal.

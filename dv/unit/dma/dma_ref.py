@@ -25,7 +25,8 @@ def field(value, lsb, width):
 
 class Op:
     def __init__(self, store, stream, dram_base, dram_len, spm_base, spm_len, nx, ny=1,
-                 nz=1, dy=0, dz=0, sx=1, sy=0, sz=0, block=False, table=False, skip=False):
+                 nz=1, dy=0, dz=0, sx=1, sy=0, sz=0, block=False, table=False, skip=False,
+                 wsync=False):
         self.__dict__.update(locals())
         del self.__dict__["self"]
 
@@ -39,6 +40,7 @@ class Op:
         instr |= field(int(self.table), 102, 1) | field(self.stream, 103, 2)
         instr |= field(int(self.block), 105, 1) | field(self.nz - 1, 106, 3)
         instr |= field(self.sx, 109, 5) | field(self.sy, 114, 12)
+        instr |= field(int(self.wsync), 126, 1)
         ext = field(self.dram_base, 0, 40) | field(self.dram_len, 40, 32)
         ext |= field(self.nx - 1, 72, 14) | field(self.ny - 1, 86, 8)
         ext |= field(self.dy, 94, 12) | field(self.dz, 106, 12) | field(self.sz, 118, 10)
@@ -288,6 +290,10 @@ def make_ops(rng, n, mem, dram_alloc, load_spm, store_spm_hi):
                         break
                 op = Op(store, stream, WIN_BASE + start, size, spm_base, extent_spm, nx, ny, nz,
                         dy, dz, sx, sy, sz, block=True)
+        # A ring load of the weight ring moves its bytes like any other load, so every third
+        # plain load carries WSYNC, without a draw that would change the rest of the case.
+        if op is not None and not op.store and not op.table and i % 3 == 0:
+            op.wsync = True
         ops.append(op)
     return ops
 

@@ -42,13 +42,15 @@ def conv_desc(p, ra, rb, w):
     d = put(d, 117, 1, p["relu"])
     d = put(d, 118, 4, p["ring"])
     d = put(d, 122, 4, p.get("wring", 0))
-    d = put(d, 126, 2, p.get("rsvd", 0))
+    d = put(d, 126, 1, p.get("wsync", 0))
+    d = put(d, 127, 1, p.get("rsvd", 0))
     d = put(d, 128 + 72, 8, p["iw"] - 1)
     d = put(d, 128 + 80, 8, p["ih"] - 1)
     d = put(d, 128 + 88, 8, p["ox0"])
     d = put(d, 128 + 96, 8, p["oy0"])
     d = put(d, 128 + 104, 8, p["tw"] - 1)
     d = put(d, 128 + 112, 8, p["th"] - 1)
+    d = put(d, 128 + 120, 2, p.get("wfirst", 0))
     return d
 
 
@@ -164,7 +166,8 @@ def accumulate(acts, wgts, is_int, masks=None):
     return acc
 
 
-def run_conv(spm, p, ra, rb, w):
+def run_conv(spm, p, ra, rb, w, stream=None):
+    """stream: the weight words of a CONV with the ring handshake, in L order."""
     k, s, pad = p["k"], 2 if p["s2"] else 1, p["pad"]
     cw, ow = p["cw"], p["ow"]
     iw, ih, tw, th = p["iw"], p["ih"], p["tw"], p["th"]
@@ -199,9 +202,13 @@ def run_conv(spm, p, ra, rb, w):
                 slot = y % (1 << (ring - 1)) if ring else y
                 words.append([spm.read(ra, (slot * iw + x) * cw + si) for si in range(cw)])
             for si in range(cw):
-                if wring:
+                if stream is not None:
+                    wwords = [[stream[((g * k * k + t) * cw + si) * 32 + c] for g in range(ow)]
+                              for c in range(32)]
+                elif wring:
                     ring_words = 1 << (wring + 3)
-                    wwords = [[spm.read(rb, (((g * k * k + t) * cw + si) * 32 + c) % ring_words)
+                    first = p.get("wfirst", 0) * ring_words // 4
+                    wwords = [[spm.read(rb, ((((g * k * k + t) * cw + si) * 32 + c) + first) % ring_words)
                                for g in range(ow)] for c in range(32)]
                 else:
                     wwords = [[spm.read(rb, ((t * cw + si) * 32 + c) * ow + g) for g in range(ow)]
@@ -305,7 +312,7 @@ def run_op(mem, op):
     if op.get("illegal"):
         return FAULT_ILLEGAL
     if op["cls"] == "conv":
-        run_conv(spm, op["p"], op["ra"], op["rb"], op["w"])
+        run_conv(spm, op["p"], op["ra"], op["rb"], op["w"], op.get("stream"))
     elif op["p"]["mode"] == 3:
         run_attention(spm, op["p"], op["ra"], op["rb"], op["w"])
     else:
@@ -415,11 +422,77 @@ def place(alloc, length):
     return base
 
 
+def ring_case(rng, mem, dim, n_ops):
+    """CONVs with the weight ring handshake over one shared ring, after one CONV that reads a
+    resident ring from a nonzero WFIRST. Returns the operations, the ring (base, slot words) and
+    the chunks from 4 on, which the testbench loads as slots are released."""
+    alloc = [0]
+    ops = []
+    # resident ring read from a later quarter
+    p, ra_len, rb_len, w_len = conv_case(rng, dim)
+    wring = int(rng.choice([2, 4, 6]))
+    p.update(mode=int(rng.integers(0, 2)), wring=wring, wfirst=int(rng.integers(1, 4)))
+    rb_len = (1 << (wring + 3)) + (4 * p["ow"] if p["sb"] else 0)
+    ops.append(dict(cls="conv", p=p, ra=(place(alloc, ra_len), ra_len), rb=(place(alloc, rb_len), rb_len),
+                    w=(place(alloc, w_len), w_len), skip=False, tag=0))
+    # the handshake ring
+    wring = int(rng.choice([4, 5, 6]))
+    q = 1 << (wring + 1)
+    fits = [(k, cw) for k in (1, 2, 3) for cw in (1, 2) if k * k * cw * 32 <= 3 * q]
+    ring_len = 4 * q + 16
+    ring = (place(alloc, ring_len), ring_len)
+    chunks = 0
+    for i in range(n_ops):
+        k, cw = fits[int(rng.integers(0, len(fits)))]
+        ow = int(rng.integers(2, 5))
+        tw = int(rng.integers(1, 9))
+        th = int(rng.integers(1, 4 * dim // tw + 3))
+        iw, ih = tw + k, th + k
+        p = dict(mode=int(rng.integers(0, 2)), k=k, s2=0, pad=int(rng.integers(0, k)), cw=cw, ow=ow,
+                 sb=int(rng.integers(0, 2)), relu=int(rng.integers(0, 2)), ring=0, wring=wring,
+                 wsync=1, wfirst=chunks % 4, iw=iw, ih=ih, ox0=0, oy0=0, tw=tw, th=th)
+        ra_len, w_len = ih * iw * cw, tw * th * ow
+        op = dict(cls="conv", p=p, ra=(place(alloc, ra_len), ra_len), rb=(ring[0], 4 * q + 4 * ow),
+                  w=(place(alloc, w_len), w_len), skip=False, tag=(i + 1) % 8, base=chunks)
+        chunks += -(-ow * k * k * cw * 32 // q)
+        ops.append(op)
+    stream = np.zeros((chunks * q, 64), np.uint8)
+    for op in ops:
+        is_int = op["p"]["mode"] & 1
+        fill(rng, mem, op["ra"][0], op["ra"][1], "int8" if is_int else "f16")
+        if "base" in op:
+            words = op["p"]["ow"] * op["p"]["k"] ** 2 * op["p"]["cw"] * 32
+            fill(rng, stream, op["base"] * q, words, "int8" if is_int else "f16")
+            op["stream"] = stream[op["base"] * q:op["base"] * q + words]
+        else:
+            fill(rng, mem, op["rb"][0], op["rb"][1], "int8" if is_int else "f16")
+            if op["p"]["sb"]:
+                fill(rng, mem, op["rb"][0] + op["rb"][1] - 4 * op["p"]["ow"], 4 * op["p"]["ow"], "f32")
+    for n in range(min(4, chunks)):
+        mem[ring[0] + n * q:ring[0] + (n + 1) * q] = stream[n * q:(n + 1) * q]
+    fill(rng, mem, ring[0] + 4 * q, 16, "f32")
+    return ops, (ring[0], q), stream[4 * q:]
+
+
 def make_case(seed, dim, kind, n_ops):
     rng = np.random.default_rng(seed)
     mem = np.zeros((MEM_WORDS, 64), np.uint8)
     ops = []
     alloc = [0]
+    if kind == "ring":
+        ops, ring, feed = ring_case(rng, mem, dim, n_ops)
+        return mem, ops, ring, feed
+    if kind == "gemm1":
+        # plain FP16 GEMMs of one K word, so every pass is one group and the drain sets the pace
+        for i in range(n_ops):
+            p = dict(mode=0, int8=0, sb=0, relu=0, kw=1, nw=2, m=1024)
+            ra = (place(alloc, 1024), 1024)
+            rb = (place(alloc, 64), 64)
+            w = (place(alloc, 2048), 2048)
+            fill(rng, mem, ra[0], ra[1], "f16")
+            fill(rng, mem, rb[0], rb[1], "f16")
+            ops.append(dict(cls="gemm", p=p, ra=ra, rb=rb, w=w, skip=False, tag=i))
+        return mem, ops, None, None
     if kind == "perf":
         # one 32-channel output group of a 3x3 128 to 128 convolution, issued once per group
         p, ra_len, rb_len, w_len = conv_case(rng, dim, True)
@@ -429,7 +502,7 @@ def make_case(seed, dim, kind, n_ops):
         fill(rng, mem, ra[0], ra_len, "f16")
         fill(rng, mem, rb[0], rb_len, "f16")
         fill(rng, mem, rb[0] + rb_len - 4, 4, "f32")
-        return mem, [dict(cls="conv", p=p, ra=ra, rb=rb, w=w, skip=False, tag=i) for i in range(n_ops)]
+        return mem, [dict(cls="conv", p=p, ra=ra, rb=rb, w=w, skip=False, tag=i) for i in range(n_ops)], None, None
     for i in range(n_ops):
         big = False
         while True:
@@ -490,7 +563,7 @@ def make_case(seed, dim, kind, n_ops):
                 else:
                     p["rsvd"] = 1
         ops.append(op)
-    return mem, ops
+    return mem, ops, None, None
 
 
 def desc_of(op):
@@ -518,8 +591,16 @@ def read_hex(path):
 
 def cmd_gen(args):
     os.makedirs(args.out, exist_ok=True)
-    mem, ops = make_case(args.seed, args.dim, args.kind, args.ops)
+    mem, ops, ring, feed = make_case(args.seed, args.dim, args.kind, args.ops)
     write_hex(os.path.join(args.out, "mem_in.hex"), mem)
+    ring_file = os.path.join(args.out, "ring.txt")
+    if os.path.exists(ring_file):
+        os.remove(ring_file)
+    if ring is not None:
+        # the ring's words after the run depend on where the releases fell, so they are not compared
+        write_hex(os.path.join(args.out, "ring_feed.hex"), feed)
+        with open(ring_file, "w") as f:
+            f.write("%d %d %d\n" % (ring[0], ring[1], len(feed) // ring[1]))
     exp = mem.copy()
     faults = []
     for op in ops:
@@ -557,6 +638,10 @@ def cmd_check(args):
         d0 = int(ops_hex[0], 16)
         wb, wl = (d0 >> 68) & 0x1FFF, (d0 >> 81) & 0x1FFF
         skip_rows = set(range(wb, wb + wl))
+    ring_file = os.path.join(args.out, "ring.txt")
+    if os.path.exists(ring_file):
+        base, q, _ = map(int, open(ring_file).read().split())
+        skip_rows |= set(range(base, base + 4 * q))
     bad = [r for r in np.nonzero((exp[:WORDS] != got[:WORDS]).any(axis=1))[0] if r not in skip_rows]
     if bad:
         errors += 1

@@ -39,6 +39,11 @@ module spm_model #(
     $writememh(path, mem);
   endtask
 
+  // backdoor write of the testbench's ring feeder
+  task automatic poke(input int addr, input logic [511:0] data);
+    mem[addr] = data;
+  endtask
+
   // GRANTS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) req_ready <= '0;

@@ -21,6 +21,8 @@ module tb_mx;
   logic [1023:0] req_wdata, rsp_data;
   logic [127:0] req_wstrb;
   logic perf_active;
+  logic [3:0] wring_full;
+  logic [3:0] wring_rel;
 
   bw_mx #(
       .DIM(DIM)
@@ -53,6 +55,9 @@ module tb_mx;
       .spmb_req_wstrb(req_wstrb[127:64]),
       .spmb_rsp_valid(rsp_valid[1]),
       .spmb_rsp_data(rsp_data[1023:512]),
+      .wring_full(wring_full),
+      .wring_open(1'b0),
+      .wring_rel(wring_rel),
       .perf_active(perf_active)
   );
 
@@ -96,8 +101,8 @@ module tb_mx;
           "%0d st %0d done %0d m %0d af %0d bf %0d busy %0d%0d%0d%0d",
           cycle,
           dut.state,
-          dut.iw_done,
-          dut.group_m,
+          dut.u_issue.iw_done,
+          dut.u_issue.group_m,
           dut.a_filled,
           dut.b_filled,
           dut.afetch_busy,
@@ -114,6 +119,85 @@ module tb_mx;
       $fdisplay(rfile, "%0d %0d", ret_tag, ret_fault);
       retired <= retired + 1;
       last_retire <= cycle;
+    end
+  end
+
+  // RING FEEDER
+  // Stands in for the command processor and the ring loads. A released slot is overwritten with
+  // NaN words at once, so a read after the release shows in the outputs, and the next chunk is
+  // written after a random delay and only then reported loaded.
+  localparam int FEED_WORDS = 16384;
+  logic [511:0] ring_feed[0:FEED_WORDS-1];
+  int ring_base;
+  int ring_q;
+  int ring_chunks;
+  int ring_next;
+  int ring_wait;
+  int ring_delay;
+  int ring_releases;
+  logic ring_on;
+  logic [3:0] ring_free;
+  int ring_drop[4];  // cycles until a released slot reads as not full
+
+  initial begin
+    int fd;
+    string dir;
+    ring_on = 1'b0;
+    ring_delay = 10;
+    if ($value$plusargs("seed=%d", ring_delay)) ring_delay = 10 + (ring_delay % 5) * 60;
+    void'($value$plusargs("ring_delay=%d", ring_delay));
+    if ($value$plusargs("case=%s", dir)) begin
+      fd = $fopen({dir, "/ring.txt"}, "r");
+      if (fd != 0) begin
+        void'($fscanf(fd, "%d %d %d", ring_base, ring_q, ring_chunks));
+        $fclose(fd);
+        if (ring_chunks * ring_q > FEED_WORDS) $fatal(1, "ring feed too long");
+        if (ring_chunks > 0) $readmemh({dir, "/ring_feed.hex"}, ring_feed);
+        ring_on = 1'b1;
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      wring_full <= 4'hF;
+      ring_free <= 4'h0;
+      ring_next = 4;
+      ring_wait = 0;
+      ring_releases = 0;
+      for (int q = 0; q < 4; q++) ring_drop[q] = -1;
+    end else begin
+      for (int q = 0; q < 4; q++) begin
+        if (wring_rel[q]) begin
+          if (!ring_on || !wring_full[q]) begin
+            $display("ERROR: release of slot %0d, ring %0d, full %b", q, ring_on, wring_full);
+            errors++;
+          end
+          for (int i = 0; i < ring_q; i++) u_spm.poke(ring_base + q * ring_q + i, {32{16'h7E01}});
+          ring_drop[q] = $urandom_range(2);
+          ring_releases++;
+        end
+        // The command processor sees a release a cycle or two late, so full stays up that long.
+        if (ring_drop[q] == 0) begin
+          wring_full[q] <= 1'b0;
+          ring_free[q] <= 1'b1;
+          ring_drop[q] = -1;
+        end else if (ring_drop[q] > 0) begin
+          ring_drop[q]--;
+        end
+      end
+      if (ring_on && ring_next < 4 + ring_chunks && ring_free[ring_next%4]) begin
+        if (ring_wait > 0) begin
+          ring_wait--;
+        end else begin
+          for (int i = 0; i < ring_q; i++)
+          u_spm.poke(ring_base + (ring_next % 4) * ring_q + i, ring_feed[(ring_next-4)*ring_q+i]);
+          wring_full[ring_next%4] <= 1'b1;
+          ring_free[ring_next%4]  <= 1'b0;
+          ring_next++;
+          ring_wait = $urandom_range(ring_delay);
+        end
+      end
     end
   end
 
@@ -196,6 +280,11 @@ module tb_mx;
       errors++;
     end
     $fclose(rfile);
+    if (ring_on && ring_next != 4 + ring_chunks) begin
+      $display("ERROR: %0d of %0d ring chunks loaded", ring_next - 4, ring_chunks);
+      errors++;
+    end
+    if (ring_on) $display("ring: %0d chunks loaded, %0d releases", ring_next - 4, ring_releases);
     u_spm.dump({case_dir, "/mem_out.hex"});
     $display("active %0d cycles %0d", active, last_retire - first_issue);
     $display("tb_mx: %0d errors", errors);

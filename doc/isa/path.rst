@@ -216,7 +216,11 @@ writer. ``RA`` holds the depths and ``RB`` the raw attribute rows:
    * - ``RB``
      - raw attribute row at words RB_BASE + 2 i and RB_BASE + 2 i + 1
 
-The raw row is specified with the Gaussian conversion. Pixel i goes to the
+Consecutive words of every region lie in different banks, so the two words of
+a row and the two words of the next row fall on four different banks, and the
+Gaussian unit reads two rows a cycle on its four lanes (lane k takes the words
+whose address ends in k). The raw row is specified with the Gaussian
+conversion. Pixel i goes to the
 Gaussian unit with its queue coordinates, its depth, the address of its raw
 row and its pixel-table slot, and its record goes to the writer in queue
 order. When ``LAST`` is set, a tile end (tile index t in ``wr_in_aux``

@@ -185,3 +185,96 @@ bind bw_tile_saes bw_tile_saes_chk u_saes_chk (
     .scan_first(winner_scan && lane == 4'd0),
     .weight    (rd_value)
 );
+
+// Shared operators and stage spacing of the pixel stream.
+module bw_tile_stream_chk (
+    input wire       clk,
+    input wire       rst_n,
+    input wire       take,
+    input wire [6:0] gap,
+    input wire [6:0] frame,
+    input wire       pos_start,
+    input wire       pos_front,
+    input wire       pos_hand,
+    input wire       pos_back,
+    input wire       alias_push,
+    input wire [4:0] alias_count
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  assert property (take |=> gap == frame - 7'd1)
+  else $error("frame not restarted on a new pixel");
+  assert property (pos_start |-> !pos_front)
+  else $error("position chain started during a back-projection");
+  assert property (pos_hand |-> !pos_back)
+  else $error("extrinsics handed a pixel while busy");
+  assert property (alias_push |-> alias_count < 5'd16)
+  else $error("alias queue overflow");
+
+endmodule
+
+bind bw_tile_saes bw_tile_stream_chk u_stream_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .take       (take),
+    .gap        (gap),
+    .frame      (frame),
+    .pos_start  (u_position.start),
+    .pos_front  (u_position.front),
+    .pos_hand   (u_position.hand),
+    .pos_back   (u_position.back),
+    .alias_push (alias_push),
+    .alias_count(alias_wr - alias_rd)
+);
+
+// A stream operation and a tile-level command never meet on one operator,
+// and no two stages of the stream issue to one operator in the same cycle.
+module bw_tile_lane_chk (
+    input wire       clk,
+    input wire       rst_n,
+    input wire       add_s,
+    input wire       mul_s,
+    input wire       madd_s,
+    input wire       add_c,
+    input wire       mul_c,
+    input wire       madd_c,
+    input wire [2:0] kernel_mul,
+    input wire [1:0] kernel_add,
+    input wire [6:0] moment_add,
+    input wire [6:0] moment_madd
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  assert property (!(add_s && add_c))
+  else $error("adder taken by the stream and a command");
+  assert property (!(mul_s && mul_c))
+  else $error("multiplier taken by the stream and a command");
+  assert property (!(madd_s && madd_c))
+  else $error("multiply-add taken by the stream and a command");
+  assert property ($onehot0(kernel_mul) && $onehot0(kernel_add))
+  else $error("two kernel operations on one operator");
+  assert property ($onehot0(moment_add) && $onehot0(moment_madd))
+  else $error("two moment operations on one operator");
+
+endmodule
+
+bind bw_tile_lane bw_tile_lane_chk u_lane_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .add_s      (add_s),
+    .mul_s      (mul_s),
+    .madd_s     (madd_s),
+    .add_c      (cmd_valid && cmd_op == 3'd0),
+    .mul_c      (cmd_valid && cmd_op == 3'd1),
+    .madd_c     (cmd_valid && cmd_op == 3'd2),
+    .kernel_mul ({kernel_go, kernel_t[K_SPATIAL-1], kernel_t[K_SCALE-1]}),
+    .kernel_add ({kernel_t[K_SUM-1], level1 && kernel_t[K_OFFSET-1]}),
+    .moment_add ({moment_go, moment_t[2:0], moment_t[M_ACCUM+1:M_ACCUM-1]}),
+    .moment_madd({moment_t[M_ACCUM+4:M_ACCUM-1], mix_valid})
+);

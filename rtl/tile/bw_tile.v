@@ -71,6 +71,7 @@ module bw_tile (
   localparam [4:0] ST_ABSORB = 5'd14;
   localparam [4:0] ST_REPS = 5'd15;
   localparam [4:0] ST_SETTLE = 5'd16;
+  localparam [4:0] ST_SPARSE_WAIT = 5'd17;  // the previous tile's pixels are still in the engine
 
   localparam [1:0] READ_GATHER = 2'd0;
   localparam [1:0] READ_STATS = 2'd1;
@@ -86,13 +87,24 @@ module bw_tile (
   localparam WRITE_DEPTH = 4;
 
   // JOB PARAMETERS
-  wire [  8:0] map_width = job_cfg[BW_JOB_MAP_W+:9];
-  wire [  8:0] map_height = job_cfg[BW_JOB_MAP_H+:9];
-  wire [  3:0] slices = job_cfg[BW_JOB_CHANNELS+5+:4];
-  wire [  2:0] log2t = job_cfg[BW_JOB_LOG2T+:3];
-  wire [ 31:0] tau_f = job_cfg[BW_JOB_TAU_F+:32];
-  wire [ 31:0] tau_d = job_cfg[BW_JOB_TAU_D+:32];
+  // job_cfg holds for the whole job and the first operation comes many cycles
+  // after job_start, so the fields are taken through registers.
+  reg  [  8:0] map_width;
+  reg  [  8:0] map_height;
+  reg  [  3:0] slices;
+  reg  [  2:0] log2t;
+  reg  [ 31:0] tau_f;
+  reg  [ 31:0] tau_d;
   wire [  5:0] side = 6'd1 << log2t;
+
+  always @(posedge clk) begin
+    map_width  <= job_cfg[BW_JOB_MAP_W+:9];
+    map_height <= job_cfg[BW_JOB_MAP_H+:9];
+    slices     <= job_cfg[BW_JOB_CHANNELS+5+:4];
+    log2t      <= job_cfg[BW_JOB_LOG2T+:3];
+    tau_f      <= job_cfg[BW_JOB_TAU_F+:32];
+    tau_d      <= job_cfg[BW_JOB_TAU_D+:32];
+  end
 
   // OPERATION FIELDS
   reg  [127:0] instr;
@@ -463,6 +475,7 @@ module bw_tile (
   wire [16:0] saes_rep_pix;
   wire saes_fin_done;
   wire saes_idle;
+  wire saes_drained;
   wire alias_phase = (state == ST_ABSORB) || (state == ST_SETTLE);
   wire probe_take = (state == ST_EMIT) && emit_sparse && ((emit_item && gin_take) || emit_drop);
   wire absorb_offer = absorb_step && (absorb_phase == 2'd2);
@@ -516,6 +529,7 @@ module bw_tile (
           .rep_rec          (saes_rep_rec),
           .rep_pix          (saes_rep_pix),
           .fin_done         (saes_fin_done),
+          .drained          (saes_drained),
           .idle             (saes_idle)
       );
     end else begin : g_no_saes
@@ -532,6 +546,7 @@ module bw_tile (
       assign saes_rep_pix     = 17'd0;
       assign saes_fin_done    = 1'b0;
       assign saes_idle        = 1'b1;
+      assign saes_drained     = 1'b1;
     end
   endgenerate
 
@@ -708,8 +723,8 @@ module bw_tile (
                           fault[BW_FAULT_ILLEGAL] <= 1'b1;
                           state <= ST_RETIRE;
                         end else begin
-                          tile_start  <= 1'b1;
                           probes_held <= 1'b0;
+                          state <= ST_SPARSE_WAIT;
                         end
                       end else if (!probes_held) begin
                         fault[BW_FAULT_ILLEGAL] <= 1'b1;
@@ -868,8 +883,18 @@ module bw_tile (
             if (!starting && !pixels_left) state <= ST_SETTLE;
           end
 
+          ST_SPARSE_WAIT: begin
+            if (saes_idle) begin
+              tile_start  <= 1'b1;
+              queue_start <= 1'b1;
+              state       <= ST_EMIT;
+            end
+          end
+
+          // The batch ends once its aliases are out. Its last pixels may still
+          // be accumulating, and the next batch's pixels follow them.
           ST_SETTLE: begin
-            if (saes_idle && !saes_alias_valid) begin
+            if (saes_drained && !saes_alias_valid) begin
               if (op_last) begin
                 fin_start <= 1'b1;
                 state     <= ST_REPS;

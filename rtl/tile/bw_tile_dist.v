@@ -17,7 +17,7 @@ module bw_tile_dist (
   `include "bw_fp.vh"
 
   localparam TREE_LAT = 5 * BW_FP32_ADD_LAT;
-  localparam FRONT_LAT = BW_FP32_ADD_LAT + BW_FP32_MUL_LAT + TREE_LAT;
+  localparam FRONT_LAT = 1 + BW_FP32_ADD_LAT + BW_FP32_MUL_LAT + TREE_LAT;
 
   // LANE DIFFERENCES AND SQUARES
   wire [31:0] square[0:31];
@@ -26,6 +26,14 @@ module bw_tile_dist (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [31:0] lane_valid;
   wire [31:0] diff_valid;
+
+  // Widened operands are registered ahead of the subtraction.
+  reg in_valid_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) in_valid_q <= 1'b0;
+    else in_valid_q <= in_valid;
+  end
 
   genvar l;
   generate
@@ -43,13 +51,21 @@ module bw_tile_dist (
           .y(ref_f)
       );
 
+      reg [31:0] pixel_q;
+      reg [31:0] ref_q;
+
+      always @(posedge clk) begin
+        pixel_q <= pixel_f;
+        ref_q   <= {~ref_f[31], ref_f[30:0]};
+      end
+
       bw_fp32_add u_diff (
           .clk      (clk),
           .rst_n    (rst_n),
           .en       (1'b1),
-          .in_valid (in_valid),
-          .a        (pixel_f),
-          .b        ({~ref_f[31], ref_f[30:0]}),
+          .in_valid (in_valid_q),
+          .a        (pixel_q),
+          .b        (ref_q),
           .out_valid(diff_valid[l]),
           .y        (diff[l])
       );

@@ -14,6 +14,7 @@ module bw_tile_position (
 );
 
   `include "bw_job.vh"
+  `include "bw_ggu.vh"
 
   // CAMERA IN E48
   wire [ 31:0] cfg_inv_fx = job_cfg[BW_JOB_REF_INV_FX+:32];
@@ -85,33 +86,44 @@ module bw_tile_position (
   end
 
   // PHASES
+  // The back-projection of the next pixel overlaps the extrinsics of this
+  // one, so the back half works on its own copy of the front's results.
   reg        front;
+  reg        hand;
   reg        back;
-  reg [ 3:0] phase;
+  reg [ 3:0] front_phase;
+  reg [ 3:0] back_phase;
   reg [ 8:0] held_x;
   reg [ 8:0] held_y;
   reg [31:0] held_depth;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      front <= 1'b0;
-      back  <= 1'b0;
-      phase <= 4'd0;
-      done  <= 1'b0;
+      front       <= 1'b0;
+      hand        <= 1'b0;
+      back        <= 1'b0;
+      front_phase <= 4'd0;
+      back_phase  <= 4'd0;
+      done        <= 1'b0;
     end else begin
       done <= 1'b0;
+      hand <= 1'b0;
       if (start) begin
-        front <= 1'b1;
-        phase <= 4'd0;
+        front       <= 1'b1;
+        front_phase <= 4'd0;
       end else if (front) begin
-        phase <= (phase == 4'd8) ? 4'd0 : phase + 4'd1;
-        if (phase == 4'd8) begin
+        front_phase <= (front_phase == BW_GGU_BACKPROJ_LAST) ? 4'd0 : front_phase + 4'd1;
+        if (front_phase == BW_GGU_BACKPROJ_LAST) begin
           front <= 1'b0;
-          back  <= 1'b1;
+          hand  <= 1'b1;
         end
+      end
+      if (hand) begin
+        back       <= 1'b1;
+        back_phase <= 4'd0;
       end else if (back) begin
-        phase <= (phase == 4'd5) ? 4'd0 : phase + 4'd1;
-        if (phase == 4'd5) begin
+        back_phase <= (back_phase == BW_GGU_EXTRINSIC_LAST) ? 4'd0 : back_phase + 4'd1;
+        if (back_phase == BW_GGU_EXTRINSIC_LAST) begin
           back <= 1'b0;
           done <= 1'b1;
         end
@@ -131,11 +143,15 @@ module bw_tile_position (
   wire [ 64:0] p_x;
   wire [ 64:0] p_y;
   wire [194:0] partial;
+  reg  [ 64:0] back_x;
+  reg  [ 64:0] back_y;
+  reg  [194:0] back_partial;
+  reg          back_nan;
 
   bw_ggu_backproj u_backproj (
       .clk    (clk),
       .en     (front),
-      .phase  (phase),
+      .phase  (front_phase),
       .x      (held_x),
       .y      (held_y),
       .depth  (held_depth),
@@ -150,15 +166,24 @@ module bw_tile_position (
       .partial(partial)
   );
 
+  always @(posedge clk) begin
+    if (hand) begin
+      back_x       <= p_x;
+      back_y       <= p_y;
+      back_partial <= partial;
+      back_nan     <= cam_nan || (held_depth[30:23] == 8'hFF);
+    end
+  end
+
   bw_ggu_extrinsic u_extrinsic (
       .clk     (clk),
       .en      (back),
-      .phase   (phase),
-      .p_x     (p_x),
-      .p_y     (p_y),
-      .partial (partial),
+      .phase   (back_phase),
+      .p_x     (back_x),
+      .p_y     (back_y),
+      .partial (back_partial),
       .rot     (rot),
-      .nan_out (cam_nan || (held_depth[30:23] == 8'hFF)),
+      .nan_out (back_nan),
       .position(position)
   );
 

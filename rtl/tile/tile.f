@@ -2,6 +2,7 @@
 rtl/tile/bw_tile_queue.v
 rtl/tile/bw_tile_dist.v
 rtl/tile/bw_tile_lane.v
+rtl/tile/bw_tile_fold.v
 rtl/tile/bw_tile_position.v
 rtl/tile/bw_tile_saes.v
 rtl/tile/bw_tile.v

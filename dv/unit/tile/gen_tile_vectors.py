@@ -370,6 +370,11 @@ def main():
         stream.job(8, 8, 256, 2)
         sparse_run(stream, rng, 1, 0, 1)
         sparse_run(stream, rng, 0, 1, 0, flavour="onehot")
+        # whole batches at 64 and 128 channels for the rate measurement
+        stream.job(32, 32, 64, 5)
+        sparse_run(stream, rng, 0, 0, 0)
+        stream.job(16, 16, 128, 4)
+        sparse_run(stream, rng, 0, 0, 1)
         # flat and one-hot feature differences, a zero quaternion in a probe row
         stream.job(12, 12, 64, 3)
         sparse_run(stream, rng, 0, 0, 0, flavour="flat")

@@ -1,6 +1,8 @@
 // Testbench of the tile scheduler with scratchpad, Gaussian-unit and writer models.
 module tb_tile;
 
+  `include "bw_job.vh"
+
   localparam SPM_WORDS = 7168;
   localparam RD_LAT = 4;
   localparam MAX_BEATS = 256;
@@ -246,7 +248,8 @@ module tb_tile;
           wait_cycles = wait_cycles + 1;
         end
         if (show_cycles && op_desc[5:0] == 6'h13)
-          $display("emit %0d: path %0d, %0d cycles, %0d writer items", ops, want_path, wait_cycles, beats_expected);
+          $display("emit %0d: path %0d, %0d cycles, %0d writer items, %0d channels", ops, want_path, wait_cycles,
+                   beats_expected, 32 * job_cfg[BW_JOB_CHANNELS+5+:4]);
         if (!ret_valid) begin
           // a hung operation ends the run, so a hang costs one watchdog period
           fail($sformatf("op %0d never retired", ops));

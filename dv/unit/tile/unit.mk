@@ -39,13 +39,14 @@ test-tile: $(TILE_DIR)/tb $(TILE_DIR)/minimal $(TILE_DIR)/vectors.txt $(TILE_DIR
 	  END {if (n != 5) f++; printf "test-tile: %d passed, %d failed\n", p, f; exit (f > 0 || status != 0)}' \
 	  $(TILE_DIR)/results.txt
 
-# EMIT cycles per pixel over the whole batches of 64 pixels, by path, with no backpressure
+# EMIT cycles per pixel over the whole batches of 64 pixels, by path and channel count, with no backpressure
 .PHONY: perf-tile
 perf-tile: $(TILE_DIR)/tb $(TILE_DIR)/vectors.txt
 	@set -o pipefail; $(TILE_DIR)/tb +vectors=$(TILE_DIR)/vectors.txt +seed=1 +ready=100 +cycles $(VL_RUN_FLAGS) \
 	  | tee $(TILE_DIR)/perf.txt | grep -E "passed"
-	@awk '/^emit .*writer items/ {gsub(",", ""); path = $$4; cycles = $$5; items = $$7; \
-	  if (items == 65) {c[path] += cycles; n[path] += 64; b[path]++}} \
+	@awk '/^emit .*writer items/ {gsub(",", ""); path = $$4; cycles = $$5; items = $$7; key = path " " $$10; \
+	  if (items == 65) {c[key] += cycles; n[key] += 64; b[key]++; seen[path] = 1}} \
 	  END {name[0] = "L0"; name[1] = "L1"; name[2] = "Full"; \
-	  for (p = 0; p < 3; p++) if (b[p]) printf "perf-tile: %s %d batches of 64, %.1f cycles per pixel\n", name[p], b[p], c[p] / n[p]; \
-	  if (!b[0] || !b[1] || !b[2]) {print "perf-tile: a path has no whole batch"; exit 1}}' $(TILE_DIR)/perf.txt
+	  for (k in b) {split(k, f, " "); printf "perf-tile: %s at %d channels, %d batches of 64, %.1f cycles per pixel\n", \
+	  name[f[1]], f[2], b[k], c[k] / n[k]}; \
+	  if (!seen[0] || !seen[1] || !seen[2]) {print "perf-tile: a path has no whole batch"; exit 1}}' $(TILE_DIR)/perf.txt

@@ -89,14 +89,16 @@ localparam [1:0] BW_RESP_SLVERR = 2'b10;
 localparam [1:0] BW_RESP_DECERR = 2'b11;
 
 // SCRATCHPAD LANES
-localparam BW_SPM_LANES = 10;
+localparam BW_SPM_LANES = 15;
 localparam BW_LANE_DMA = 0;
 localparam BW_LANE_MX_A = 1;  // activations
 localparam BW_LANE_MX_B = 2;  // weights
-localparam BW_LANE_VEC = 3;
+localparam BW_LANE_VEC = 3;  // first pixel reads
 localparam BW_LANE_SMP = 4;  // 4 to 7, one per feature bank group
 localparam BW_LANE_TILE = 8;
-localparam BW_LANE_GGU = 9;
+localparam BW_LANE_GGU = 9;  // 9 to 12, lane k reads words whose address ends in k
+localparam BW_LANE_VEC_RB = 13;  // second pixel reads of the vector unit
+localparam BW_LANE_VEC_WR = 14;  // vector unit results
 localparam BW_SPM_RD_LAT = 4;  // accepted read to rsp_valid, cycles
 
 // GAUSSIAN RECORD BUS (converted Gaussian, tile scheduler to writer)

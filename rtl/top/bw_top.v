@@ -113,6 +113,9 @@ module bw_top #(
   wire [39:0] wnote_dram_base;
   wire [31:0] wnote_dram_bytes;
   wire [1:0] tile_path;
+  wire [3:0] wring_full;  // weight ring slots, command processor to MAC array
+  wire [3:0] wring_rel;
+  wire wring_open;
   wire perf_retired;
   wire perf_stall;
 
@@ -178,6 +181,15 @@ module bw_top #(
   wire [BW_GREC_W-1:0] gout_rec;
   wire [BW_PIX_W-1:0] gout_pix;
   wire gout_fault;
+  // The scheduler sends and takes one Gaussian a cycle, on lane 0 of the
+  // Gaussian unit, so lane 1 of these is left unread.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [1:0] ggu_gin_ready;
+  wire [1:0] ggu_gout_valid;
+  wire [2*BW_GREC_W-1:0] ggu_gout_rec;
+  wire [2*BW_PIX_W-1:0] ggu_gout_pix;
+  wire [1:0] ggu_gout_fault;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire wr_in_valid;
   wire wr_in_ready;
   wire [1:0] wr_in_kind;
@@ -204,7 +216,7 @@ module bw_top #(
   wire perf_l0;
   wire perf_l1;
   wire perf_full;
-  wire perf_gauss;
+  wire [1:0] perf_gauss;
   wire perf_record;
 
   assign unit_idle[U_DMA] = dma_idle;
@@ -217,7 +229,7 @@ module bw_top #(
   assign perf_inc[2*BW_PERF_RETIRED+:2] = {1'b0, perf_retired};
   assign perf_inc[2*BW_PERF_MX_ACTIVE+:2] = {1'b0, perf_mx_active};
   assign perf_inc[2*BW_PERF_SMP_SLICES+:2] = {1'b0, perf_slice};
-  assign perf_inc[2*BW_PERF_GGU+:2] = {1'b0, perf_gauss};
+  assign perf_inc[2*BW_PERF_GGU+:2] = perf_gauss;
   assign perf_inc[2*BW_PERF_DC_LOOKUPS+:2] = {1'b0, perf_lookup};
   assign perf_inc[2*BW_PERF_DC_HITS+:2] = {1'b0, perf_hit};
   assign perf_inc[2*BW_PERF_AXI_RD+:2] = {1'b0, perf_rd_beat};
@@ -306,6 +318,9 @@ module bw_top #(
       .wnote_dram_base(wnote_dram_base),
       .wnote_dram_bytes(wnote_dram_bytes),
       .tile_path(tile_path),
+      .wring_full(wring_full),
+      .wring_open(wring_open),
+      .wring_rel(wring_rel),
       .perf_retired(perf_retired),
       .perf_stall(perf_stall)
   );
@@ -399,7 +414,9 @@ module bw_top #(
   );
 
   // SCRATCHPAD
-  bw_spm u_spm (
+  bw_spm #(
+      .LANES(NL)
+  ) u_spm (
       .clk(clk),
       .rst_n(rst_n),
       .lane_req_valid(lane_req_valid),
@@ -444,6 +461,9 @@ module bw_top #(
       .spmb_req_wstrb(lane_req_wstrb[BW_LANE_MX_B*BW_SPM_SW+:BW_SPM_SW]),
       .spmb_rsp_valid(lane_rsp_valid[BW_LANE_MX_B]),
       .spmb_rsp_data(lane_rsp_data[BW_LANE_MX_B*BW_SPM_DW+:BW_SPM_DW]),
+      .wring_full(wring_full),
+      .wring_open(wring_open),
+      .wring_rel(wring_rel),
       .perf_active(perf_mx_active)
   );
 
@@ -463,14 +483,30 @@ module bw_top #(
       .ret_valid(ret_valid[U_VEC]),
       .ret_tag(ret_tag[U_VEC*BW_TAG_W+:BW_TAG_W]),
       .ret_fault(ret_fault[U_VEC*BW_FAULT_W+:BW_FAULT_W]),
-      .spm_req_valid(lane_req_valid[BW_LANE_VEC]),
-      .spm_req_ready(lane_req_ready[BW_LANE_VEC]),
-      .spm_req_write(lane_req_write[BW_LANE_VEC]),
-      .spm_req_addr(lane_req_addr[BW_LANE_VEC*BW_SPM_AW+:BW_SPM_AW]),
-      .spm_req_wdata(lane_req_wdata[BW_LANE_VEC*BW_SPM_DW+:BW_SPM_DW]),
-      .spm_req_wstrb(lane_req_wstrb[BW_LANE_VEC*BW_SPM_SW+:BW_SPM_SW]),
-      .spm_rsp_valid(lane_rsp_valid[BW_LANE_VEC]),
-      .spm_rsp_data(lane_rsp_data[BW_LANE_VEC*BW_SPM_DW+:BW_SPM_DW]),
+      .spma_req_valid(lane_req_valid[BW_LANE_VEC]),
+      .spma_req_ready(lane_req_ready[BW_LANE_VEC]),
+      .spma_req_write(lane_req_write[BW_LANE_VEC]),
+      .spma_req_addr(lane_req_addr[BW_LANE_VEC*BW_SPM_AW+:BW_SPM_AW]),
+      .spma_req_wdata(lane_req_wdata[BW_LANE_VEC*BW_SPM_DW+:BW_SPM_DW]),
+      .spma_req_wstrb(lane_req_wstrb[BW_LANE_VEC*BW_SPM_SW+:BW_SPM_SW]),
+      .spma_rsp_valid(lane_rsp_valid[BW_LANE_VEC]),
+      .spma_rsp_data(lane_rsp_data[BW_LANE_VEC*BW_SPM_DW+:BW_SPM_DW]),
+      .spmb_req_valid(lane_req_valid[BW_LANE_VEC_RB]),
+      .spmb_req_ready(lane_req_ready[BW_LANE_VEC_RB]),
+      .spmb_req_write(lane_req_write[BW_LANE_VEC_RB]),
+      .spmb_req_addr(lane_req_addr[BW_LANE_VEC_RB*BW_SPM_AW+:BW_SPM_AW]),
+      .spmb_req_wdata(lane_req_wdata[BW_LANE_VEC_RB*BW_SPM_DW+:BW_SPM_DW]),
+      .spmb_req_wstrb(lane_req_wstrb[BW_LANE_VEC_RB*BW_SPM_SW+:BW_SPM_SW]),
+      .spmb_rsp_valid(lane_rsp_valid[BW_LANE_VEC_RB]),
+      .spmb_rsp_data(lane_rsp_data[BW_LANE_VEC_RB*BW_SPM_DW+:BW_SPM_DW]),
+      .spmw_req_valid(lane_req_valid[BW_LANE_VEC_WR]),
+      .spmw_req_ready(lane_req_ready[BW_LANE_VEC_WR]),
+      .spmw_req_write(lane_req_write[BW_LANE_VEC_WR]),
+      .spmw_req_addr(lane_req_addr[BW_LANE_VEC_WR*BW_SPM_AW+:BW_SPM_AW]),
+      .spmw_req_wdata(lane_req_wdata[BW_LANE_VEC_WR*BW_SPM_DW+:BW_SPM_DW]),
+      .spmw_req_wstrb(lane_req_wstrb[BW_LANE_VEC_WR*BW_SPM_SW+:BW_SPM_SW]),
+      .spmw_rsp_valid(lane_rsp_valid[BW_LANE_VEC_WR]),
+      .spmw_rsp_data(lane_rsp_data[BW_LANE_VEC_WR*BW_SPM_DW+:BW_SPM_DW]),
       .commit_valid(commit_valid),
       .commit_ready(commit_ready),
       .commit_seq(commit_seq),
@@ -611,24 +647,30 @@ module bw_top #(
       .job_cfg(job_cfg),
       .abort(abort),
       .idle(ggu_idle),
-      .gin_valid(gin_valid),
-      .gin_ready(gin_ready),
-      .gin_item(gin_item),
-      .gout_valid(gout_valid),
-      .gout_ready(gout_ready),
-      .gout_rec(gout_rec),
-      .gout_pix(gout_pix),
-      .gout_fault(gout_fault),
-      .spm_req_valid(lane_req_valid[BW_LANE_GGU]),
-      .spm_req_ready(lane_req_ready[BW_LANE_GGU]),
-      .spm_req_write(lane_req_write[BW_LANE_GGU]),
-      .spm_req_addr(lane_req_addr[BW_LANE_GGU*BW_SPM_AW+:BW_SPM_AW]),
-      .spm_req_wdata(lane_req_wdata[BW_LANE_GGU*BW_SPM_DW+:BW_SPM_DW]),
-      .spm_req_wstrb(lane_req_wstrb[BW_LANE_GGU*BW_SPM_SW+:BW_SPM_SW]),
-      .spm_rsp_valid(lane_rsp_valid[BW_LANE_GGU]),
-      .spm_rsp_data(lane_rsp_data[BW_LANE_GGU*BW_SPM_DW+:BW_SPM_DW]),
+      .gin_valid({1'b0, gin_valid}),
+      .gin_ready(ggu_gin_ready),
+      .gin_item({{BW_GITEM_W{1'b0}}, gin_item}),
+      .gout_valid(ggu_gout_valid),
+      .gout_ready({1'b0, gout_ready}),
+      .gout_rec(ggu_gout_rec),
+      .gout_pix(ggu_gout_pix),
+      .gout_fault(ggu_gout_fault),
+      .spm_req_valid(lane_req_valid[BW_LANE_GGU+:4]),
+      .spm_req_ready(lane_req_ready[BW_LANE_GGU+:4]),
+      .spm_req_write(lane_req_write[BW_LANE_GGU+:4]),
+      .spm_req_addr(lane_req_addr[BW_LANE_GGU*BW_SPM_AW+:4*BW_SPM_AW]),
+      .spm_req_wdata(lane_req_wdata[BW_LANE_GGU*BW_SPM_DW+:4*BW_SPM_DW]),
+      .spm_req_wstrb(lane_req_wstrb[BW_LANE_GGU*BW_SPM_SW+:4*BW_SPM_SW]),
+      .spm_rsp_valid(lane_rsp_valid[BW_LANE_GGU+:4]),
+      .spm_rsp_data(lane_rsp_data[BW_LANE_GGU*BW_SPM_DW+:4*BW_SPM_DW]),
       .perf_gauss(perf_gauss)
   );
+
+  assign gin_ready  = ggu_gin_ready[0];
+  assign gout_valid = ggu_gout_valid[0];
+  assign gout_rec   = ggu_gout_rec[BW_GREC_W-1:0];
+  assign gout_pix   = ggu_gout_pix[BW_PIX_W-1:0];
+  assign gout_fault = ggu_gout_fault[0];
 
   // RECORD WRITER
   bw_wr u_wr (

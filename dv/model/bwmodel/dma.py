@@ -12,7 +12,8 @@ isa.CLASS_FIELDS[isa.DMA_LOAD] = isa.CLASS_FIELDS[isa.DMA_STORE] = [
     ("zcnt", 106, 3),
     ("sx", 109, 5),
     ("sy", 114, 12),
-    ("dma_rsvd", 126, 2),
+    ("wsync", 126, 1),
+    ("dma_rsvd", 127, 1),
 ]
 isa.SLOT_FIELDS[isa.DMA_LOAD] = isa.SLOT_FIELDS[isa.DMA_STORE] = [
     ("xcnt", 72, 14),
@@ -34,7 +35,7 @@ def _check(machine, op):
         if f.ra_len or (not f.table and f.w_len == 0):
             return False
     else:
-        if f.ra_len == 0 or f.w_len or f.table:
+        if f.ra_len == 0 or f.w_len or f.table or f.wsync:
             return False
     if f.table:
         if f.block or s.ycnt or f.zcnt or f.w_len or (s.xcnt + 1) % 32:

@@ -111,6 +111,8 @@ class Machine:
         self.trace = []
         self.units = {name: kind() for name, kind in self.unit_types.items()}
         self.counters = {name: 0 for name in regs.PERF_NAMES}
+        # MAC array cycles depend on the array size, so both sizes are counted
+        self.counters.update(mx_active_dim8=0, mx_active_dim32=0)
         self.max_ops = 1 << 22
 
     def commit(self, seq, depth):
@@ -145,6 +147,7 @@ class Machine:
         self.seq_commit = 0
         self.status_fault = None
         self.fault_index = r.values[regs.FAULT_INDEX]
+        self.ring_reset()
         for unit in self.units.values():
             unit.job_start(self)
         head = r.values[regs.RING_HEAD]
@@ -171,13 +174,102 @@ class Machine:
             word = isa.from_bytes(self.memory.read(entry_address, 16))
             following = (index + 1) % size
             if codes:
-                return self.finish(index, min(codes), following)
+                return self.finish(*self.ring_flush((index, min(codes))), following)
             outcome = self.issue(index, word)
             if outcome == "end":
                 return self.finish(None, None, following)
+            if isinstance(outcome, tuple):
+                return self.finish(outcome[0], outcome[1], following)
             if outcome is not None:
                 return self.finish(index, outcome, following)
             index = following
+
+    # WEIGHT RING
+
+    def ring_reset(self):
+        self.ring = None  # (RB_BASE, WRING) of the first ring CONV
+        self.ring_chunk_count = 0
+        self.ring_loads = 0
+        self.ring_initial = None
+        self.ring_loaded = []  # slot contents after each ring load
+        self.ring_pending = []  # ring CONVs waiting for chunks of later ring loads
+
+    def ring_slot(self, slot):
+        quarter = 1 << (self.ring[1] + 1)
+        first = (self.ring[0] + slot * quarter) * WORD
+        out = np.zeros(quarter * WORD, dtype=np.uint8)
+        part = self.spm[first:first + quarter * WORD]
+        out[:len(part)] = part
+        return out
+
+    def ring_chunk(self, chunk):
+        if chunk < 4:
+            return self.ring_initial[chunk]
+        if chunk - 4 < len(self.ring_loaded):
+            return self.ring_loaded[chunk - 4]
+        # a chunk that an aborted job never loaded, whose data is unspecified
+        return np.zeros((1 << (self.ring[1] + 1)) * WORD, dtype=np.uint8)
+
+    def ring_decode(self, op):
+        """Decode rules of the weight ring. Returns False for an illegal
+        instruction and updates the counters otherwise."""
+        f = op.f
+        ring_conv = op.opc == isa.CONV and f.wsync
+        ring_load = op.opc == isa.DMA_LOAD and f.wsync
+        if self.ring_loads + 4 < self.ring_chunk_count and not ring_load:
+            return False
+        if ring_conv:
+            if self.ring is None:
+                self.ring = (f.rb_base, f.wring)
+                self.ring_initial = [self.ring_slot(slot) for slot in range(4)]
+            if (f.rb_base, f.wring) != self.ring or op.slot.wfirst != self.ring_chunk_count % 4 or f.pmask:
+                return False
+            op.ring_first = self.ring_chunk_count
+            op.ring_source = self.ring_chunk
+            self.ring_chunk_count += ring_chunks_of(op, 1 << (f.wring + 1))
+        elif ring_load:
+            if self.ring_loads >= self.ring_chunk_count or f.table:
+                return False
+            quarter = 1 << (self.ring[1] + 1)
+            low = self.ring[0] + (self.ring_loads % 4) * quarter
+            if not (low <= f.w_base and f.w_base + f.w_len <= low + quarter):
+                return False
+            op.ring_load = self.ring_loads
+            self.ring_loads += 1
+        return True
+
+    def ring_run(self, op):
+        self.handlers[op.opc][1](self, op)
+        self.trace.append((op.index, isa.OPCODE_NAMES[op.opc], op.skip, sorted(op.faults)))
+        if op.faults:
+            return op.index, min(op.faults)
+        self.counters["retired"] += 1
+        return None
+
+    def ring_advance(self):
+        """Runs the waiting ring CONVs whose chunks have all been loaded.
+        Returns (index, fault) of a CONV that faults."""
+        quarter = 1 << (self.ring[1] + 1) if self.ring else 0
+        while self.ring_pending:
+            op = self.ring_pending[0]
+            last = op.ring_first + ring_chunks_of(op, quarter) - 1
+            if last >= 4 and last - 4 >= len(self.ring_loaded):
+                return None
+            self.ring_pending.pop(0)
+            fault = self.ring_run(op)
+            if fault:
+                return fault
+        return None
+
+    def ring_flush(self, fault):
+        """On a fault the command processor opens every ring slot, so a waiting
+        CONV finishes with unspecified weights. Its own fault is older than
+        the given (index, fault) and is reported instead."""
+        while self.ring_pending:
+            older = self.ring_run(self.ring_pending.pop(0))
+            if older:
+                return older
+        return fault
 
     def issue(self, index, word):
         opc = isa.get_bits(word, 0, 6)
@@ -195,18 +287,18 @@ class Machine:
         op = Operation(index, word, self.slots)
         if not self.check_common(op):
             self.trace.append((index, "illegal"))
-            return FAULT_ILLEGAL
+            return self.ring_flush((index, FAULT_ILLEGAL))
         check, run = self.handlers[op.opc]
-        if self.reads_own_write(op) or not check(self, op):
+        if self.reads_own_write(op) or not check(self, op) or not self.ring_decode(op):
             self.trace.append((index, "illegal"))
-            return FAULT_ILLEGAL
+            return self.ring_flush((index, FAULT_ILLEGAL))
         # Lag rule: the last lookup n of the batch needs commit n - LAG, which
         # an earlier REDUCE in program order must have taken.
         if op.f.seqf and op.opc == isa.BILINEAR:
             last = self.seq_lookup + op.f.npix - 1
             if last - self.job.lag >= self.seq_commit:
                 self.trace.append((index, "lag rule"))
-                return FAULT_ILLEGAL
+                return self.ring_flush((index, FAULT_ILLEGAL))
             op.seq = self.seq_lookup
             self.seq_lookup += op.f.npix
         elif op.f.seqf and op.opc == isa.REDUCE:
@@ -216,11 +308,24 @@ class Machine:
             # before the first PATH.BEGIN the path is taken as Full
             path = 2 if self.path is None else self.path
             op.skip = not (op.f.pmask >> path) & 1
+        if op.opc == isa.CONV and op.f.wsync:
+            # A ring CONV reads chunks that later ring loads bring, so it runs
+            # once the last of them has been decoded.
+            self.ring_pending.append(op)
+            return self.ring_advance()
         run(self, op)
         self.trace.append((index, isa.OPCODE_NAMES[op.opc], op.skip, sorted(op.faults)))
+        if op.opc == isa.DMA_LOAD and op.f.wsync:
+            self.ring_loaded.append(self.ring_slot(op.ring_load % 4))
+            if op.faults:
+                return self.ring_flush((index, min(op.faults)))
+            self.counters["retired"] += 1
+            return self.ring_advance()
         if op.faults:
             return min(op.faults)
         self.counters["retired"] += 1
+        if op.opc == isa.FENCE:
+            self.ring_reset()
         if op.opc == isa.FENCE and op.f.end:
             return "end"
         return None
@@ -238,6 +343,11 @@ class Machine:
         self.fault = fault
         self.fault_at = fault_index
         return fault
+
+
+def ring_chunks_of(op, quarter):
+    f = op.f
+    return -(-(f.coutw + 1) * f.ksize ** 2 * (f.cinw + 1) * 32 // quarter)
 
 
 def handler(opc):

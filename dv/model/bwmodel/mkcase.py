@@ -70,6 +70,29 @@ def run_case(case):
     raise RuntimeError("memory footprint does not settle")
 
 
+def _write_perf(setup, machine, outdir):
+    """Counters that depend on the array size or on timing, one line each: 'dim N VALUE' for an
+    exact count at MX_DIM N, 'eq VALUE' for an exact count at any size, and 'min READS WRITES
+    WAITS' for a lower bound of the stall counter."""
+    lines = []
+    if machine.fault is None:
+        for dim in (8, 32):
+            value = machine.counters.get(f"mx_active_dim{dim}")
+            if value is not None:
+                lines.append(f"{regs.PERF['mx_active']:03x} dim {dim} {value:08x}")
+        if setup.stall_exact is not None:
+            lines.append(f"{regs.PERF['stalls']:03x} eq {setup.stall_exact:08x}")
+        if setup.stall_min is not None:
+            reads, writes, waits = setup.stall_min
+            lines.append(f"{regs.PERF['stalls']:03x} min {reads} {writes} {waits}")
+    path = os.path.join(outdir, "expect_perf.txt")
+    if lines:
+        with open(path, "w") as out:
+            out.write("\n".join(lines) + "\n")
+    elif os.path.exists(path):
+        os.remove(path)
+
+
 def _hex_chunk(data):
     return f"{int.from_bytes(data, 'little'):064x}"
 
@@ -105,6 +128,8 @@ def write_case(case, outdir, source=None):
             for name in EXPECT_COUNTERS:
                 value = machine.counters[name]
                 out.write(f"{regs.PERF[name]:03x} {value:08x} ffffffff\n")
+
+    _write_perf(setup, machine, outdir)
 
     if memory.errors:
         with open(os.path.join(outdir, "errors.txt"), "w") as out:

@@ -7,11 +7,11 @@ from .spm import Reader, Writer
 isa.CLASS_FIELDS[isa.CONV] = [
     ("int8", 102, 1), ("deconv", 103, 1), ("ksize", 104, 3), ("stride2", 107, 1), ("pad", 108, 2),
     ("cinw", 110, 3), ("coutw", 113, 3), ("sb", 116, 1), ("relu", 117, 1),
-    ("ring", 118, 4), ("wring", 122, 4), ("conv_rsvd", 126, 2),
+    ("ring", 118, 4), ("wring", 122, 4), ("wsync", 126, 1), ("conv_rsvd", 127, 1),
 ]
 isa.SLOT_FIELDS[isa.CONV] = [
     ("inw", 72, 8), ("inh", 80, 8), ("ox0", 88, 8), ("oy0", 96, 8),
-    ("otw", 104, 8), ("oth", 112, 8), ("conv_xrsvd", 120, 8),
+    ("otw", 104, 8), ("oth", 112, 8), ("wfirst", 120, 2), ("conv_xrsvd", 122, 6),
 ]
 isa.CLASS_FIELDS[isa.GEMM] = [
     ("mode", 102, 2), ("int8", 104, 1), ("sb", 105, 1), ("relu", 106, 1),
@@ -95,23 +95,71 @@ def _conv_check(machine, op):
         return False
     if f.deconv and (not f.stride2 or not 2 <= f.ksize <= 4):
         return False
+    if s.wfirst and not f.wring:
+        return False
+    if f.wsync and (f.wring < 4 or f.deconv or 32 * f.ksize ** 2 * (f.cinw + 1) > 3 * ring_quarter(f.wring)):
+        return False
     return True
+
+
+def ring_quarter(wring):
+    return 1 << (wring + 1)
 
 
 def _conv_weights(op, reader, k, cw, ow):
     """Weight words as (tap, input word, pair, 32 OW) raw bytes."""
     f = op.f
-    words = []
+    words, stream = [], []
+    quarter = ring_quarter(f.wring)
+    offset = op.slot.wfirst * quarter
     for t in range(k * k):
         for w in range(cw):
             for c in range(32):
                 for g in range(ow):
                     if f.wring:
                         index = ((g * k * k + t) * cw + w) * 32 + c
-                        words.append(f.rb_base + index % (1 << (f.wring + 3)))
+                        words.append(f.rb_base + (index + offset) % (4 * quarter))
+                        stream.append(index)
                     else:
                         words.append(f.rb_base + ((t * cw + w) * 32 + c) * ow + g)
-    return _read_block(reader, words).reshape(k * k, cw, 32, ow * WORD)
+    raw = _read_block(reader, words)
+    if f.wsync:
+        # Word L is word L mod Q of chunk N + L / Q, whatever the slot holds now.
+        inside = reader.inside(np.asarray(words))
+        for row, index in enumerate(stream):
+            if inside[row]:
+                chunk = op.ring_source(op.ring_first + index // quarter)
+                raw[row] = chunk[WORD * (index % quarter):WORD * (index % quarter + 1)]
+    return raw.reshape(k * k, cw, 32, ow * WORD)
+
+
+# ARRAY CYCLES
+
+ARRAY_SIZES = (8, 32)
+GROUP_CYCLES = 128
+
+
+def count_passes(machine, words, pixels, groups):
+    """Array cycles of passes over output words of 32 channels and pixels in
+    blocks of 4 DIM, each pass taking the given number of groups."""
+    for dim in ARRAY_SIZES:
+        passes = words * (32 // dim) * -(-pixels // (4 * dim))
+        machine.counters[f"mx_active_dim{dim}"] += passes * groups * GROUP_CYCLES
+
+
+def _count_conv(machine, f, s, k, cw, ow, tw, th):
+    if not f.deconv:
+        count_passes(machine, ow, tw * th, k * k * cw)
+        return
+    # one output row of one parity class at a time, with the taps of that class
+    for v in range(th):
+        big_y = s.oy0 + v
+        for parity in (0, 1):
+            pixels = sum(1 for u in range(tw) if (s.ox0 + u) % 2 == parity)
+            taps = sum(1 for t in range(k * k)
+                       if (parity + f.pad - t % k) % 2 == 0 and (big_y + f.pad - t // k) % 2 == 0)
+            if pixels and taps:
+                count_passes(machine, ow, pixels, taps * cw)
 
 
 def _conv_terms(f, s, k, pixels):
@@ -141,6 +189,7 @@ def _conv_run(machine, op):
     k = f.ksize
     iw, ih, cw, ow = s.inw + 1, s.inh + 1, f.cinw + 1, f.coutw + 1
     tw, th = s.otw + 1, s.oth + 1
+    _count_conv(machine, f, s, k, cw, ow, tw, th)
     acts = Reader(machine, op, "ra")
     weights = Reader(machine, op, "rb")
     raw_weights = _conv_weights(op, weights, k, cw, ow)
@@ -233,6 +282,11 @@ def _gemm_run(machine, op):
     f = op.f
     kwd, nwd, m = f.kw + 1, f.nw + 1, f.mm + 1
     kk = (64 if f.int8 else 32) * kwd
+    # Every head is its own sequence of passes over whole words. A TAIL is
+    # taken to save no array cycles, because the specification counts groups.
+    heads = op.slot.heads + 1 if f.mode == ATTENTION else 1
+    for head in range(heads):
+        count_passes(machine, nwd, m, kwd)
     a_reader = Reader(machine, op, "ra")
     b_reader = Reader(machine, op, "rb")
     if f.mode != ATTENTION:

@@ -106,6 +106,9 @@ def mx_conv(setup, case):
         image = _fp16(rng, (ih, iw, cw, 32))
     ra, ra_len = space.load(image, "input map")
     weights = conv_weights(rng, k, cw, ow, int8, extreme)
+    if case.get("wsync"):
+        _conv_streamed(setup, case, space, image, weights, ra, ra_len)
+        return
     blob = ring_order(weights, 1 << (wring + 3)) if wring else weights
     blob = np.frombuffer(blob.tobytes(), dtype=np.uint8)
     if sb:
@@ -121,6 +124,72 @@ def mx_conv(setup, case):
     p.op(isa.CONV, slot=slot, ra_base=ra, ra_len=ra_len, rb_base=rb, rb_len=rb_len, w_base=w, w_len=w_len,
          int8=int8, deconv=deconv, ksize=k, stride2=stride2, pad=pad, cinw=cw - 1, coutw=ow - 1, sb=sb,
          relu=relu, wring=wring, note=case.get("note", "CONV"))
+    space.store(w, w_len, "output tile")
+    p.fence(end=1)
+    setup.place()
+
+
+def _ring_load(setup, slot_base, words, address, label):
+    from . import progs
+
+    rows = (words + 15) // 16
+    slot = progs.dma_slot(address, 64 * words, 1023, rows - 1, 16)
+    setup.program.op(isa.DMA_LOAD, slot=slot, w_base=slot_base, w_len=words, sx=1, sy=16, stream=2,
+                     wsync=1, note=label)
+
+
+def _conv_streamed(setup, case, space, image, weights, ra, ra_len):
+    """CONVs with the weight ring handshake: chunks 0 to 3 are loaded first,
+    every later chunk by a ring load while the CONVs run. The tile rows are
+    split over case["convs"] CONVs, each reading the whole weight stream."""
+    from . import progs
+
+    rng, p = setup.rng, setup.program
+    k, pad, wring = case["ksize"], case.get("pad", 0), case["wring"]
+    iw, ih, cw, ow = case["iw"], case["ih"], case.get("cw", 1), case.get("ow", 1)
+    sb, relu, int8 = case.get("sb", 0), case.get("relu", 0), case.get("int8", 0)
+    ring_words = 1 << (wring + 3)
+    quarter = ring_words // 4
+    stream = ring_order(weights, weights.size // 32)
+    chunks = -(-len(stream) // quarter)
+    padded = np.zeros((chunks * quarter, 32), dtype=np.uint16)
+    padded[:len(stream)] = stream
+
+    rb_len = ring_words + (4 * ow if sb else 0)
+    rb = space.take(rb_len)
+    source = progs.DATA_BASE + 0x80_0000
+    setup.memory.write(source, padded.tobytes(), track=False)
+    setup.region(source, padded.nbytes, "weight stream")
+    first = min(4, chunks) * quarter
+    progs.load(p, rb, first, source, 64 * first, 1024, first // 16, dy=16, sx=1, sy=16)
+    if sb:
+        values = _scale_bias(rng, 32 * ow, case.get("scale"))
+        tail = np.zeros((4 * ow, 16), dtype=np.float32)
+        tail[:2 * ow] = values[:32 * ow].reshape(2 * ow, 16)
+        tail[2 * ow:] = values[32 * ow:].reshape(2 * ow, 16)
+        address = source + 0x40_0000
+        setup.memory.write(address, tail.tobytes(), track=False)
+        setup.region(address, tail.nbytes, "scale and bias")
+        progs.load(p, rb + ring_words, 4 * ow, address, tail.nbytes, tail.nbytes)
+
+    w_len = iw * ih * ow
+    w = space.take(w_len)
+    convs = case.get("convs", 1)
+    bounds = [ih * part // convs for part in range(convs + 1)]
+    loads = 0
+    for part in range(convs):
+        oy0, th = bounds[part], bounds[part + 1] - bounds[part]
+        slot = dict(inw=iw - 1, inh=ih - 1, ox0=0, oy0=oy0, otw=iw - 1, oth=th - 1, wfirst=(part * chunks) % 4)
+        p.op(isa.CONV, slot=slot, ra_base=ra, ra_len=ra_len, rb_base=rb, rb_len=rb_len,
+             w_base=w + oy0 * iw * ow, w_len=th * iw * ow, int8=int8, ksize=k, pad=pad, cinw=cw - 1,
+             coutw=ow - 1, sb=sb, relu=relu, wring=wring, wsync=1, note=f"CONV ring part {part}")
+        # ring load j brings chunk j + 4 of the stream, which restarts at every CONV
+        while loads + 4 < (part + 1) * chunks:
+            chunk = (loads + 4) % chunks
+            words = min(quarter, len(stream) - chunk * quarter)
+            _ring_load(setup, rb + (loads % 4) * quarter, words, source + 64 * quarter * chunk,
+                       f"DMA_LOAD ring {loads}")
+            loads += 1
     space.store(w, w_len, "output tile")
     p.fence(end=1)
     setup.place()

@@ -234,6 +234,7 @@ def _emit_sparse(machine, op):
         for i in range(count):
             x, y = tile.queue[i]
             row = _read_row(machine, op, depths, rows, i)
+            raw = None
             if row is None:
                 # the held record is all zero, and so is the probe depth
                 depth, record = 0, sparse.zero_record()
@@ -244,7 +245,7 @@ def _emit_sparse(machine, op):
             values = features(i)
             if values is None:
                 values = np.zeros((slices, 32), dtype=np.float16)
-            held.append(sparse.Probe(x, y, depth, record, values))
+            held.append(sparse.Probe(x, y, depth, record, values, raw))
         scheduler.sparse = sparse.SparseTile(machine.path, held, scheduler.statistics, job)
         scheduler.sparse_tiles.append(scheduler.sparse)
         first = count
@@ -273,6 +274,7 @@ def _emit_sparse(machine, op):
             _write(machine, op, job.rec_base + 64 * lines * index, gaussian.record_bytes(record, lines))
             _write(machine, op, job.pix_tab_base + 4 * tile.slot(probe.x, probe.y), index.to_bytes(4, "little"))
             scheduler.representatives.append((index, tile.index, probe.x, probe.y, record))
+            scheduler.sparse.indices.append(index)
         _end_tile(machine, op)
 
 

@@ -23,6 +23,10 @@ class Setup:
         self.meta = {}
         self.extra = {}
         self.ring = None
+        # Stall cycles no timing can avoid, as multiples of the read and write latency and the
+        # number of separate waits they come from.
+        self.stall_min = None
+        self.stall_exact = None
 
     def region(self, start, length, label):
         self.regions.append((start, start + length, label))
@@ -77,6 +81,9 @@ def fence_only(setup, case):
     setup.program.fence(end=1)
     setup.place(head=case.get("head", 0))
 
+    # A FENCE waiting for work in flight is not an issue stall.
+    setup.stall_exact = 0
+
 
 def dma_roundtrip(setup, case):
     p = setup.program
@@ -93,6 +100,7 @@ def dma_roundtrip(setup, case):
     store_length = 512 * 4 * (nz - 1) + 64 * 5 * (ny - 1) + nx
     store(p, 0x100, 60, dest, store_length, nx, ny, nz, dy=5, dz=4, sx=1, sy=3, sz=20, stream=2)
     setup.region(dest, store_length, "store block")
+    setup.stall_min = (1, 0, 1)
 
     # 1D odd length through the weight region
     single = DATA_BASE + 0x4_0007
@@ -132,6 +140,9 @@ def store_then_load(setup, case):
     setup.region(dest, length, "copy of buffer")
     p.fence(end=1)
     setup.place()
+
+    # Each operation reads what the one before it writes, so three waits follow one another.
+    setup.stall_min = (2, 1, 3)
 
 
 def illegal_opcode(setup, case):
@@ -1055,6 +1066,95 @@ def mx_stream(setup, case):
     setup.place()
 
 
+def mx_stream_ring(setup, case):
+    """3x3 FP16 convolution, 128 to 128 channels, over a 32x32 output tile, as
+    one CONV per band of four output rows that covers all four output-channel
+    groups. The weights stream through the weight ring with the load handshake,
+    so every band reloads them while it runs. The input rows of the next band go
+    to the other of two rings of eight rows."""
+    rng = setup.rng
+    p = setup.program
+    side, slices, band = 32, 4, 4
+    ring_rows = 8
+    row_words = side * slices
+    row_bytes = 64 * row_words
+    weight_words = 9 * slices * 32 * slices
+    wring = 8
+    quarter = (1 << (wring + 3)) // 4
+    chunks = weight_words // quarter
+    # The ring fills the weight region, so that the ring loads meet the weight reads and not the
+    # activation reads, which must come one a cycle.
+    weight_ring = 4096
+    rings = (0, ring_rows * row_words)
+    outputs = (2 * ring_rows * row_words, 2 * ring_rows * row_words + band * row_words)
+    assert outputs[1] + band * row_words <= weight_ring and weight_words % quarter == 0
+
+    source = INPUT_BASE
+    features = rng.normal(0, 1, (side, side, 32 * slices)).astype(np.float16)
+    setup.memory.write(source, features.tobytes(), track=False)
+    setup.region(source, features.nbytes, "input map")
+    weights = rng.normal(0, 1 / np.sqrt(9 * 32 * slices), 32 * weight_words).astype(np.float16)
+    # word ((t CW + s) 32 + c) OW + g of the resident layout, reordered to the ring's
+    # ((g K^2 + t) CW + s) 32 + c
+    stream = weights.reshape(9, slices, 32, slices, 32).transpose(3, 0, 1, 2, 4).copy()
+    setup.memory.write(WEIGHT_BASE, stream.tobytes(), track=False)
+    setup.region(WEIGHT_BASE, stream.nbytes, "weight stream")
+    out = OUTPUT_BASE
+    setup.region(out, side * row_bytes, "output map")
+
+    def weight_load(slot, chunk, wsync, stream=0):
+        rows = quarter // 16
+        dram = dma_slot(WEIGHT_BASE + 64 * quarter * chunk, 64 * quarter, 1023, rows - 1, 16)
+        p.op(isa.DMA_LOAD, slot=dram, w_base=weight_ring + slot * quarter, w_len=quarter, sx=1,
+             sy=16, stream=stream, wsync=wsync, note=f"weight chunk {chunk} to slot {slot}")
+
+    def load_band(number):
+        ring = rings[number % 2]
+        wanted = range(max(0, band * number - 1), min(side, band * number + band + 1))
+        runs = []
+        for y in wanted:
+            if runs and y % ring_rows != 0:
+                runs[-1].append(y)
+            else:
+                runs.append([y])
+        for run in runs:
+            load(p, ring + (run[0] % ring_rows) * row_words, len(run) * row_words,
+                 source + run[0] * row_bytes, len(run) * row_bytes, row_bytes, len(run),
+                 dy=row_words, sx=1, sy=row_words, stream=2 + number % 2)
+
+    def store_band(number):
+        buffer = outputs[number % 2]
+        store(p, buffer, band * row_words, out + band * number * row_bytes, band * row_bytes,
+              row_bytes, band, dy=row_words, sx=1, sy=row_words, stream=1)
+
+    # Ring load j brings chunk j + 4 of the segment into slot j mod 4, and the stream restarts
+    # at every band. A band's CONV waits for its first chunk only, and the loads of its other
+    # chunks follow it directly, as the decode rules ask.
+    bands = side // band
+    for slot in range(4):
+        weight_load(slot, slot, 0)
+    load_band(0)
+    loads = 0
+    for number in range(bands):
+        ring, buffer = rings[number % 2], outputs[number % 2]
+        slot = dict(inw=side - 1, inh=side - 1, ox0=0, oy0=band * number, otw=side - 1, oth=band - 1,
+                    wfirst=(number * chunks) % 4)
+        p.op(isa.CONV, slot=slot, ra_base=ring, ra_len=ring_rows * row_words, rb_base=weight_ring,
+             rb_len=4 * quarter, w_base=buffer, w_len=band * row_words, ksize=3, pad=1,
+             cinw=slices - 1, coutw=slices - 1, ring=4, wring=wring, wsync=1, note=f"CONV band {number}")
+        while loads + 4 < (number + 1) * chunks + (1 if number + 1 < bands else 0):
+            weight_load(loads % 4, (loads + 4) % chunks, 1)
+            loads += 1
+        if number > 0:
+            store_band(number - 1)
+        if number + 1 < bands:
+            load_band(number + 1)
+    store_band(bands - 1)
+    p.fence(end=1)
+    # about 300 entries with the parameter SETs of every load
+    setup.place(size=512)
+
+
 def record_stream(setup, case):
     """One tile of T = 32 on the Full path: 1,024 Gaussians in 16 EMITs from rows
     loaded beforehand, so the record writes set the pace."""
@@ -1110,6 +1210,7 @@ def record_stream(setup, case):
 
 
 DIRECTED["mx_stream"] = mx_stream
+DIRECTED["mx_stream_ring"] = mx_stream_ring
 DIRECTED["record_stream"] = record_stream
 
 

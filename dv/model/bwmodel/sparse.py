@@ -70,11 +70,12 @@ def feature_distance(pixel, probe):
 # TILE STATE
 
 class Probe:
-    def __init__(self, x, y, depth_bits, record, features):
+    def __init__(self, x, y, depth_bits, record, features, raw=None):
         self.x, self.y = x, y
         self.depth = bits_value(depth_bits)
         self.record = record
         self.features = features
+        self.raw = raw  # FP16 attribute patterns, None for a probe read outside the ranges
         self.position = [bits_value(b) for b in record["position"]]
         self.offset = ZERO
 
@@ -89,6 +90,7 @@ class SparseTile:
         self.job = job
         variance, mean_depth, deviation = (f32(v) for v in statistics[:3])
         self.variance = variance
+        self.mean_depth, self.deviation = mean_depth, deviation
         self.k_x = recip(mul(job.f32("BETA_X"), job.f32("BETA_X")))
         self.k_f = recip(mul(job.f32("BETA_F"), job.f32("BETA_F")))
         if level == 1:
@@ -101,6 +103,8 @@ class SparseTile:
         self.second = [[ZERO] * 6 for _ in range(count)]
         self.mixing = [[ZERO] * count for _ in range(count)]
         self.weight_sums = []  # float64 sum of r(i, p) per absorbed pixel
+        self.absorbed = []  # (x, y, features) in queue order
+        self.indices = []  # record index of each representative
 
     def weights(self, x, y, features):
         z = []
@@ -128,6 +132,7 @@ class SparseTile:
     def absorb(self, x, y, features, camera):
         """Returns the winning probe."""
         r, winner = self.weights(x, y, features)
+        self.absorbed.append((x, y, features))
         self.weight_sums.append(sum(float(v) for v in r))
         depth = mul(r[0], self.probes[0].depth)
         for p in range(1, len(r)):

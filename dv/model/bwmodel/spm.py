@@ -13,7 +13,7 @@ class Reader:
         self.base, self.length = declared if declared else (0, 0)
 
     def inside(self, word):
-        return self.base <= word < self.base + self.length
+        return (self.base <= word) & (word < self.base + self.length)
 
     def word(self, word):
         if not self.inside(word):

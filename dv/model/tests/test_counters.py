@@ -43,3 +43,22 @@ def test_tile_record_and_conversion_counts():
     assert full.counters["gaussians"] == full.counters["records"] == 16
     # a clean job retires every ring entry up to its END, SETs included
     assert full.counters["retired"] == setup.ring[3] == len(setup.program.words)
+
+
+def test_mac_array_cycles():
+    from bwmodel import mkcase
+
+    def counts(case):
+        setup, initial, machine, touched, checked = mkcase.run_case(dict(case, name="mx", seed=60))
+        assert machine.fault is None
+        return machine.counters["mx_active_dim8"], machine.counters["mx_active_dim32"]
+
+    # 64 pixels, 2 output words, 9 taps of 2 input words: passes of 18 groups of 128 cycles
+    assert counts(dict(program="mx_conv", ksize=3, pad=1, iw=8, ih=8, cw=2, ow=2)) == (16 * 18 * 128, 2 * 18 * 128)
+    # K = 2 deconvolution: 8 rows of two parity classes of 4 pixels, one tap each
+    assert counts(dict(program="mx_conv", ksize=2, deconv=1, iw=4, ih=4)) == (16 * 4 * 128, 16 * 128)
+    # three GEMMs of 37 rows, 2 output words and 2 groups
+    assert counts(dict(program="mx_gemm", m=37, kw=2, nw=2)) == (3 * 16 * 2 * 128, 3 * 2 * 2 * 128)
+    # the weight ring changes no array cycle
+    ring = dict(program="mx_conv", ksize=3, pad=1, iw=8, ih=8, cw=4, ow=4, wring=8)
+    assert counts(dict(ring, wsync=1)) == counts(ring) == (4 * 4 * 2 * 36 * 128, 4 * 36 * 128)

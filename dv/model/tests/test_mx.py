@@ -180,3 +180,128 @@ def test_reserved_fields_and_illegal_combinations():
     assert _decode_fault(isa.GEMM, slot=dict(attention, tail=32), mode=3, **gemm) == 0
     assert _decode_fault(isa.GEMM, slot=dict(attention, attn_rsvd=1), mode=3, **gemm) == 0
     assert _decode_fault(isa.GEMM, gemm_rsvd=1, **gemm) == 0
+
+
+# WEIGHT RING HANDSHAKE
+
+RING_CASE = dict(program="mx_conv", name="ring", seed=61, ksize=3, pad=1, iw=4, ih=4, cw=4, ow=4, sb=1,
+                 wring=8, wsync=1)
+
+
+def _ring_job(case=None, edit=None, errors=()):
+    from bwmodel import progs
+    from bwmodel.machine import Build
+    from bwmodel.units import new_machine
+
+    setup = progs.build(dict(RING_CASE, **(case or {})))
+    words, notes = setup.program.words, setup.program.notes
+    if edit:
+        edit(setup, words, notes)
+    setup.place()
+    setup.memory.errors.extend(errors)
+    machine = new_machine(setup.memory, setup.registers, Build())
+    machine.start()
+    at = notes[machine.fault_at] if machine.fault is not None else None
+    return machine.fault, at, setup
+
+
+def _change(words, notes, note, **fields):
+    from bwmodel import isa
+
+    index = notes.index(note)
+    table = {name: (lsb, width) for name, lsb, width in isa.COMMON + isa.CLASS_FIELDS[isa.get_bits(words[index], 0, 6)]}
+    for name, value in fields.items():
+        words[index] = isa.put_bits(words[index], *table[name], value)
+
+
+def _change_slot(words, notes, note, lsb, width, value):
+    from bwmodel import isa
+
+    high = notes.index(note) - 1  # the SET of the upper half, slot bit n at bit n
+    words[high] = isa.put_bits(words[high], lsb, width, value)
+
+
+def _drop(words, notes, note):
+    index = notes.index(note)
+    del words[index - 2:index + 1]
+    del notes[index - 2:index + 1]
+
+
+def test_weight_ring_stream_equals_resident_weights():
+    plain, _, read_plain = _run(dict(RING_CASE, wring=0, wsync=0))
+    for extra in (dict(), dict(convs=2), dict(convs=3, relu=1), dict(wring=7, cw=2)):
+        reference = read_plain if "cw" not in extra and "relu" not in extra else \
+            _run(dict(RING_CASE, wring=0, wsync=0, **{k: v for k, v in extra.items() if k in ("cw", "relu")}))[2]
+        machine, _, read = _run(dict(RING_CASE, **extra))
+        assert machine.fault is None, extra
+        assert read("output tile") == reference("output tile"), extra
+
+
+def test_weight_ring_decode_rules():
+    from bwmodel import isa
+
+    quarter = 512
+    fence = isa.encode(isa.FENCE)
+    cases = [
+        (None, None, None),
+        (None, lambda s, w, n: _change_slot(w, n, "CONV ring part 0", 120, 2, 1), "CONV ring part 0"),
+        (None, lambda s, w, n: _change(w, n, "CONV ring part 0", wring=3), "CONV ring part 0"),
+        (dict(wring=5), None, "CONV ring part 0"),
+        (None, lambda s, w, n: _change(w, n, "CONV ring part 0", pmask=4), "CONV ring part 0"),
+        (None, lambda s, w, n: _drop(w, n, "DMA_LOAD ring 0"), "DMA_LOAD ring 1"),
+        (None, lambda s, w, n: _drop(w, n, "DMA_LOAD ring 4"), "DMA_STORE"),
+        (None, lambda s, w, n: _change(w, n, "DMA_LOAD ring 0", w_base=_first_ring_load_base(s, n) + quarter),
+         "DMA_LOAD ring 0"),
+        (None, lambda s, w, n: _change(w, n, "DMA_LOAD ring 2", table=1), "DMA_LOAD ring 2"),
+        (None, lambda s, w, n: (w.insert(n.index("DMA_LOAD ring 1") + 1, fence),
+                                n.insert(n.index("DMA_LOAD ring 1") + 1, "FENCE")), "FENCE"),
+        (None, lambda s, w, n: _change(w, n, "DMA_STORE", wsync=1), "DMA_STORE"),
+        (dict(convs=2), lambda s, w, n: _change(w, n, "CONV ring part 1", rb_base=_second_conv_rb_base(s, n) + 1),
+         "CONV ring part 1"),
+        (dict(convs=2), lambda s, w, n: _change_slot(w, n, "CONV ring part 1", 120, 2, 0), "CONV ring part 1"),
+    ]
+    for case, edit, where in cases:
+        fault, at, setup = _ring_job(case, edit)
+        assert (fault, at) == ((None, None) if where is None else (0, where)), (where, fault, at)
+
+    # a ring load before any ring CONV
+    fault, at, setup = _ring_job(dict(wring=0, wsync=0), lambda s, w, n: _change(w, n, "DMA_LOAD", wsync=1))
+    assert (fault, at) == (0, "DMA_LOAD")
+
+
+def _first_ring_load_base(setup, notes):
+    from bwmodel import isa
+
+    return isa.get_bits(setup.program.words[notes.index("DMA_LOAD ring 0")], 68, 13)
+
+
+def _second_conv_rb_base(setup, notes):
+    from bwmodel import isa
+
+    return isa.get_bits(setup.program.words[notes.index("CONV ring part 1")], 42, 13)
+
+
+def test_weight_ring_faults_in_program_order():
+    from bwmodel import progs
+
+    chunk_bytes = 64 * 512
+    stream = progs.DATA_BASE + 0x80_0000
+    # ring load 2 brings chunk 6
+    decerr = [(stream + 6 * chunk_bytes, stream + 6 * chunk_bytes + 64, "R", "DECERR")]
+    fault, at, setup = _ring_job(errors=decerr)
+    assert (fault, at) == (3, "DMA_LOAD ring 2")
+
+    # the CONV writes one word past W: its range violation is older than the load's error
+    def short(setup, words, notes):
+        _change(words, notes, "CONV ring part 0", w_len=4 * 4 * 4 - 1)
+
+    fault, at, setup = _ring_job(edit=short, errors=decerr)
+    assert (fault, at) == (1, "CONV ring part 0")
+
+    # the same with ring load 1 illegal at decode instead
+    def short_and_illegal(setup, words, notes):
+        short(setup, words, notes)
+        _change(words, notes, "DMA_LOAD ring 1", table=1)
+
+    fault, at, setup = _ring_job(edit=short_and_illegal)
+    assert (fault, at) == (1, "CONV ring part 0")

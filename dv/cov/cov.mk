@@ -31,7 +31,8 @@ coverage-run-top: $(PY)
 	@echo "coverage: running $(COV_TOP_TESTS) with coverage, log in $(COV_BUILD)/log/top.log"
 	@status=""; for t in $(COV_TOP_TESTS); do \
 	  $(MAKE) --no-print-directory $$t TOP_ENGINE=vl TOP_BUILD=$(COV_BUILD)/top PY=$(PY) \
-	    'VL_FLAGS=$(COV_VL_FLAGS)' 'VL_RUN_FLAGS=$(call cov_run_flags,top)' >> $(COV_BUILD)/log/top.log 2>&1; \
+	    'VL_FLAGS=$(COV_VL_FLAGS)' 'VL_RUN_FLAGS=$(call cov_run_flags,top)' \
+	    TOP_COV_DIR=$(COV_BUILD)/dat/top >> $(COV_BUILD)/log/top.log 2>&1; \
 	  line=$$(grep -E "^$$t: [0-9]+ passed, [0-9]+ failed" $(COV_BUILD)/log/top.log | tail -1); \
 	  status="$$status$${status:+; }$${line:-$$t did not finish}"; \
 	done; echo "$$status" > $(COV_BUILD)/dat/top/status.txt

@@ -150,11 +150,13 @@ module bw_tb #(
   // The interrupt is a level from sticky status bits, so it can only fall after an APB write
   // (W1C of IRQ_STATUS or a cleared enable) or a reset.
   logic irq_last = 1'b0;
+  longint heartbeat = 0;  // cycles between progress lines, none when zero
   int apb_write_age = 100;
 
   always @(posedge clk) begin
     if (env != null) begin
       env.cycle++;
+      if (heartbeat > 0 && env.cycle % heartbeat == 0) $display("[%0d] still running", env.cycle);
       if (env.cycle > max_cycles && !env.finished) begin
         env.fail($sformatf("watchdog: run exceeded %0d cycles", max_cycles));
         env.finish_run();
@@ -229,6 +231,7 @@ module bw_tb #(
     if (!$value$plusargs("max_writes=%d", max_writes)) max_writes = 8;
     if (!$value$plusargs("interleave=%d", interleave)) interleave = 0;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 64'd20_000_000;
+    void'($value$plusargs("heartbeat=%d", heartbeat));
     if (rd_latency < 60 || rd_latency > 400 || wr_latency < 60 || wr_latency > 400)
       $display("note: memory latency %0d/%0d is outside 60 to 400", rd_latency, wr_latency);
     u_mem.m.configure(seed, rd_latency, wr_latency, stall_percent, max_reads, max_writes,

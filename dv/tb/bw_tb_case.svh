@@ -274,14 +274,60 @@ endtask
 
 // The beat counters must equal the beats seen on the ports. The busy counter is bounded by
 // the cycles from the START write to the interrupt, because neither edge is visible exactly.
-task check_port_counters(string what);
+task check_port_counters(string what, string dir = "");
   logic [31:0] data;
+  logic [31:0] busy;
   longint span = cycle - start_cycle;
   apb_expect(REG_PERF_RD_BEATS, mem.rd_beats - start_rd_beats, '1, {what, ": read beat counter"});
   apb_expect(REG_PERF_WR_BEATS, mem.wr_beats - start_wr_beats, '1, {what, ": write beat counter"});
-  apb_read(REG_PERF_BUSY, data);
-  check(longint'(data) <= span && span - longint'(data) <= 48,
-        $sformatf("%s: busy counter %0d for %0d cycles from START to the check", what, data, span));
+  apb_read(REG_PERF_BUSY, busy);
+  check(longint'(busy) <= span && span - longint'(busy) <= 48,
+        $sformatf("%s: busy counter %0d for %0d cycles from START to the check", what, busy, span));
+  apb_read(REG_PERF_MX_ACTIVE, data);
+  check(data <= busy, $sformatf("%s: MAC-active counter %0d above busy %0d", what, data, busy));
+  apb_read(REG_PERF_STALLS, data);
+  check(data <= busy, $sformatf("%s: stall counter %0d above busy %0d", what, data, busy));
+  if (dir != "") check_perf_file(what, dir);
+endtask
+
+// Counts that depend on the array size, and lower bounds of the stall counter set by waits
+// that no timing can avoid. A wait may end up to four cycles short of the memory latency,
+// because its first and last cycle are not seen on the ports.
+task check_perf_file(string what, string dir);
+  string lines[$];
+  bit found;
+  logic [31:0] addr;
+  logic [31:0] data;
+  string kind;
+  int first;
+  int second;
+  int third;
+  longint bound;
+  int dim = int'(build_value[15:8]);
+  read_lines({dir, "/expect_perf.txt"}, 0, lines, found);
+  foreach (lines[i]) begin
+    if ($sscanf(lines[i], "%h %s %d %d %d", addr, kind, first, second, third) < 3) begin
+      fail($sformatf("%s/expect_perf.txt: bad line '%s'", dir, strip(lines[i])));
+      continue;
+    end
+    if (kind == "dim") begin
+      if (first != dim) continue;
+      void'($sscanf(lines[i], "%h %s %d %h", addr, kind, first, third));
+      apb_expect(addr[11:0], third, '1, $sformatf("%s: counter %03h at MX_DIM %0d", what,
+                                                 addr[11:0], dim));
+    end else if (kind == "eq") begin
+      void'($sscanf(lines[i], "%h %s %h", addr, kind, third));
+      apb_expect(addr[11:0], third, '1, $sformatf("%s: counter %03h", what, addr[11:0]));
+    end else if (kind == "min") begin
+      bound = longint'(first) * mem.rd_latency + longint'(second) * mem.wr_latency - 4 * third;
+      apb_read(addr[11:0], data);
+      check(longint'(data) >= bound, $sformatf(
+            "%s: counter %03h is %0d, below the %0d cycles of %0d unavoidable waits",
+            what, addr[11:0], data, bound, third));
+    end else begin
+      fail($sformatf("%s/expect_perf.txt: unknown kind '%s'", dir, kind));
+    end
+  end
 endtask
 
 // Job registers the first case wrote go back to their reset values, so the next case starts
@@ -424,7 +470,7 @@ task run_one_case(bit scribble, string after_dir);
   end
   finish_job(case_dir);
   if (job_lost) return;
-  check_port_counters(case_dir);
+  check_port_counters(case_dir, case_dir);
   if (perf != "") print_counters();
   if (perf == "records") print_record_rate();
   compare_case(case_dir);
@@ -444,7 +490,7 @@ task run_one_case(bit scribble, string after_dir);
     start_case(0);
     finish_job({after_dir, " after the first job"});
     if (job_lost) return;
-    check_port_counters(after_dir);
+    check_port_counters(after_dir, after_dir);
     compare_case(after_dir);
   end
 endtask

@@ -13,6 +13,7 @@ run_timeout="${RUN_TIMEOUT:-3600}"
 job_timeout="${JOB_TIMEOUT:-5000000}"
 parallel="${JOBS:-$(nproc)}"
 known_file="${KNOWN:-dv/top/known_failures.txt}"
+cov_dir="${COV_DIR:-}"
 AFTER_CASE="${AFTER_CASE:-dma_roundtrip}"
 
 mkdir -p "$out_dir"
@@ -56,8 +57,13 @@ run_batch() {
   while [ -s "$pending" ]; do
     attempt=$((attempt + 1))
     log="${list%.list}_$attempt.log"
+    # Every simulator process writes its own coverage file, or the last one would overwrite the others.
+    cov_flag=""
+    if [ -n "$cov_dir" ]; then
+      cov_flag="+verilator+coverage+file+$(mktemp -p "$cov_dir" --suffix=.dat batch.XXXXXX)"
+    fi
     # shellcheck disable=SC2046,SC2086
-    timeout "$run_timeout" "$bin" $run_flags "+verilator+seed+$seed" +test=cases "+list=$pending" \
+    timeout "$run_timeout" "$bin" $run_flags $cov_flag "+verilator+seed+$seed" +test=cases "+list=$pending" \
       "+latency=$latency" "+seed=$seed" $(seed_flags "$seed") "+job_timeout=$job_timeout" \
       +max_cycles=4000000000 >"$log" 2>&1
     split_log "$log" "$pending"

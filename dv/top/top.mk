@@ -3,15 +3,16 @@ TOP_TB := dv/tb/bw_tb_if.sv dv/tb/bw_tb_pkg.sv dv/tb/bw_tb_axi_mem.sv dv/tb/bw_t
 TOP_SVA := $(wildcard dv/sva/*.sv)
 TOP_DEPS := $(TOP_TB) $(wildcard dv/tb/*.svh) $(TOP_SVA) rtl/bw_default.f rtl/bw_minimal.f \
   $(wildcard rtl/*/*.v rtl/*/*.f rtl/include/*.vh)
-# The top level is compiled without optimisation, because its generated C++ (about 150 MB at
-# the layout size) takes hours to optimise on two cores.
-TOP_VL := verilator $(VL_FLAGS) -j 2 -Wno-lint -Wno-style --timescale 1ns/1ps -Idv/tb --top-module bw_tb \
-  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+# Modules are not inlined, so that repeated instances such as the Gaussian pipelines and the
+# processing elements share one copy of their C++. Flattened, the top level gave about 150 MB of
+# C++ at the layout size, which did not compile in an hour on two cores.
+TOP_VL := verilator $(VL_FLAGS) -j 2 -fno-inline -Wno-lint -Wno-style --timescale 1ns/1ps -Idv/tb \
+  --top-module bw_tb -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 # The regression runs at the layout size, whose results must equal the full size's.
 TOP_SIZE := -GMX_DIM=8 -GGGU_PIPES=8
-# TOP_ENGINE=sim runs the regression in the team simulator, which compiles the top in seconds;
-# TOP_ENGINE=vl builds it with Verilator, which takes far longer but measures coverage.
+# TOP_ENGINE=sim runs the regression in the team simulator, which compiles the top in seconds.
+# TOP_ENGINE=vl builds it with Verilator for coverage, which took 13 minutes a build on two cores.
 TOP_ENGINE ?= sim
 TOP_DEFAULT := $(TOP_BUILD)/$(TOP_ENGINE)_default/bw_tb
 TOP_MINIMAL := $(TOP_BUILD)/$(TOP_ENGINE)_minimal/bw_tb
@@ -23,7 +24,8 @@ TOP_ERROR_CASES := illegal_conv illegal_gemm illegal_norm illegal_activation ill
   illegal_bilinear illegal_dma_load illegal_dma_store illegal_path_begin illegal_path_gather \
   illegal_path_decide illegal_path_emit gemm_range activation_range emit_range two_faults_one_op \
   faults_adjacent_ops faults_adjacent_range_first fetch_slverr_decoded fill_slverr fill_decerr \
-  minimal_rejects_sh3
+  minimal_rejects_sh3 two_faults_range_axi two_faults_one_store faults_store_then_load \
+  faults_adjacent_bilinear_first
 TOP_MODE_CASES := sh_near_zero sh_near_zero_camera sh_near_zero_d1 sh_near_zero_d2 sparse_l0 sparse_l1 \
   sparse_l1_border sparse_l0_t32 mx_deconv_k2 mx_deconv_k3 mx_deconv_k4 mx_deconv_int8 mx_weight_ring \
   mx_int8_gemm_layouts mx_scores_h1 mx_scores_h3 mx_scores_h8 mx_context_h3 mx_context_h8 mx_context_int8 \
@@ -122,15 +124,19 @@ test-top-reset: $(TOP_DEFAULT) cases
 	  +reset_at=gaussians +case=$(BUILD)/cases/$(TOP_RECORD_CASE); \
 	summary test-top-reset
 
-TOP_CASE_RUN = EXPLAIN="$(TOP_EXPLAIN)" RUN_FLAGS="$(VL_RUN_FLAGS)" KNOWN=$(TOP_KNOWN) \
-  dv/tb/run_cases.sh
+TOP_RUN_FLAGS ?=
+TOP_COV_DIR ?=
+TOP_CASE_RUN = EXPLAIN="$(TOP_EXPLAIN)" RUN_FLAGS="$(VL_RUN_FLAGS) $(TOP_RUN_FLAGS)" KNOWN=$(TOP_KNOWN) \
+  COV_DIR="$(TOP_COV_DIR)" dv/tb/run_cases.sh
 
 test-top-cases: $(TOP_DEFAULT) $(TOP_MINIMAL) cases
 	@$(TOP_CASE_RUN) test-top-cases $(TOP_DEFAULT) $(TOP_MINIMAL) $(BUILD)/cases \
 	  $(TOP_BUILD)/cases "$(TOP_SHORT_RUNS)" $(or $(TOP_CASES),$(TOP_SHORT_CASES))
 
 # Every case at three latencies and three backpressure patterns, outside CI. The grid check
-# fails when a value of a run-time parameter has no encoder case.
+# fails when a value of a run-time parameter has no encoder case. A progress line every million
+# cycles shows how far a run got when the wall-clock limit stops it.
+test-top-sweep: TOP_RUN_FLAGS += +heartbeat=1000000
 test-top-sweep: $(TOP_DEFAULT) $(TOP_MINIMAL) cases
 	@python3 dv/tb/grid_check.py dv/tests/cases
 	@JOB_TIMEOUT=100000000 RUN_TIMEOUT=86400 $(TOP_CASE_RUN) test-top-sweep $(TOP_DEFAULT) $(TOP_MINIMAL) $(BUILD)/cases \

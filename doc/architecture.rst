@@ -37,7 +37,7 @@ Block diagram
           |  |      |         ||||           +---------+
           v  v      v         vvvv              |   |
         +-------------------------------------------------+
-        |  bw_spm: 448 KB, 28 banks, 10 lanes, aging arbiters  |
+        |  bw_spm: 448 KB, 28 banks, 13 lanes, aging arbiters  |
         +-------------------------------------------------+
 
 Units
@@ -57,7 +57,7 @@ Units
      - the only AXI master: instruction fetch, DMA operations, tap-cache
        fills, record writes, hyperplane-table loads
    * - ``bw_spm``
-     - 28 banks of 512-bit words, a crossbar for 10 lanes and one aging
+     - 28 banks of 512-bit words, a crossbar for 13 lanes and one aging
        arbiter per bank
    * - ``bw_mx``
      - 32x32 output-stationary MAC array (CONV, GEMM)
@@ -157,8 +157,8 @@ Each lane is ``spm_req_valid``, ``spm_req_ready``, ``spm_req_write``,
 ``BW_SPM_RD_LAT`` cycles after the request is accepted and cannot be refused.
 A write with a partial strobe is a read-modify-write inside the bank. Lanes:
 0 ``bw_dma``, 1 and 2 ``bw_mx`` (activations, weights), 3 ``bw_vec``, 4 to 7
-``bw_smp``, 8 ``bw_tile``, 9
-``bw_ggu``. ``bw_spm`` takes the ten lanes as packed vectors.
+``bw_smp``, 8 ``bw_tile``, 9 to 12
+``bw_ggu``. ``bw_spm`` takes the thirteen lanes as packed vectors.
 
 DMA streams
 ~~~~~~~~~~~
@@ -218,7 +218,10 @@ Gaussian path
 with the fields ``BW_GITEM_*``). ``bw_ggu`` reads the raw attribute row from
 the scratchpad and returns results in item order (``gout_valid/ready``,
 ``gout_rec`` with the fields ``BW_GREC_*``, ``gout_pix``, ``gout_fault``
-for a degenerate quaternion). ``bw_tile`` forwards records to ``bw_wr``
+for a degenerate quaternion). Both streams of ``bw_ggu`` are two items wide,
+with lane 0 the older item: lane 1 is valid only with lane 0, and a lane is
+taken when its valid and ready are high and lane 0 is taken too. ``bw_tile``
+sends and takes one item a cycle, so the top level ties lane 1 off. ``bw_tile`` forwards records to ``bw_wr``
 (``wr_in_valid/ready``, ``wr_in_kind``, ``wr_in_rec``, ``wr_in_pix``,
 ``wr_in_aux`` of 32 bits). ``bw_wr`` answers each FLUSH with
 ``wr_flush_done`` and the OR of the write responses since the last flush

@@ -35,13 +35,13 @@ Basic operators
      - Latency (cycles)
    * - ``bw_fp32_add``
      - RNE(a + b)
-     - ``BW_FP32_ADD_LAT`` (2)
+     - ``BW_FP32_ADD_LAT`` (4)
    * - ``bw_fp32_mul``
      - RNE(a × b)
-     - ``BW_FP32_MUL_LAT`` (2)
+     - ``BW_FP32_MUL_LAT`` (3)
    * - ``bw_fp32_madd``
      - RNE(RNE(a × b) + c), two roundings
-     - ``BW_FP32_MADD_LAT`` (4)
+     - ``BW_FP32_MADD_LAT`` (7)
    * - ``bw_fp16_mac``
      - RNE\ :sub:`32`\ (a × b + c) with FP16 a and b and FP32 c
      - ``BW_FP16_MAC_LAT`` (3)
@@ -53,7 +53,7 @@ Basic operators
      - combinational
    * - ``bw_int32_to_fp32``
      - RNE of a signed 32-bit integer
-     - combinational
+     - ``BW_INT32_TO_FP32_LAT`` (2)
    * - ``bw_fp32_cmp``
      - ``lt``, ``eq`` and ``unord`` as IEEE quiet comparisons
      - combinational
@@ -545,8 +545,51 @@ same six-stage shape:
 #. the refinement multiply, with the additions folded into its adder tree;
 #. normalization, the subnormal shift and the rounding increment.
 
-The adder aligns and adds in its first stage and normalizes and rounds in its
-second. The multiplier forms the 48-bit product in its first stage and
-normalizes and rounds in its second. ``bw_fp16_mac`` forms the exact product
-in its first stage and feeds the two adder stages. Each operator alone meets
-the 2,604 ps clock in synthesis at the slow corner with the RVT cells.
+The reciprocal forms T × (2\ :sup:`32` + E) beside the square in its fourth
+stage and adds T × Q in its fifth, which is the same integer as the product
+with the summed factor. For every normalized m its refined value lies in
+[2\ :sup:`29`, 2\ :sup:`30`), so the last stage needs no leading-zero count.
+We checked this bound over all 2\ :sup:`23` values of m with the reference
+model.
+
+The basic operators are split as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Stages
+   * - ``bw_fp32_add``
+     - order by magnitude and exponent difference, alignment and add, leading
+       zeros and left shift, rounding
+   * - ``bw_fp32_mul``
+     - 24 by 24 product beside the leading zeros of both operands, shift by
+       those zeros (or straight to exponent 1 for a subnormal result), rounding
+   * - ``bw_fp32_madd``
+     - the multiplier followed by the adder
+   * - ``bw_fp16_mac``
+     - product of the normalized FP16 significands beside the exponent
+       difference to c, alignment and add, normalization or rounding
+   * - ``bw_int32_to_fp32``
+     - magnitude and leading zeros, shift and rounding
+
+``bw_fp16_mac`` keeps three stages, so the four interleaved sums of a MAC-array
+element still cover its loop. It uses two paths after the product. The far
+path aligns the smaller operand and adds, and loses at most one leading bit,
+so its last stage is a one-bit shift and the rounding. The near path takes
+effective subtractions whose exponents differ by at most one. It subtracts in
+both orders, because equal exponents do not tell which operand is larger, and
+its result is exact, so its last stage is a leading-zero count and a shift
+with no rounding. The near result is taken when the difference loses at least
+one leading bit, and the far result otherwise. A nonzero product lies in [2\ :sup:`-48`, 2\ :sup:`32`), so the
+operand with the larger exponent is always normal and no result of the two
+paths is subnormal. A zero product returns c, or a zero with the sign of the
+sum.
+
+Synthesized alone (``synth_run`` on ``common.f``, slow corner, RVT cells,
+2,604 ps), the worst register-to-register slack is +150 ps for
+``bw_fp16_mac``, +201 ps for ``bw_fp32_add``, +843 ps for ``bw_fp32_mul``,
++842 ps for ``bw_int32_to_fp32`` and -91 ps for ``bw_fp32_recip`` (the T × Q
+product and its add). The first stage of each operator starts at its ports
+there, so the 24 by 24 product is timed only inside the units. Inside the
+large units the same stages show less slack, see the implementation notes.

@@ -37,7 +37,7 @@ run that covers each case, or says plainly that none does yet.
      - high
      - Every per-pixel operation runs on batches of at most 64 pixels, and the
        tile scheduler keeps its state across a tile's batches.
-     - case ``t32_c256_d256`` in ``make test-top-sweep`` (written, not run in this release); ``make test-tile`` covers batches of T = 32 on the Full, L0 and L1 paths at 32 channels
+     - case ``t32_c256_d256`` in ``make test-top-sweep`` (written, not run in this release); ``make test-tile`` covers batches of T = 32 on the Full, L0 and L1 paths at 32 channels, an L0 tile of T = 32 at 64 channels and an L1 tile of T = 16 at 128 channels, whose batches the engine streams back to back
    * - 4
      - A camera 2.5 m from the origin and a surface 5 cm from it: unfused
        FP32 back-projection misses 2^-18 relative error on about 4% of points.
@@ -52,7 +52,7 @@ run that covers each case, or says plainly that none does yet.
      - R and the Wigner-D entries are held in fixed point (39, 38 and 37
        fraction bits after finding 19), FP16 products are exact and summed
        wide, and the sum is rounded once.
-     - this quaternion and coefficient set as a directed case in ``make test-ggu``; ``make accuracy`` runs the model on a directed set of near-zero outputs at degrees 1 to 3 (this quaternion with coefficients near 1.7, a 22.5-degree z-rotation with coefficients up to 2^8, rotations that map a band onto one coefficient, random rotations up to the FP16 maximum) and reports every record of the top-level cases; the same rows run on the hardware as the cases ``sh_near_zero*``
+     - this quaternion and coefficient set as a directed case in ``make test-ggu``; ``make accuracy`` runs the model on a directed set of near-zero outputs at degrees 1 to 3 (this quaternion with coefficients near 1.7, a 22.5-degree z-rotation with coefficients up to 2^8, rotations that map a band onto one coefficient, random rotations up to the FP16 maximum) and reports every record of the top-level cases, the representatives of L0 and L1 tiles included; the same rows run on the hardware as the cases ``sh_near_zero*``. The representatives miss 4 ulp (a known issue), because their SH mix the FP16-rounded probe SH
    * - 6
      - With 8-bit saturating ages, entries idle for 300 and 2,000 events tie,
        and the tie evicts an entry that is not the least recently used.
@@ -139,7 +139,7 @@ run that covers each case, or says plainly that none does yet.
      - high
      - Four attribute lanes, one per tile-region bank, with rows interleaved
        across them.
-     - not built; ``make perf-ggu`` measures 0.333 Gaussians per cycle at the unit's ports (a known issue)
+     - ``make perf-ggu`` (2.001 Gaussians per cycle at degree 3 at the unit's own ports, through its four lanes and a scratchpad model, no output backpressure)
    * - 18
      - About 285 wide products per degree-3 Gaussian on 16 multipliers give
        an interval of 18 cycles, and one pipeline was estimated above its
@@ -147,7 +147,7 @@ run that covers each case, or says plainly that none does yet.
      - medium
      - Each recurrence term once, position, Sigma and the sigmoid on one
        operator set, and a budget of 150,000 cells.
-     - ``make synth-ggu-pipe`` gives 403,982 cells and a 7.6 ns miss, so the budget is not met (a known issue)
+     - ``make synth-ggu-pipe`` gives 400,648 cells, so the budget is not met (a known issue), and meets the clock by the layout estimate with up to 330 ps left at ideal clocks; ``make perf-ggu`` for the interval of 16 cycles
    * - 19
      - A 22.5-degree z-rotation at band 3: errors carried from R and D2 give
        about 3.3 x 2^-f per D3 entry, so f = 34 reaches about 6 ulp for
@@ -163,4 +163,4 @@ run that covers each case, or says plainly that none does yet.
      - low
      - The hash of the next operation overlaps the current search, and the
        specification states the rate outside K <= (D/R)(V-1)/0.9.
-     - ``make perf-smp`` rows ``hashed`` (target point, 0.738 against 0.9, a known issue) and ``hashed_v2`` (0.503 against the stated 0.5)
+     - ``make perf-smp`` rows ``hashed`` (target point, 0.736 against 0.9, a known issue) and ``hashed_v2`` (0.503 against the stated 0.5)

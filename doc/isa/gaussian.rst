@@ -300,6 +300,85 @@ has the same latency. A two-wide dispatcher hands the pipelines new Gaussians
 round-robin, and a two-wide collector drains them in the same order, so
 results leave in input order. At degree 3 the unit sustains two Gaussians a
 cycle at its core when the input is fed two a cycle and the output never
-stalls. Behind its one scratchpad lane it takes one Gaussian every three
-cycles, because each raw row is two scratchpad reads and the next work item
-is accepted only after the second read.
+stalls. The unit reads raw rows on four scratchpad lanes, one per
+tile-region bank (lane k takes the words whose address ends in k), and takes
+two work items a cycle, so rows at consecutive addresses arrive at the same
+rate. A neighbour that sends or takes one item a cycle ties lane 1 of
+``gin`` or ``gout`` off.
+
+Pipeline schedule
+^^^^^^^^^^^^^^^^^
+
+A pipeline has eight stages of 16 cycles, and its stage registers move at the
+end of phase 15. A wide product takes two cycles, the partial products of
+operand pieces in the first and their sum in the second, and an IEEE rounding
+takes three (leading zeros, alignment, packing), so that a cycle holds at most
+one multiplier level of about 24 by 24 bits or one wide add. The table
+gives the phase in which each step issues and the phase in which its result
+is written. The phase is that of the stage the Gaussian is in.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Issue
+     - Written
+     - Step
+   * - 1
+     - 0
+     - 0
+     - ten products of quaternion significands (magnitude and sign), and the
+       exponential of the negated logit
+   * - 1
+     - 1
+     - 1
+     - squared norm n
+   * - 1
+     - 2
+     - 2 to 4
+     - N and s, and rnd32(n) for the degenerate test
+   * - 1
+     - 3
+     - 14
+     - reciprocal of N (step 2) and the Newton step (steps 3 and 4)
+   * - 1
+     - exponential and add latencies
+     - sum of the three latencies
+     - reciprocal of the sigmoid sum, written into stage 2 when it returns
+       after phase 14
+   * - 2
+     - k = 0 to 8
+     - k + 4
+     - form Q entry k on one shared adder, then B entry k, row major
+   * - 3
+     - k = 0 to 8
+     - k + 4
+     - R entry k, row major
+   * - 4
+     - k = 0 to 5
+     - k + 9
+     - Sigma entry k (00, 01, 02, 11, 12, 22)
+   * - 4
+     - 0 to 14
+     - issue + 7
+     - D^2, up to two entries a cycle
+   * - 5 and 6
+     - 7 to 15, then 0 to 5
+     - issue + 7
+     - D^3, up to four entries a cycle
+   * - 6 and 7
+     - 14 and 15, then 0 to 12
+     - issue + 6
+     - one row of D^1, D^2 or D^3 by the three colours, band 1 first and m
+       rising
+   * - 8
+     - 3
+     - 3
+     - rotated coefficients complete, record out at the end of the stage
+
+The recurrence and the SH rotation cannot finish inside their stage, because
+each needs 15 phases of issue and several cycles of latency. Band 3 therefore
+runs 7 phases behind the stage shift and the SH rotation 14. Each takes its
+operands in the one cycle between the last result of one Gaussian and the
+first result of the next. Which entry each D^l lane computes in each phase,
+with its products and constants, is a generated table.

@@ -4,8 +4,8 @@ Scratchpad
 The scratchpad holds 448 KB as 7,168 words of 64 bytes, addressed by a 13-bit
 word address. It is built from 28 banks of 256 words. Each bank is two
 256x256 single-port macros side by side, so a bank does one read or one write
-of a whole word per cycle. Ten lanes reach every bank through a full crossbar,
-and each bank has its own arbiter.
+of a whole word per cycle. Fifteen lanes reach every bank through a full
+crossbar, and each bank has its own arbiter.
 
 Map and banking
 ^^^^^^^^^^^^^^^
@@ -62,13 +62,17 @@ Lanes
    * - 2
      - ``bw_mx`` weights
    * - 3
-     - ``bw_vec``
+     - ``bw_vec`` reads of the first pixel of a beat
    * - 4 to 7
      - ``bw_smp``, one per feature bank group
    * - 8
      - ``bw_tile``
-   * - 9
-     - ``bw_ggu``
+   * - 9 to 12
+     - ``bw_ggu``, lane 9 + k reads only words whose address ends in k
+   * - 13
+     - ``bw_vec`` reads of the second pixel of a pair
+   * - 14
+     - ``bw_vec`` result writes
 
 A request is accepted in the cycle where ``req_valid`` and ``req_ready`` are
 both high. The requester must hold ``req_valid`` and every request field
@@ -105,15 +109,18 @@ lane, lowest first. Only the lanes that address the bank in a cycle take part,
 and a lane that is refused keeps its age.
 
 We state the bound for verification as follows. **A request is accepted no
-later than 19 cycles after the first cycle it is presented**, so ``req_valid``
-is never high with ``req_ready`` low for more than 19 consecutive cycles. When
-a request arrives, at most nine requests can be older (one per other lane),
-each of them holds the bank for at most two cycles, and the bank can be busy
-for one more cycle with a partial write accepted just before. The bound is
-reached when all ten lanes issue partial writes to one bank, and the unit test
-and the bound checker both measure it. With L lanes the bound is 1 + 2(L - 1)
-cycles, and a proof of the arbiter at four lanes and two banks shows that 7
-cycles holds in every reachable state and that 6 does not.
+later than 23 cycles after the first cycle it is presented**, so ``req_valid``
+is never high with ``req_ready`` low for more than 23 consecutive cycles. When
+a request arrives, at most eleven requests can be older, each of them holds
+the bank for at most two cycles, and the bank can be busy for one more cycle
+with a partial write accepted just before. Twelve lanes can meet on one bank:
+the eleven general lanes and the one Gaussian lane whose number matches the
+low two bits of the bank index. The Gaussian lanes only read, so they hold a
+bank for one cycle. The bound is reached by the Gaussian lane when the eleven
+general lanes issue partial writes to its bank, and the unit test and the bound
+checker both measure it. With L lanes that can meet on a bank the bound is
+1 + 2(L - 1) cycles, and a proof of the arbiter at four lanes and two banks
+shows that 7 cycles holds in every reachable state and that 6 does not.
 
 Reset
 ^^^^^

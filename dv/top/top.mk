@@ -50,7 +50,7 @@ TOP_EXPLAIN := env PYTHONPATH=dv/model $(abspath $(PY)) -m bwmodel.explain
 TOP_TESTS += test-top-regs test-top-jobs test-top-reset test-top-cases
 
 .PHONY: test-top-regs test-top-jobs test-top-reset test-top-cases test-top-sweep test-top-full
-.PHONY: perf-mx-top perf-smp-top perf-records-top
+.PHONY: perf-mx-top perf-mx-ring-top perf-smp-top perf-records-top
 
 ifeq ($(TOP_ENGINE),vl)
 $(TOP_DEFAULT): $(TOP_DEPS)
@@ -156,6 +156,10 @@ top_perf_run = $(TOP_PERF_BIN) $(VL_RUN_FLAGS) +verilator+seed+1 +test=case +see
 perf-mx-top: $(TOP_PERF_BIN) cases
 	@$(TOP_PERF) perf-mx-top $(TOP_BUILD)/perf/mx_200.log mx_active busy_cycles 0.90 \
 	  $(call top_perf_run,perf_mx,200,1)
+
+perf-mx-ring-top: $(TOP_PERF_BIN) cases
+	@$(TOP_PERF) perf-mx-ring-top $(TOP_BUILD)/perf/mx_ring_200.log mx_active busy_cycles 0.90 \
+	  $(call top_perf_run,perf_mx_ring,200,1)
 
 perf-smp-top: $(TOP_PERF_BIN) cases
 	@$(TOP_PERF) perf-smp-top $(TOP_BUILD)/perf/smp_200.log smp_slices busy_cycles 0.90 \

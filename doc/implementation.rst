@@ -64,12 +64,12 @@ constraints as ``make synth`` and at low effort:
      - Worst from an input (ps)
      - Estimate (ps)
    * - ``bw_cmd``
-     - 59,028
-     - 16,160
-     - 8,933
-     - +96
-     - +205
-     - +100
+     - 59,911
+     - 16,269
+     - 9,059
+     - +140
+     - +446
+     - +122
    * - ``bw_dma``
      - 152,123
      - 35,817

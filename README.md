@@ -22,7 +22,7 @@ a 256-bit AXI4 master and one interrupt.
         │          │          bw_dma ─────────┴──────────────┘
         │          │       (AXI4 master, 4 DMA streams)
         ▼          ▼             ▼
-      bw_spm: 448 KB scratchpad, 28 banks, 10 lanes, aging arbiters
+      bw_spm: 448 KB scratchpad, 28 banks, 15 lanes, aging arbiters
 ```
 
 ## Features
@@ -42,7 +42,8 @@ a 256-bit AXI4 master and one interrupt.
   head-of-line blocking across streams), read data accepted in any return
   order and interleaved by ID, tap-cache fills, record writes and
   hyperplane-table loads.
-- 448 KB scratchpad in 28 banks with ten lanes and one aging arbiter per bank.
+- 448 KB scratchpad in 28 banks with fifteen lanes and one aging arbiter per
+  bank.
 - 32x32 output-stationary MAC array, FP16 with FP32 accumulation and INT8
   with INT32 accumulation in every mode: implicit im2col for kernels 1x1 to
   7x7 at stride 1 or 2 with a weight-ring address rule, deconvolution at
@@ -94,11 +95,12 @@ a 256-bit AXI4 master and one interrupt.
 | `make test-top-sweep` | every top-level case at 60, 200 and 400 cycles of latency with three backpressure seeds (outside CI) |
 | `make accuracy` | position and SH errors of the model against float64 |
 | `make perf-mx`, `perf-smp`, `perf-ggu`, `perf-vec`, `perf-tile` | unit-level throughput measurements |
-| `make perf-mx-top`, `perf-smp-top`, `perf-records-top` | throughput through the top level, from the performance counters |
-| `make formal`, `make coverage` | proofs at small sizes, line and branch coverage (outside CI) |
+| `make perf-mx-top`, `perf-mx-ring-top`, `perf-smp-top`, `perf-records-top` | throughput through the top level, from the performance counters |
+| `make formal` | proofs at small sizes |
+| `make coverage` | line and branch coverage (outside CI) |
 
 CI runs `.ci/run`, which installs what is missing and calls `make lint`,
-`make test`, `make elab` and `make mutants-ci`. The commands that name the
+`make test`, `make elab`, `make formal` and `make mutants-ci`. The commands that name the
 team's simulator and synthesis tools are kept in `tools/` (see
 `tools/README.rst`).
 
@@ -120,21 +122,22 @@ measurements drive the unit alone, not the whole block.
 
 | Target | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
-| MAC array active fraction, 3x3 FP16 128 to 128, 32x32 outputs | at least 0.90 at 200 cycles of memory latency | 0.911 at full size, input rows and weights streamed into the scratchpad by DMA at 200 cycles of latency (CONV without the weight ring, weights loaded once) | `make perf-mx-top` |
-| Same layer at unit level | | 0.975 with the data resident in a scratchpad model (memory latency not part of the run) | `make perf-mx` |
-| Sampler slices per cycle, 128 hypotheses, 4 views, 128 channels | at least 0.9 | 0.960 (row sweep) and 0.953 (column sweep) at unit level with line fills at 200 cycles of latency; 0.738 with the depth cache on and hitting (K = 32, R = 8); 0.689 in sample mode | `make perf-smp` |
-| Same, through the top level | at least 0.9 | 0.325 at 200 cycles of latency | `make perf-smp-top` |
+| MAC array active fraction, 3x3 FP16 128 to 128, 32x32 outputs | at least 0.90 at 200 cycles of memory latency | 0.912 at full size, input rows and weights streamed into the scratchpad by DMA at 200 cycles of latency, weights of each output-channel group loaded once | `make perf-mx-top` |
+| Same layer, one CONV per four-row band over all output groups with the weights streaming through the weight ring | at least 0.90 | 0.885 | `make perf-mx-ring-top` |
+| Same layer at unit level | | 0.969 with the data resident in a scratchpad model (memory latency not part of the run) | `make perf-mx` |
+| Sampler slices per cycle, 128 hypotheses, 4 views, 128 channels | at least 0.9 | 0.959 (row sweep) and 0.953 (column sweep) at unit level with line fills at 200 cycles of latency; 0.736 with the depth cache on and hitting (K = 32, R = 8); 0.680 in sample mode | `make perf-smp` |
+| Same, through the top level | at least 0.9 | 0.325 at 200 cycles of latency, measured on the previous release and not re-run on this one | `make perf-smp-top` |
 | Sampler outside the hash condition (K = 32, V = 2, D = 128, R = 8) | the specification's 0.5 | 0.503 | `make perf-smp` |
-| Gaussians per cycle at SH degree 3, no output backpressure | at least 1.8 at the unit's ports | 2.000 with the core fed directly; 0.333 at the unit's ports | `make perf-ggu` |
-| Vector passes per cycle, 64 pixels: softmax with expectation at D = 128 and 256, LayerNorm at 256 channels | at least 0.8 | 0.151, 0.193 and 0.269 | `make perf-vec` |
-| EMIT cycles per pixel on L0 and L1 tiles | the rate of a Full tile (3.0) or better | 159.8 (L0) and 155.9 (L1) | `make perf-tile` |
-| Position error against float64 | within 2^-18 relative | 5.6e-8 largest over every record of the cases | `make accuracy` |
-| SH error against float64 | within 4 FP16 ulp | 0.50 ulp largest for coefficient magnitudes up to 2^8, over every record and the directed near-zero set | `make accuracy` |
+| Gaussians per cycle at SH degree 3, no output backpressure | at least 1.8 at the unit's ports | 2.001 at the unit's ports with a scratchpad model behind its four attribute lanes; 2.000 with the core fed directly | `make perf-ggu` |
+| Vector passes per cycle, 64 pixels: softmax with expectation at D = 128 and 256, LayerNorm at 256 channels | at least 0.8 | 0.720, 0.812 and 0.811 | `make perf-vec` |
+| EMIT cycles per pixel on L0 and L1 tiles | the rate of a Full tile (3.0) or better | 19.7 at 32 channels (L0 and L1, T = 16 and 32), 23.8 (L0, 64 channels), 35.8 (L1, 128 channels) | `make perf-tile` |
+| Position error against float64 | within 2^-18 relative | 5.6e-8 largest over 16,392 Gaussian conversions and 1.6e-6 over 797 L0 and L1 representatives, every record of the cases | `make accuracy` |
+| SH error against float64 | within 4 FP16 ulp | 0.50 ulp largest over the conversions for coefficient magnitudes up to 2^8 and over the directed near-zero set; 100.4 ulp on the representatives (88 of 21,288 outputs above 4 ulp) | `make accuracy` |
 | DMA read streaming | 32 B per cycle up to 400 cycles of latency | 1.00 beat per cycle from 60 to 400 cycles, in order, in random order and interleaved by ID; 0.847 at 400 cycles with every beat interleaved | `make test-dma` |
 | DMA loads on two streams | no head-of-line blocking | four 1 KB loads on one stream retire by cycle 705 (60 cycles of latency) and 1,126 (400) while a 64 KB load on another stream runs to 2,734 and 3,165 | `make test-dma` |
-| Record write rate against min(32, 4096 / (latency + 16)) B per cycle | reported against the bound | 15.8, 11.8 and 6.75 B per cycle at 60, 200 and 400 cycles (49, 62 and 69 percent of the bound) | `make perf-records-top` |
-| Scratchpad grant bound | stated bound | 19 cycles with ten lanes on one bank; proved at 4 lanes and 2 banks | `make test-spm`, `make formal-spm` |
-| RTL line and branch coverage | 90% | not measured on this release (see known issues) | `make coverage` |
+| Record write rate against min(32, 4096 / (latency + 16)) B per cycle | reported against the bound | 15.8, 11.8 and 6.75 B per cycle at 60, 200 and 400 cycles (49, 62 and 69 percent of the bound), measured on the previous release and not re-run on this one | `make perf-records-top` |
+| Scratchpad grant bound | stated bound | 23 cycles with fifteen lanes on one bank; proved at 4 lanes and 2 banks | `make test-spm`, `make formal-spm` |
+| RTL line and branch coverage | 90% | 74.1% of lines and 65.7% of branches, merged over the unit tests of cmd, common and dcache and `test-top-regs` only (a partial run, see known issues) | `make coverage-report` |
 
 The accuracy figures are taken on the reference model's records. The RTL
 writes the same bytes wherever its top-level case passes (`make
@@ -147,97 +150,104 @@ Each line is a feature not yet built, a missed target or a failing test,
 with its reason. Failing top-level cases stay in the suite and are listed in
 `dv/top/known_failures.txt`, where they are reported without failing the run.
 
-- One Gaussian pipeline is 403,982 cells against a budget of 150,000 and
-  misses 384 MHz by about 7.6 ns (`make synth-ggu-pipe`), because its stages
-  still hold whole wide products and sums in one cycle. The products are not
-  yet split into 24x24 steps over the 16 phases, the D3 recurrence terms are
-  not computed once and reused, its constants still come from a ROM into
-  general multipliers, and position and Sigma have operators of their own.
-- The Gaussian unit reads attributes on one scratchpad lane and its ports are
-  one Gaussian wide, so it passes 0.333 Gaussians per cycle at its ports
-  against 1.8 (`make perf-ggu`). The four attribute lanes are not built.
-- Full-size synthesis of the whole block (`make synth`) was not run. Per-unit
-  synthesis misses 384 MHz register to register in `bw_ggu_pipe` (7.6 ns),
-  `bw_tile` (3,331 ps in its copy of the extended position chain, about
-  1,850 ps on the lane command path), `bw_smp` (460 ps), `bw_vec` (412 ps),
-  `bw_mx` at `MX_DIM=8` (355 ps), `bw_dcache` (290 ps) and `bw_mx_pe`
-  (61 ps), and `bw_dma` by 6 ps on one input path (`make synth-<unit>`,
-  `doc/implementation.rst`). Most of the smp, dcache and mx paths lie inside
-  the shared FP32 add, multiply, multiply-add and FP16 multiply-add blocks.
-  Full-size `make synth-mx` did not finish.
-- `bw_vec` uses its own deeper-pipelined copies of the FP32 adder,
-  multiplier, exponential, reciprocal and root, compared bit for bit with
-  the shared blocks by `make test-vec`. The shared library has not been
-  retimed to them, so the other units keep the shorter pipelines.
-- `bw_vec` reaches 0.151 and 0.193 vector passes per cycle on softmax with
-  expectation and 0.269 on LayerNorm (`make perf-vec`) against 0.8. Its one
-  scratchpad lane caps these at 0.4 and 0.75, and the drains between the
-  dependent steps of a pixel group cost the rest. It is about 998,000 cells,
-  twice the unit it replaced, because every chain stage carries 1,024 bits.
-- An L0 or L1 EMIT takes about 160 cycles per absorbed pixel against 3.0 on
-  the Full path (`make perf-tile`), because the probe lanes take one pixel at
-  a time.
-- A CONV cannot stream its weights through the weight ring, because the
-  scoreboard holds a DMA load into a range that a CONV reads until the CONV
-  retires. `make perf-mx-top` therefore loads the weights of each
-  output-channel group once, and a 3x3 128 to 128 layer takes one CONV per
-  group.
-- A deconvolution runs one output row of one parity class at a time and uses
-  few rows of the array (there is no target for it). One-word GEMM passes
-  drain at about three cycles in four, because the drain's write queue is
-  shorter than its pipeline.
+- One Gaussian pipeline is 400,648 cells against a budget of 150,000
+  (`make synth-ggu-pipe`). Its wide products now take two cycles in pieces
+  of at most 22x15 bits and its roundings are split, but the D3 recurrence
+  terms are not computed once and reused, the recurrence constants are still
+  general products fed from the lane ROM, and position, Sigma and the
+  sigmoid keep operators of their own. Band 3 alone is about 140,000 cells
+  (`make synth-ggu-band3`). Folding the constants needs the specification to
+  move a truncation behind the constant, so the model changes with it.
+- Full-size synthesis of the whole block (`make synth`) was not run, and
+  full-size `make synth-mx` exited after about 9 minutes with no result.
+  Unit synthesis misses 384 MHz register to register in `bw_tile` (557 ps
+  inside the position chain's multiply-add, 399 ps and 278 ps on its own
+  BEGIN slot and probe-set paths), `bw_vec` (391 ps, in its own reciprocal
+  and exponential copies and in beat selection), `bw_mx` at `MX_DIM=8`
+  (335 ps, inside the shared FP32 multiply and FP16 multiply-add),
+  `bw_ggu_pipe` (330 ps, in the final adders of the split products),
+  `bw_smp` (307 ps), `bw_dcache` (251 ps) and the position chain alone
+  (`bw_ggu_backproj`, `bw_ggu_extrinsic`, 89 and 106 ps), see
+  `doc/implementation.rst`. The FP stages lose about 300 ps inside the large
+  units compared with the blocks synthesized alone.
+- The FP32 multiply-add takes seven stages (multiply 3, add 4) against the
+  four of the requirements, because a stage holds at most one 24x24 product
+  or one 32-bit add at 384 MHz. The FP16 multiply-add keeps three.
+- `bw_vec` keeps its own deeper copies of the FP32 exponential, reciprocal
+  and root (7, 8 and 7 stages against 6 in the shared library). Its adder
+  and multiplier are the shared blocks.
+- `bw_vec` reaches 0.720 vector passes per cycle on softmax with expectation
+  at D = 128 against 0.8 (`make perf-vec`), because the last groups' waits
+  are not hidden and softmax ends with a backlog on its one write lane. The
+  unit is 1.08 million cells (`make synth-vec`). `bw_vec.v` (874 lines) and
+  `bw_vec_seq.v` (659 lines) are over the 600-line guide for one file.
+- An L0 or L1 EMIT at 32 channels takes 19.7 cycles per absorbed pixel
+  against 3.0 on the Full path (`make perf-tile`). The frame is held at
+  17 cycles by the back-projection and the mixing products, and each batch
+  waits about 200 cycles for its last alias before its flush.
+- The SH of L0 and L1 representatives miss 4 FP16 ulp against float64, by
+  up to 100.4 ulp (`make accuracy`). The specification mixes the probe SH
+  after they are rounded to FP16, so a mix that cancels keeps the rounding
+  error of inputs near 1. The RTL and the model agree bit for bit.
+- The weight-ring program of the 3x3 128 to 128 layer reaches 0.885
+  against 0.90 (`make perf-mx-ring-top`), because of about 8,100 cycles of
+  initial chunk loads and 1,000 to 1,200 cycles per band in activation fill,
+  drain and late weights. `make perf-mx-top` keeps the program with each
+  group's weights loaded once.
+- One-word GEMM passes keep 0.759 of the array busy at `MX_DIM=8` (`make
+  perf-mx-gemm`), because a pass of one group waits for the previous pass's
+  drain to empty. A deconvolution runs one output row of one parity class at
+  a time and uses few rows of the array (there is no target for it).
+- `bw_tile` sends and takes one Gaussian a cycle, so lane 1 of the two-wide
+  `bw_ggu` ports is tied off at the top. The 1.8 target is met at the
+  unit's own ports.
 - The sampler misses 0.9 slices per cycle with the depth cache hitting
-  (0.738) and in sample mode (0.689) at unit level, because each hitting
+  (0.736) and in sample mode (0.680) at unit level, because each hitting
   batch waits for about 290 new lines from the fill stream and each sample
-  operation starts its fills only after the previous one drains. Through the
-  top level it reaches 0.325, with the AXI read channel 97 percent busy with
-  fills.
+  operation starts its fills only after the previous one drains.
 - Record writes reach 49, 62 and 69 percent of the write bound at 60, 200
-  and 400 cycles of latency (`make perf-records-top`). Write streaming at
-  400 cycles is about 0.32 beats per cycle with 8 writes outstanding.
+  and 400 cycles of latency (`make perf-records-top`, previous release).
+  Write streaming at 400 cycles is about 0.32 beats per cycle with 8 writes
+  outstanding.
 - Read streaming at a fixed 400 cycles with every beat interleaved among the
   bursts due is 0.847 beats per cycle (`make test-dma`, listed there as
   known), because 32 outstanding reads cannot cover the latency plus the
   spread.
-- Top-level case `big_map` is slow, not stuck: at the layout size it needs
-  7,758,541 cycles at 60 cycles of latency with every byte equal to the
-  model, past the 5,000,000-cycle budget of the short runs. It runs in `make
-  test-top-sweep` with a raised budget, but its runs at 200 and 400 cycles
-  were not completed.
-- `make test-top-sweep` was not run in full. `e2e_medium`, `t32_c256_d256`,
-  `grid_v3_c128_d128`, `grid_v4_c64_d64` and `grid_wide_d256` have not run
-  on the RTL.
-- The Verilator build of the top-level testbench (`TOP_ENGINE=vl`, about
-  157 MB of C++) has not finished compiling, so the top-level tests have no
-  coverage and the `bw_mx` checker `a_idle_quiet`, which fired once in a
-  Verilator run of `e2e_small`, was not re-run there. An abort fault that
-  let the MAC array's walks issue reads while idle was found and fixed in
-  `make test-mx`, and is the likely cause.
-- `make coverage` was not re-run after the changes to `bw_ggu`, `bw_mx`,
-  `bw_tile`, `bw_vec`, `bw_smp` and `bw_dma`, and coverage and formal are not
-  part of CI. `bw_vec` alone gave 99.5% of lines and 98.4% of branches in a
-  build by hand with the coverage flags.
-- Mutants M40 and M41 (`bw_vec`) and M32 (`bw_tile`) survive, and M04 and
-  M38 (`bw_tile`) were not run, so vec and tile are not in the CI mutant
-  list. M40 only zero-extends a reset value and M32 writes probe-table
-  entries past the probe count that are never read, but neither is proved
-  equivalent. The two waived rows (M17 and M20) were shown equivalent with
-  Yosys's `equiv_simple` by hand, not by a committed eqy run.
+- Top-level case `grid_v4_c64_d64` fails: tiles 13 and 20 are decided Full
+  where the model decides L1, and the probe depths of tile 20 change with
+  memory latency, so the written memory differs between runs. Case
+  `grid_v3_c128_d128` fails on the eight representatives of its last sparse
+  tile while every counter matches. Both were found on the previous
+  release's RTL and have not been re-run on this one.
+- `e2e_medium` and `t32_c256_d256` have not completed on the RTL, and
+  `big_map` is slow, not stuck (7,758,541 cycles at 60 cycles of latency,
+  past the budget of the short runs; its runs at 200 and 400 were not
+  completed). `make test-top-sweep` was not run in full.
+- The short top-level runs in CI exercise this release's RTL. The weight-ring
+  cases (`mx_wsync_*`) and the minimal-build grid cases `grid_minimal_t16`
+  and `grid_minimal_t32` are not yet in the short list; `mx_wsync_load_decerr`
+  fired the `bw_mx` checker `a_ring_release_once` on a working copy.
+- The Verilator build of the top-level testbench compiles (about 13 minutes
+  at the layout size), but `e2e_small` in it aborted with `free(): invalid
+  pointer` after 56 minutes, so top-level coverage comes from
+  `test-top-regs` only and the `bw_mx` checker `a_idle_quiet`, which fired
+  once in a Verilator run of `e2e_small` with an unrecorded seed, is not
+  shown to be gone. Coverage is therefore not part of CI.
+- The stall counter is checked only against lower bounds and an exact zero
+  on `fence_only`, because its count depends on timing.
+- Mutant M40 (`bw_vec`) survives. It is proved equivalent by
+  `dv/mutants/equiv.py`, but the two waivers the requirements allow are
+  taken by M20 and M32, so vec is not in the CI mutant list. Rows of code
+  rewritten in this release that left the table were not replaced by new
+  draws.
 - Above coefficient magnitudes of about 2^8 the SH bound of the
   specification grows as 0.5 + 0.0129 M ulp in band 3 (8.1 ulp measured at
   M near 57,000), so the 4-ulp target is not held there. The bound is taken
   against the view rotation as given in FP32, which is about 2^-24 from
   orthogonal.
-- The model does not count busy, MAC-active or stall cycles, so those
-  counters are checked at the top level only within a window (busy) or not
-  at all (MAC-active and stall).
 - `make pnr` has not been run on the block, and no gate-level simulation or
-  equivalence result exists yet. `bw_tile` laid out alone earlier showed
-  setup and hold violations on the reset paths.
+  equivalence result exists yet.
 - Proof depths: the command-processor proof reaches depth 8 (3 operations in
-  flight), the DMA proof about four delivered beats (not re-measured after
-  the read channel gained a register), the depth-cache lag-order proof 30
-  cycles, and the T = 8 tile-order proof needs over 20 minutes, so it runs
-  on its own target (`make formal-tile-t8`).
-- `bw_mx.v` (721 lines) and `bw_vec.v` (881 lines) are over the 600-line
-  guide for one file.
+  flight), the DMA proof about four delivered beats, the depth-cache
+  lag-order proof 30 cycles, and the T = 8 tile-order proof needs over
+  20 minutes, so it runs on its own target (`make formal-tile-t8`).

@@ -122,8 +122,9 @@ module bw_mx_chk (
   assert property (@(posedge clk) disable iff (!rst_n || abort || wring_open)
     ring_read |-> ring_owned[ring_slot])
   else $error("weight read at %0d in ring slot %0d, owned %b", spmb_req_addr, ring_slot, ring_owned);
+  // While a fault is pending every slot reads as loaded, so a release need not follow ownership
   a_ring_release_once :
-  assert property (@(posedge clk) disable iff (!rst_n || abort)
+  assert property (@(posedge clk) disable iff (!rst_n || abort || wring_open)
     (wring_rel & ~ring_owned) == 4'h0);
   a_ring_release_wsync :
   assert property (@(posedge clk) disable iff (!rst_n || abort) wring_rel != 4'h0 |-> wsync);

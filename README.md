@@ -223,10 +223,6 @@ with its reason. Failing top-level cases stay in the suite and are listed in
   `big_map` is slow, not stuck (7,758,541 cycles at 60 cycles of latency,
   past the budget of the short runs; its runs at 200 and 400 were not
   completed). `make test-top-sweep` was not run in full.
-- The short top-level runs in CI exercise this release's RTL. The weight-ring
-  cases (`mx_wsync_*`) and the minimal-build grid cases `grid_minimal_t16`
-  and `grid_minimal_t32` are not yet in the short list; `mx_wsync_load_decerr`
-  fired the `bw_mx` checker `a_ring_release_once` on a working copy.
 - The Verilator build of the top-level testbench compiles (about 13 minutes
   at the layout size), but `e2e_small` in it aborted with `free(): invalid
   pointer` after 56 minutes, so top-level coverage comes from

@@ -213,12 +213,12 @@ with its reason. Failing top-level cases stay in the suite and are listed in
   bursts due is 0.847 beats per cycle (`make test-dma`, listed there as
   known), because 32 outstanding reads cannot cover the latency plus the
   spread.
-- Top-level case `grid_v4_c64_d64` fails: tiles 13 and 20 are decided Full
-  where the model decides L1, and the probe depths of tile 20 change with
-  memory latency, so the written memory differs between runs. Case
-  `grid_v3_c128_d128` fails on the eight representatives of its last sparse
-  tile while every counter matches. Both were found on the previous
-  release's RTL and have not been re-run on this one.
+- Top-level cases `grid_v4_c64_d64` (tiles decided Full against the model's
+  L1, probe depths changing with memory latency) and `grid_v3_c128_d128`
+  (representatives of the last sparse tile) failed on the previous
+  release's RTL. On this release both pass at 60 cycles of latency, but
+  their runs at 200 and 400 cycles were not repeated, so the latency
+  dependence is not shown to be gone.
 - `e2e_medium` and `t32_c256_d256` have not completed on the RTL, and
   `big_map` is slow, not stuck (7,758,541 cycles at 60 cycles of latency,
   past the budget of the short runs; its runs at 200 and 400 were not

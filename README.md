@@ -241,6 +241,9 @@ with its reason. Failing top-level cases stay in the suite and are listed in
   M near 57,000), so the 4-ulp target is not held there. The bound is taken
   against the view rotation as given in FP32, which is about 2^-24 from
   orthogonal.
+- `.ci/run` took about 43 minutes on 8 cores before the proofs joined it
+  (about 2.5 minutes more), against an aim of half an hour. The top-level
+  cases and the mutant runs take most of it.
 - `make pnr` has not been run on the block, and no gate-level simulation or
   equivalence result exists yet.
 - Proof depths: the command-processor proof reaches depth 8 (3 operations in

@@ -216,9 +216,9 @@ with its reason. Failing top-level cases stay in the suite and are listed in
 - Top-level cases `grid_v4_c64_d64` (tiles decided Full against the model's
   L1, probe depths changing with memory latency) and `grid_v3_c128_d128`
   (representatives of the last sparse tile) failed on the previous
-  release's RTL. On this release both pass at 60 cycles of latency, but
-  their runs at 200 and 400 cycles were not repeated, so the latency
-  dependence is not shown to be gone.
+  release's RTL. On this release `grid_v4_c64_d64` passes at 60 and 400
+  cycles of latency and `grid_v3_c128_d128` at 60; its runs at 200 and 400
+  were not repeated.
 - `e2e_medium` and `t32_c256_d256` have not completed on the RTL, and
   `big_map` is slow, not stuck (7,758,541 cycles at 60 cycles of latency,
   past the budget of the short runs; its runs at 200 and 400 were not

@@ -112,88 +112,144 @@ module bw_fp32_exp (
     end
   end
 
-  // STAGE 4: TABLE PRODUCT AND SERIES
-  // Products are truncated by the algorithm.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire       [61:0] table_product = s3_coarse * {1'b1, 6'd0, s3_fine};
-  /* verilator lint_on UNUSEDSIGNAL */
-  // Products are truncated by the algorithm.
-  /* verilator lint_off UNUSEDSIGNAL */
+  // STAGE 4: TABLE PRODUCT AND ARGUMENT SQUARE
+  // The fine factor is 1 + fine * 2^-30, so its leading one is added as the shifted coarse
+  // value in the next stage and only fine enters the multiplier.
+  wire       [54:0] table_product = s3_coarse * s3_fine;
   wire       [39:0] arg_square = s3_arg * s3_arg;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire       [32:0] series = 33'h1_0000_0000 + {13'd0, s3_arg} + {26'd0, arg_square[39:33]};
 
   reg signed [ 8:0] s4_int;
-  reg        [31:0] s4_table;
-  reg        [32:0] s4_series;
+  reg        [54:0] s4_product;
+  reg        [30:0] s4_coarse;
+  reg        [19:0] s4_arg;
+  reg        [ 6:0] s4_square;
   reg               s4_one;
   reg        [ 1:0] s4_special;
 
   always @(posedge clk) begin
     if (en) begin
       s4_int <= s3_int;
-      s4_table <= table_product[61:30];
-      s4_series <= series;
+      s4_product <= table_product;
+      s4_coarse <= s3_coarse;
+      s4_arg <= s3_arg;
+      s4_square <= arg_square[39:33];
       s4_one <= s3_one;
       s4_special <= s3_special;
     end
   end
 
-  // STAGE 5: REFINEMENT
+  // STAGE 5: TABLE VALUE AND SERIES
   // Products are truncated by the algorithm.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire       [64:0] refined = s4_table * s4_series;
+  wire       [61:0] table_value = {1'b0, s4_coarse, 30'd0} + {7'd0, s4_product};
   /* verilator lint_on UNUSEDSIGNAL */
+  wire       [32:0] series = 33'h1_0000_0000 + {13'd0, s4_arg} + {26'd0, s4_square};
 
   reg signed [ 8:0] s5_int;
-  reg        [31:0] s5_value;
+  reg        [31:0] s5_table;
+  reg        [32:0] s5_series;
   reg               s5_one;
   reg        [ 1:0] s5_special;
 
   always @(posedge clk) begin
     if (en) begin
       s5_int <= s4_int;
-      s5_value <= refined[63:32];
+      s5_table <= table_value[61:30];
+      s5_series <= series;
       s5_one <= s4_one;
       s5_special <= s4_special;
     end
   end
 
-  // STAGE 6: ROUND
-  wire        [ 5:0] value_zeros;
-  wire        [31:0] norm_value = s5_value << value_zeros;
-  wire signed [11:0] norm_exp = 12'sd128 + {{3{s5_int[8]}}, s5_int} - $signed({6'd0, value_zeros});
-  wire        [31:0] rounded;
-  reg         [31:0] s6_y;
+  // STAGE 6: REFINEMENT PRODUCTS
+  wire       [48:0] low_product = s5_table * s5_series[16:0];
+  wire       [47:0] high_product = s5_table * s5_series[32:17];
+
+  reg signed [ 8:0] s6_int;
+  reg        [48:0] s6_low;
+  reg        [47:0] s6_high;
+  reg               s6_one;
+  reg        [ 1:0] s6_special;
+
+  always @(posedge clk) begin
+    if (en) begin
+      s6_int <= s5_int;
+      s6_low <= low_product;
+      s6_high <= high_product;
+      s6_one <= s5_one;
+      s6_special <= s5_special;
+    end
+  end
+
+  // STAGE 7: REFINEMENT SUM
+  // Products are truncated by the algorithm.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire       [64:0] refined = {16'd0, s6_low} + {s6_high, 17'd0};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg signed [ 8:0] s7_int;
+  reg        [31:0] s7_value;
+  reg               s7_one;
+  reg        [ 1:0] s7_special;
+
+  always @(posedge clk) begin
+    if (en) begin
+      s7_int <= s6_int;
+      s7_value <= refined[63:32];
+      s7_one <= s6_one;
+      s7_special <= s6_special;
+    end
+  end
+
+  // STAGE 8: NORMALIZE
+  wire [5:0] value_zeros;
 
   bw_lzc #(
       .W(32)
   ) u_value_lzc (
-      .in   (s5_value),
+      .in   (s7_value),
       .count(value_zeros)
   );
+
+  reg        [31:0] s8_value;
+  reg signed [11:0] s8_exp;
+  reg               s8_one;
+  reg        [ 1:0] s8_special;
+
+  always @(posedge clk) begin
+    if (en) begin
+      s8_value <= s7_value << value_zeros;
+      s8_exp <= 12'sd128 + {{3{s7_int[8]}}, s7_int} - $signed({6'd0, value_zeros});
+      s8_one <= s7_one;
+      s8_special <= s7_special;
+    end
+  end
+
+  // STAGE 9: ROUND
+  wire [31:0] rounded;
+  reg  [31:0] s9_y;
 
   bw_fp32_round #(
       .SW       (32),
       .SUBNORMAL(1)
   ) u_round (
       .sign       (1'b0),
-      .exponent   (norm_exp),
-      .significand(norm_value),
+      .exponent   (s8_exp),
+      .significand(s8_value),
       .sticky     (1'b0),
       .y          (rounded)
   );
 
   always @(posedge clk) begin
     if (en) begin
-      if (s5_special == SPECIAL_NAN) s6_y <= BW_FP32_QNAN;
-      else if (s5_special == SPECIAL_INF) s6_y <= 32'h7F80_0000;
-      else if (s5_special == SPECIAL_ZERO) s6_y <= 32'd0;
-      else if (s5_one) s6_y <= ONE;
-      else s6_y <= rounded;
+      if (s8_special == SPECIAL_NAN) s9_y <= BW_FP32_QNAN;
+      else if (s8_special == SPECIAL_INF) s9_y <= 32'h7F80_0000;
+      else if (s8_special == SPECIAL_ZERO) s9_y <= 32'd0;
+      else if (s8_one) s9_y <= ONE;
+      else s9_y <= rounded;
     end
   end
 
-  assign y = s6_y;
+  assign y = s9_y;
 
 endmodule

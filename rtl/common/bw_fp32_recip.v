@@ -37,6 +37,7 @@ module bw_fp32_recip (
   ) - 10'sd127) - $signed(
       {5'd0, lead_zeros}
   );
+  wire signed [24:0] negated = 25'sd0 - $signed({1'b0, mantissa});
   wire [15:0] seed;
   reg [1:0] special;
 
@@ -59,7 +60,7 @@ module bw_fp32_recip (
     else special = SPECIAL_NONE;
   end
 
-  reg        [23:0] s1_mantissa;
+  reg signed [24:0] s1_negated;
   reg        [15:0] s1_seed;
   reg signed [ 9:0] s1_exp;
   reg               s1_sign;
@@ -67,7 +68,7 @@ module bw_fp32_recip (
 
   always @(posedge clk) begin
     if (en) begin
-      s1_mantissa <= mantissa;
+      s1_negated <= negated;
       s1_seed <= seed;
       s1_exp <= exponent;
       s1_sign <= a[31];
@@ -75,16 +76,23 @@ module bw_fp32_recip (
     end
   end
 
-  // STAGE 2: FIRST PRODUCT
-  reg        [39:0] s2_product;
-  reg        [15:0] s2_seed;
-  reg signed [ 9:0] s2_exp;
-  reg               s2_sign;
-  reg        [ 1:0] s2_special;
+  // STAGE 2: ERROR TERM
+  // The error 2^39 - m * seed is kept only in bits 32 to 7, which the constant does not
+  // reach, so the stage forms -m * seed from the negated significand and needs no subtractor.
+  // The algorithm keeps only the reduced error bits.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [41:0] error = s1_negated * $signed({1'b0, s1_seed});
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg signed  [25:0] s2_error;
+  reg         [15:0] s2_seed;
+  reg signed  [ 9:0] s2_exp;
+  reg                s2_sign;
+  reg         [ 1:0] s2_special;
 
   always @(posedge clk) begin
     if (en) begin
-      s2_product <= s1_mantissa * s1_seed;
+      s2_error <= error[32:7];
       s2_seed <= s1_seed;
       s2_exp <= s1_exp;
       s2_sign <= s1_sign;
@@ -92,56 +100,48 @@ module bw_fp32_recip (
     end
   end
 
-  // STAGE 3: ERROR TERM
-  // The algorithm keeps only the reduced error bits.
+  // STAGE 3: SQUARE AND SEED PRODUCT
+  wire signed [17:0] error_top = s2_error[25:8];
+  // Only the scaled square is kept.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [40:0] error = $signed({1'b0, 40'h80_0000_0000}) - $signed({1'b0, s2_product});
+  wire        [35:0] error_square = error_top * error_top;
   /* verilator lint_on UNUSEDSIGNAL */
-  // The algorithm keeps only the reduced error bits.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [33:0] error_reduced = error[40:7];
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [42:0] seed_error = $signed({1'b0, s2_seed}) * s2_error;
 
-  reg signed  [25:0] s3_error;
+  reg signed  [42:0] s3_seed_error;
+  reg         [15:0] s3_square;
   reg         [15:0] s3_seed;
-  reg signed  [ 9:0] s3_exp;
+  reg signed  [11:0] s3_exp;
   reg                s3_sign;
   reg         [ 1:0] s3_special;
 
   always @(posedge clk) begin
     if (en) begin
-      s3_error <= error_reduced[25:0];
+      s3_seed_error <= seed_error;
+      s3_square <= error_square[31:16];
       s3_seed <= s2_seed;
-      s3_exp <= s2_exp;
+      s3_exp <= 12'sd126 - {{2{s2_exp[9]}}, s2_exp};
       s3_sign <= s2_sign;
       s3_special <= s2_special;
     end
   end
 
-  // STAGE 4: SQUARE AND FIRST-ORDER TERM
-  // The refinement seed * (2^32 + e + e^2) is split as seed * (2^32 + e) here
-  // and seed * e^2 in the next stage. The integer is the same.
-  wire signed [17:0] error_top = s3_error[25:8];
-  // Only the scaled square is kept.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire        [35:0] error_square = error_top * error_top;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [42:0] seed_error = $signed({1'b0, s3_seed}) * s3_error;
-  wire        [49:0] first_order = {2'd0, s3_seed, 32'd0} + {{7{seed_error[42]}}, seed_error};
+  // STAGE 4: FIRST-ORDER SUM AND SECOND-ORDER PRODUCT
+  // The refinement seed * (2^32 + e + e^2) is summed as seed * (2^32 + e) plus seed * e^2.
+  wire       [49:0] first_order = {2'd0, s3_seed, 32'd0} + {{7{s3_seed_error[42]}}, s3_seed_error};
+  wire       [31:0] second_order = s3_seed * s3_square;
 
-  reg         [49:0] s4_first;
-  reg         [15:0] s4_square;
-  reg         [15:0] s4_seed;
-  reg signed  [11:0] s4_exp;
-  reg                s4_sign;
-  reg         [ 1:0] s4_special;
+  reg        [49:0] s4_first;
+  reg        [31:0] s4_second;
+  reg signed [11:0] s4_exp;
+  reg               s4_sign;
+  reg        [ 1:0] s4_special;
 
   always @(posedge clk) begin
     if (en) begin
       s4_first <= first_order;
-      s4_square <= error_square[31:16];
-      s4_seed <= s3_seed;
-      s4_exp <= 12'sd126 - {{2{s3_exp[9]}}, s3_exp};
+      s4_second <= second_order;
+      s4_exp <= s3_exp;
       s4_sign <= s3_sign;
       s4_special <= s3_special;
     end
@@ -150,7 +150,7 @@ module bw_fp32_recip (
   // STAGE 5: REFINEMENT
   // Products are truncated by the algorithm.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire       [49:0] refined = s4_first + s4_seed * s4_square;
+  wire       [49:0] refined = s4_first + {18'd0, s4_second};
   /* verilator lint_on UNUSEDSIGNAL */
 
   reg        [29:0] s5_value;

@@ -43,6 +43,7 @@ module bw_fp32_rsqrt (
   wire signed [9:0] even_exp = exponent - $signed({9'd0, odd});
   /* verilator lint_on UNUSEDSIGNAL */
   wire [24:0] operand = odd ? {mantissa, 1'b0} : {1'b0, mantissa};
+  wire signed [25:0] negated = 26'sd0 - $signed({1'b0, operand});
   wire [15:0] seed;
   wire [31:0] seed_square;
   reg [1:0] special;
@@ -68,7 +69,7 @@ module bw_fp32_rsqrt (
     else special = SPECIAL_NONE;
   end
 
-  reg        [24:0] s1_operand;
+  reg signed [25:0] s1_negated;
   reg        [15:0] s1_seed;
   reg        [31:0] s1_square;
   reg signed [ 8:0] s1_half_exp;
@@ -77,7 +78,7 @@ module bw_fp32_rsqrt (
 
   always @(posedge clk) begin
     if (en) begin
-      s1_operand <= operand;
+      s1_negated <= negated;
       s1_seed <= seed;
       s1_square <= seed_square;
       s1_half_exp <= even_exp[9:1];
@@ -86,16 +87,23 @@ module bw_fp32_rsqrt (
     end
   end
 
-  // STAGE 2: FIRST PRODUCT
-  reg        [56:0] s2_product;
-  reg        [15:0] s2_seed;
-  reg signed [ 8:0] s2_half_exp;
-  reg               s2_sign;
-  reg        [ 1:0] s2_special;
+  // STAGE 2: PARTIAL PRODUCTS
+  // The error 2^55 - x * seed^2 is kept only in bits 49 to 23, which the constant does not
+  // reach, so the stages form -x * seed^2 from the negated operand, in two halves of the square.
+  wire signed [42:0] low_product = s1_negated * $signed({1'b0, s1_square[15:0]});
+  wire signed [42:0] high_product = s1_negated * $signed({1'b0, s1_square[31:16]});
+
+  reg signed  [42:0] s2_low;
+  reg signed  [33:0] s2_high;
+  reg         [15:0] s2_seed;
+  reg signed  [ 8:0] s2_half_exp;
+  reg                s2_sign;
+  reg         [ 1:0] s2_special;
 
   always @(posedge clk) begin
     if (en) begin
-      s2_product <= s1_operand * s1_square;
+      s2_low <= low_product;
+      s2_high <= high_product[33:0];
       s2_seed <= s1_seed;
       s2_half_exp <= s1_half_exp;
       s2_sign <= s1_sign;
@@ -106,22 +114,18 @@ module bw_fp32_rsqrt (
   // STAGE 3: ERROR TERM
   // The algorithm keeps only the reduced error bits.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [57:0] error = $signed({2'b0, 56'h80_0000_0000_0000}) - $signed({1'b0, s2_product});
-  /* verilator lint_on UNUSEDSIGNAL */
-  // The algorithm keeps only the reduced error bits.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [34:0] error_reduced = error[57:23];
+  wire       [49:0] error = {{7{s2_low[42]}}, s2_low} + {s2_high, 16'd0};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  reg signed  [26:0] s3_error;
-  reg         [15:0] s3_seed;
-  reg signed  [ 8:0] s3_half_exp;
-  reg                s3_sign;
-  reg         [ 1:0] s3_special;
+  reg signed [26:0] s3_error;
+  reg        [15:0] s3_seed;
+  reg signed [ 8:0] s3_half_exp;
+  reg               s3_sign;
+  reg        [ 1:0] s3_special;
 
   always @(posedge clk) begin
     if (en) begin
-      s3_error <= error_reduced[26:0];
+      s3_error <= error[49:23];
       s3_seed <= s2_seed;
       s3_half_exp <= s2_half_exp;
       s3_sign <= s2_sign;
@@ -154,66 +158,96 @@ module bw_fp32_rsqrt (
     end
   end
 
-  // STAGE 5: REFINEMENT
+  // STAGE 5: CORRECTION FACTOR
   wire [36:0] factor = 37'h8_0000_0000 + {{8{s4_error[26]}}, s4_error, 2'b00} + {18'd0, s4_square, 1'b0}
                        + {19'd0, s4_square};
-  // Products are truncated by the algorithm.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [52:0] refined = s4_seed * factor;
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  reg [31:0] s5_value;
+  reg [36:0] s5_factor;
+  reg [15:0] s5_seed;
   reg signed [8:0] s5_half_exp;
   reg s5_sign;
   reg [1:0] s5_special;
 
   always @(posedge clk) begin
     if (en) begin
-      s5_value <= refined[52:21];
+      s5_factor <= factor;
+      s5_seed <= s4_seed;
       s5_half_exp <= s4_half_exp;
       s5_sign <= s4_sign;
       s5_special <= s4_special;
     end
   end
 
-  // STAGE 6: ROUND
+  // STAGE 6: REFINEMENT
+  // Products are truncated by the algorithm.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [52:0] refined = s5_seed * s5_factor;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg [31:0] s6_value;
+  reg signed [8:0] s6_half_exp;
+  reg s6_sign;
+  reg [1:0] s6_special;
+
+  always @(posedge clk) begin
+    if (en) begin
+      s6_value <= refined[52:21];
+      s6_half_exp <= s5_half_exp;
+      s6_sign <= s5_sign;
+      s6_special <= s5_special;
+    end
+  end
+
+  // STAGE 7: NORMALIZE
   wire [5:0] value_zeros;
-  wire [31:0] norm_value = s5_value << value_zeros;
-  wire signed [11:0] norm_exp = 12'sd128 - {{3{s5_half_exp[8]}}, s5_half_exp} - $signed(
-      {6'd0, value_zeros}
-  );
-  wire [31:0] rounded;
-  reg [31:0] s6_y;
 
   bw_lzc #(
       .W(32)
   ) u_value_lzc (
-      .in   (s5_value),
+      .in   (s6_value),
       .count(value_zeros)
   );
+
+  reg        [31:0] s7_value;
+  reg signed [11:0] s7_exp;
+  reg               s7_sign;
+  reg        [ 1:0] s7_special;
+
+  always @(posedge clk) begin
+    if (en) begin
+      s7_value <= s6_value << value_zeros;
+      s7_exp <= 12'sd128 - {{3{s6_half_exp[8]}}, s6_half_exp} - $signed({6'd0, value_zeros});
+      s7_sign <= s6_sign;
+      s7_special <= s6_special;
+    end
+  end
+
+  // STAGE 8: ROUND
+  wire [31:0] rounded;
+  reg  [31:0] s8_y;
 
   bw_fp32_round #(
       .SW       (32),
       .SUBNORMAL(0)
   ) u_round (
       .sign       (1'b0),
-      .exponent   (norm_exp),
-      .significand(norm_value),
+      .exponent   (s7_exp),
+      .significand(s7_value),
       .sticky     (1'b0),
       .y          (rounded)
   );
 
   always @(posedge clk) begin
     if (en) begin
-      case (s5_special)
-        SPECIAL_NAN: s6_y <= BW_FP32_QNAN;
-        SPECIAL_INF: s6_y <= {s5_sign, 8'hFF, 23'd0};
-        SPECIAL_ZERO: s6_y <= 32'd0;
-        default: s6_y <= rounded;
+      case (s7_special)
+        SPECIAL_NAN: s8_y <= BW_FP32_QNAN;
+        SPECIAL_INF: s8_y <= {s7_sign, 8'hFF, 23'd0};
+        SPECIAL_ZERO: s8_y <= 32'd0;
+        default: s8_y <= rounded;
       endcase
     end
   end
 
-  assign y = s6_y;
+  assign y = s8_y;
 
 endmodule

@@ -266,6 +266,15 @@ the order they entered it. At the end of the chain a beat is written, added
 into an accumulator, or kept as a scalar of its pixel. A completed sum goes
 through a pipelined five-level tree in the order of the reduction above.
 
+A beat that uses no stage and adds into no accumulator (ReLU, the parameter
+loads, and the per-pixel results of the sums, maxima and the depth
+expectation) leaves by a short path one cycle after it enters, beside the
+chain. No operation has result beats on both paths, so results keep their
+order. The sigmoid's negation is applied at the first adder, which adds -0
+to the operand when the step has no first add, so the exponential reads the
+adder alone. Adding -0 returns every value unchanged, and the exponential
+gives the same result for +0 and -0.
+
 Softmax and the depth expectation work on pixel pairs. A beat carries word
 ``s`` of pixel ``2i`` in lanes 0 to 15 and word ``s`` of pixel ``2i + 1`` in
 lanes 16 to 31, and the tree stops one level early, so each pixel keeps its
@@ -314,7 +323,9 @@ been accepted. The two words of a pair are ``CW + 1`` words apart, so at
 ``CW + 1`` of 8 or 16 they fall in different feature banks. Results wait in
 a queue of 64 entries of one or two words, and commits in a queue of 32
 entries of one or two commits. A beat that writes or commits issues only
-when its entry is reserved, so neither queue refuses a push.
+when its entry is reserved, so neither queue refuses a push. A per-pixel
+result beat waits for room in the result queue even when it does not
+complete a word.
 
 We count throughput in 32-lane vector passes over 64 pixels, from the
 retirement of the previous operation. ``make perf-vec`` measures it on the
@@ -329,24 +340,26 @@ unit's own ports with a scratchpad model that never stalls:
      - Vectors per cycle
    * - softmax and expectation, ``D`` = 128
      - 1,024
-     - 1,423
-     - 0.720
+     - 1,413
+     - 0.725
    * - softmax and expectation, ``D`` = 256
      - 2,048
-     - 2,523
-     - 0.812
+     - 2,499
+     - 0.820
    * - LayerNorm, 256 channels
      - 1,536
-     - 1,893
-     - 0.811
+     - 1,900
+     - 0.808
 
 The target is 0.8 for each, and softmax with expectation at ``D`` = 128
-misses it. What remains is latency that no other group can fill. A wait for
-a sum takes about 75 cycles (read, chain, accumulator and tree) and a wait
-for a scalar step about 45, and the last groups of an operation wait with
-nothing younger behind them, three times per group in softmax. At ``D`` =
-128 a group's steps are short against these waits. The output step of
-softmax also writes two words a beat on one write lane, so softmax ends with
-a backlog of writes.
+misses it. At ``D`` = 128 the 64 pixels make eight groups, one per context,
+so no younger group is left to fill the waits of the last ones. A wait for a
+sum takes about 78 cycles (read, chain, accumulator and tree) and a wait for
+a scalar step about 45. Softmax needs 800 beats and 512 result words, and its
+output step writes two words a beat on the one write lane. The first output
+step can start only after about 330 cycles of one group's dependent steps,
+so the write lane finishes well after the last read, and softmax alone takes
+about 1,030 cycles. The expectation cannot start before softmax retires,
+because it reads the probabilities softmax writes.
 
 Results do not depend on the timing.

@@ -8,7 +8,7 @@ module bw_vec_chk #(
     input logic             rst_n,
     input logic             abort,
     input logic             idle,
-    input logic [      2:0] spm_req_valid,  // {write lane, read lane b, read lane a}
+    input logic [      2:0] spm_req_valid,   // {write lane, read lane b, read lane a}
     input logic [      2:0] spm_req_ready,
     input logic [      2:0] spm_req_write,
     input logic [     38:0] spm_req_addr,
@@ -23,7 +23,8 @@ module bw_vec_chk #(
     input logic [WQ_CW-1:0] wq_count,
     input logic             cq_push,
     input logic [CQ_CW-1:0] cq_count,
-    input logic             acc_read_clash
+    input logic             acc_read_clash,
+    input logic             result_clash
 );
 
   // LANE HANDSHAKES
@@ -86,6 +87,11 @@ module bw_vec_chk #(
   a_acc_one_read :
   assert property (@(posedge clk) disable iff (!rst_n) !acc_read_clash);
 
+  // SHORT PATH
+  // A short beat and a chain result that is not a sum never leave in the same cycle.
+  a_short_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) !result_clash);
+
   // IDLE
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) idle |-> !(|spm_req_valid) && !commit_valid);
@@ -117,5 +123,6 @@ bind bw_vec bw_vec_chk #(
     .wq_count(wq_count),
     .cq_push(u_out.cq_push),
     .cq_count(cq_count),
-    .acc_read_clash(pre_acc && rd_acc)
+    .acc_read_clash(pre_acc && rd_acc),
+    .result_clash(short_valid && chain_valid && !o_accumulates)
 );

@@ -40,11 +40,12 @@ localparam BW_VEC_C_A3 = 22;
 localparam BW_VEC_C_RELU = 23;
 localparam BW_VEC_C_DST = 24;  // 4 bits
 localparam BW_VEC_C_TSB = 28;  // tree result goes to sb instead of sa
-localparam BW_VEC_CFG_W = 29;
+localparam BW_VEC_C_SHORT = 29;  // no chain stage in use, the beat takes the short path
+localparam BW_VEC_CFG_W = 30;
 
 // BEAT TAG
 localparam BW_VEC_JW = 5;  // accumulator and scalar slot
-localparam BW_VEC_T_J = 29;
+localparam BW_VEC_T_J = BW_VEC_CFG_W;
 localparam BW_VEC_T_S = BW_VEC_T_J + BW_VEC_JW;  // 5 bits, word
 localparam BW_VEC_T_P = BW_VEC_T_S + 5;  // 13 bits, pixel, the first of a pair
 localparam BW_VEC_T_MASK = BW_VEC_T_P + 13;  // 32 bits
@@ -57,7 +58,8 @@ localparam BW_VEC_T_PAIR = BW_VEC_T_WADDR + 13;  // the upper half holds the nex
 localparam BW_VEC_T_ZERO = BW_VEC_T_PAIR + 1;  // read outside its range
 localparam BW_VEC_T_ZEROB = BW_VEC_T_PAIR + 2;  // read of the upper half outside its range
 localparam BW_VEC_T_H = BW_VEC_T_PAIR + 3;  // 2 bits, parameter quarter
-localparam BW_VEC_TAG_W = BW_VEC_T_H + 2;
+localparam BW_VEC_T_WFAULT = BW_VEC_T_H + 2;  // write outside its range
+localparam BW_VEC_TAG_W = BW_VEC_T_WFAULT + 1;
 
 // SOURCES
 localparam [2:0] BW_VEC_SRC_RA = 3'd0;
@@ -121,16 +123,44 @@ localparam [3:0] BW_VEC_F_MEAN_P = 4'd11;
 localparam [3:0] BW_VEC_F_EXPECT = 4'd12;
 localparam [3:0] BW_VEC_F_STATS = 4'd13;
 
+// STEPS OF A CONTEXT
+localparam [4:0] BW_VEC_P_ELEM = 5'd0;
+localparam [4:0] BW_VEC_P_PARAM = 5'd1;
+localparam [4:0] BW_VEC_P_LN1 = 5'd2;
+localparam [4:0] BW_VEC_P_LN2 = 5'd3;
+localparam [4:0] BW_VEC_P_LN3 = 5'd4;
+localparam [4:0] BW_VEC_P_LN4 = 5'd5;
+localparam [4:0] BW_VEC_P_LN5 = 5'd6;
+localparam [4:0] BW_VEC_P_SM1 = 5'd7;
+localparam [4:0] BW_VEC_P_SM2 = 5'd8;
+localparam [4:0] BW_VEC_P_SM3 = 5'd9;
+localparam [4:0] BW_VEC_P_SM4 = 5'd10;
+localparam [4:0] BW_VEC_P_RC1 = 5'd11;
+localparam [4:0] BW_VEC_P_RC2 = 5'd12;
+localparam [4:0] BW_VEC_P_RP1 = 5'd13;
+localparam [4:0] BW_VEC_P_RP2 = 5'd14;
+localparam [4:0] BW_VEC_P_EX1 = 5'd15;
+localparam [4:0] BW_VEC_P_EX2 = 5'd16;
+localparam [4:0] BW_VEC_P_ST1 = 5'd17;
+localparam [4:0] BW_VEC_P_ST2 = 5'd18;
+localparam [4:0] BW_VEC_P_ST3 = 5'd19;
+localparam [4:0] BW_VEC_P_ST4 = 5'd20;
+localparam [4:0] BW_VEC_P_ST5 = 5'd21;
+localparam [4:0] BW_VEC_P_ST6 = 5'd22;
+localparam [4:0] BW_VEC_P_ST7 = 5'd23;
+localparam [4:0] BW_VEC_P_ST8 = 5'd24;
+localparam [4:0] BW_VEC_P_ST9 = 5'd25;
+localparam [4:0] BW_VEC_P_END = 5'd26;
+
 localparam BW_VEC_ADD_LAT = BW_FP32_ADD_LAT;
 localparam BW_VEC_MUL_LAT = BW_FP32_MUL_LAT;
-localparam BW_VEC_RECIP_LAT = 8;  // the unit's reciprocal copy
-localparam BW_VEC_RSQRT_LAT = 7;  // the unit's root copy
-localparam BW_VEC_ROOT_LAT = BW_VEC_RECIP_LAT;  // reciprocal and root stage
+localparam BW_VEC_ROOT_LAT = (BW_FP32_RECIP_LAT > BW_FP32_RSQRT_LAT) ? BW_FP32_RECIP_LAT :
+    BW_FP32_RSQRT_LAT;  // reciprocal and root stage
 localparam BW_VEC_GROUP = 4;  // accumulator slots of a context, each a pixel or a pixel pair
 localparam BW_VEC_CONTEXTS = 8;
 localparam BW_VEC_SLOTS = BW_VEC_GROUP * BW_VEC_CONTEXTS;
 localparam BW_VEC_ACC_SPACING = BW_VEC_ADD_LAT + 2;  // accumulator RAM read a cycle ahead
-localparam BW_VEC_EXP_LAT = 7;
+localparam BW_VEC_EXP_LAT = BW_FP32_EXP_LAT;
 localparam BW_VEC_CHAIN_LAT = 3 * BW_VEC_MUL_LAT + 3 * BW_VEC_ADD_LAT + BW_VEC_EXP_LAT +
     BW_VEC_ROOT_LAT + 1;
 localparam BW_VEC_WQ_DEPTH = 64;  // entries of one or two words

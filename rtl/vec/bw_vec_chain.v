@@ -30,6 +30,9 @@ module bw_vec_chain #(
     output wire out_valid,
     output wire [TW-1:0] out_tag,
     output reg [1023:0] out_y,
+    output reg short_valid,  // a beat that used no stage
+    output reg [TW-1:0] short_tag,
+    output reg [1023:0] short_y,
     output wire busy
 );
 
@@ -47,26 +50,50 @@ module bw_vec_chain #(
   localparam C_O = C_A3 + BW_VEC_ADD_LAT;
 
   // TAG AND VALID PIPELINE
+  // A beat that uses no stage and accumulates nothing leaves by its own port one cycle after it
+  // enters, beside the chain's exit.
   reg [TW-1:0] tag_pipe[0:LAST];
   reg [LAST:0] valid_pipe;
+  wire in_short = in_tag[BW_VEC_C_SHORT];
   integer k;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_pipe <= {(LAST + 1) {1'b0}};
     else if (flush) valid_pipe <= {(LAST + 1) {1'b0}};
-    else valid_pipe <= {valid_pipe[LAST-1:0], in_valid};
+    else valid_pipe <= {valid_pipe[LAST-1:0], in_valid && !in_short};
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) short_valid <= 1'b0;
+    else if (flush) short_valid <= 1'b0;
+    else short_valid <= in_valid && in_short;
   end
 
   always @(posedge clk) begin
     tag_pipe[0] <= in_tag;
     for (k = 1; k <= LAST; k = k + 1) tag_pipe[k] <= tag_pipe[k-1];
+    short_tag <= in_tag;
+    short_y   <= in_tag[BW_VEC_C_RELU] ? relu(in_x) : in_x;
   end
 
   assign pre_valid = valid_pipe[LAST-1];
   assign pre_tag = tag_pipe[LAST-1];
   assign out_valid = valid_pipe[LAST];
   assign out_tag = tag_pipe[LAST];
-  assign busy = |valid_pipe;
+  assign busy = (|valid_pipe) || short_valid;
+
+  function [1023:0] relu(input [1023:0] v);
+    integer i;
+    reg [31:0] lane;
+    begin
+      for (i = 0; i < 32; i = i + 1) begin
+        lane = v[i*32+:32];
+        if ((lane[30:23] == 8'hFF) && (lane[22:0] != 23'd0)) relu[i*32+:32] = BW_FP32_QNAN;
+        else if (lane[31]) relu[i*32+:32] = 32'd0;
+        else relu[i*32+:32] = lane;
+      end
+    end
+  endfunction
 
   function [1023:0] broadcast(input [31:0] v);
     broadcast = {32{v}};
@@ -227,10 +254,14 @@ module bw_vec_chain #(
 
   generate
     for (g = 0; g < 32; g = g + 1) begin : g_exp
-      bw_vec_exp u_exp (
+      bw_fp32_exp u_exp (
           .clk(clk),
-          .a  (e_a[g*32+:32]),
-          .y  (e_y[g*32+:32])
+          .rst_n(rst_n),
+          .en(1'b1),
+          .in_valid(1'b0),
+          .a(e_a[g*32+:32]),
+          .out_valid(),
+          .y(e_y[g*32+:32])
       );
     end
   endgenerate
@@ -276,34 +307,64 @@ module bw_vec_chain #(
   wire [1023:0] v_r = tag_pipe[C_R][BW_VEC_C_A2] ? a2_sum : e_bypass;
 
   // RECIPROCAL AND ROOT
+  // The shorter of the two results waits for the longer, so both leave the stage together.
+  localparam RECIP_WAIT = BW_VEC_ROOT_LAT - BW_FP32_RECIP_LAT;
+  localparam ROOT_WAIT = BW_VEC_ROOT_LAT - BW_FP32_RSQRT_LAT;
+
+  wire [1023:0] recip_y;
   wire [1023:0] r_y;
   wire [  31:0] root_y;
-  wire [  31:0] root_y_late;  // the root is shorter than the reciprocal
-
-  bw_vec_delay #(
-      .W(32),
-      .N(BW_VEC_RECIP_LAT - BW_VEC_RSQRT_LAT)
-  ) u_root_late (
-      .clk(clk),
-      .d  (root_y),
-      .q  (root_y_late)
-  );
+  wire [  31:0] root_y_late;
   wire [1023:0] a2_bypass;
 
   generate
     for (g = 0; g < 32; g = g + 1) begin : g_recip
-      bw_vec_recip u_recip (
+      bw_fp32_recip u_recip (
           .clk(clk),
-          .a  (v_r[g*32+:32]),
-          .y  (r_y[g*32+:32])
+          .rst_n(rst_n),
+          .en(1'b1),
+          .in_valid(1'b0),
+          .a(v_r[g*32+:32]),
+          .out_valid(),
+          .y(recip_y[g*32+:32])
       );
+    end
+
+    if (RECIP_WAIT > 0) begin : g_recip_wait
+      bw_vec_delay #(
+          .W(1024),
+          .N(RECIP_WAIT)
+      ) u_recip_late (
+          .clk(clk),
+          .d  (recip_y),
+          .q  (r_y)
+      );
+    end else begin : g_recip_now
+      assign r_y = recip_y;
+    end
+
+    if (ROOT_WAIT > 0) begin : g_root_wait
+      bw_vec_delay #(
+          .W(32),
+          .N(ROOT_WAIT)
+      ) u_root_late (
+          .clk(clk),
+          .d  (root_y),
+          .q  (root_y_late)
+      );
+    end else begin : g_root_now
+      assign root_y_late = root_y;
     end
   endgenerate
 
-  bw_vec_rsqrt u_rsqrt (
+  bw_fp32_rsqrt u_rsqrt (
       .clk(clk),
-      .a  (v_r[31:0]),
-      .y  (root_y)
+      .rst_n(rst_n),
+      .en(1'b1),
+      .in_valid(1'b0),
+      .a(v_r[31:0]),
+      .out_valid(),
+      .y(root_y)
   );
 
   bw_vec_delay #(
@@ -442,18 +503,7 @@ module bw_vec_chain #(
   wire [1023:0] v_o = tag_pipe[C_O][BW_VEC_C_A3] ? a3_sum : m3_bypass;
 
   // OUTPUT REGISTER WITH RELU
-  reg  [1023:0] relu_y;
-  reg  [  31:0] lane;
 
-  always @(*) begin
-    for (l = 0; l < 32; l = l + 1) begin
-      lane = v_o[l*32+:32];
-      if ((lane[30:23] == 8'hFF) && (lane[22:0] != 23'd0)) relu_y[l*32+:32] = BW_FP32_QNAN;
-      else if (lane[31]) relu_y[l*32+:32] = 32'd0;
-      else relu_y[l*32+:32] = lane;
-    end
-  end
-
-  always @(posedge clk) out_y <= tag_pipe[C_O][BW_VEC_C_RELU] ? relu_y : v_o;
+  always @(posedge clk) out_y <= tag_pipe[C_O][BW_VEC_C_RELU] ? relu(v_o) : v_o;
 
 endmodule

@@ -29,10 +29,8 @@ module bw_vec_seq #(
     beat_addr,
     beat_port_b,
     beat_addr_b,
-    beat_reserve,
     beat_writes,
     beat_commits,
-    beat_fault,
     beat_accumulates,
     beat_slot,
     stats_step,
@@ -75,10 +73,8 @@ module bw_vec_seq #(
   output wire [BW_SPM_AW-1:0] beat_addr;
   output wire beat_port_b;
   output wire [BW_SPM_AW-1:0] beat_addr_b;
-  output wire beat_reserve;
   output wire beat_writes;
   output wire beat_commits;
-  output wire beat_fault;
   output wire beat_accumulates;
   output wire [BW_VEC_JW-1:0] beat_slot;
   output wire stats_step;
@@ -88,35 +84,6 @@ module bw_vec_seq #(
   output wire params_done;
   output wire done;
   output wire w_ok;
-
-  // STEPS
-  localparam [4:0] P_ELEM = 5'd0;
-  localparam [4:0] P_PARAM = 5'd1;
-  localparam [4:0] P_LN1 = 5'd2;
-  localparam [4:0] P_LN2 = 5'd3;
-  localparam [4:0] P_LN3 = 5'd4;
-  localparam [4:0] P_LN4 = 5'd5;
-  localparam [4:0] P_LN5 = 5'd6;
-  localparam [4:0] P_SM1 = 5'd7;
-  localparam [4:0] P_SM2 = 5'd8;
-  localparam [4:0] P_SM3 = 5'd9;
-  localparam [4:0] P_SM4 = 5'd10;
-  localparam [4:0] P_RC1 = 5'd11;
-  localparam [4:0] P_RC2 = 5'd12;
-  localparam [4:0] P_RP1 = 5'd13;
-  localparam [4:0] P_RP2 = 5'd14;
-  localparam [4:0] P_EX1 = 5'd15;
-  localparam [4:0] P_EX2 = 5'd16;
-  localparam [4:0] P_ST1 = 5'd17;
-  localparam [4:0] P_ST2 = 5'd18;
-  localparam [4:0] P_ST3 = 5'd19;
-  localparam [4:0] P_ST4 = 5'd20;
-  localparam [4:0] P_ST5 = 5'd21;
-  localparam [4:0] P_ST6 = 5'd22;
-  localparam [4:0] P_ST7 = 5'd23;
-  localparam [4:0] P_ST8 = 5'd24;
-  localparam [4:0] P_ST9 = 5'd25;
-  localparam [4:0] P_END = 5'd26;
 
   // LOOP KINDS
   localparam [2:0] L_ELEM = 3'd0;
@@ -165,208 +132,30 @@ module bw_vec_seq #(
   reg [2:0] loop;
   always @(*) begin
     case (step)
-      P_ELEM: loop = L_ELEM;
-      P_PARAM: loop = L_PARAM;
-      P_LN1, P_LN3, P_LN5, P_SM1, P_SM2, P_SM4, P_RC1, P_EX1: loop = L_GROUP;
-      P_LN2, P_LN4, P_SM3, P_RC2, P_EX2: loop = L_POST;
-      P_RP1, P_ST1, P_ST3: loop = L_COLUMN;
-      P_RP2, P_ST2, P_ST4, P_ST6, P_ST8: loop = L_ONE;
-      P_ST5, P_ST7: loop = L_DEPTH;
+      BW_VEC_P_ELEM: loop = L_ELEM;
+      BW_VEC_P_PARAM: loop = L_PARAM;
+      BW_VEC_P_LN1, BW_VEC_P_LN3, BW_VEC_P_LN5, BW_VEC_P_SM1, BW_VEC_P_SM2, BW_VEC_P_SM4,
+          BW_VEC_P_RC1, BW_VEC_P_EX1:
+      loop = L_GROUP;
+      BW_VEC_P_LN2, BW_VEC_P_LN4, BW_VEC_P_SM3, BW_VEC_P_RC2, BW_VEC_P_EX2: loop = L_POST;
+      BW_VEC_P_RP1, BW_VEC_P_ST1, BW_VEC_P_ST3: loop = L_COLUMN;
+      BW_VEC_P_RP2, BW_VEC_P_ST2, BW_VEC_P_ST4, BW_VEC_P_ST6, BW_VEC_P_ST8: loop = L_ONE;
+      BW_VEC_P_ST5, BW_VEC_P_ST7: loop = L_DEPTH;
       default: loop = L_NONE;
     endcase
   end
 
   // BEAT CONFIGURATION
-  reg [2:0] c_src;
-  reg [2:0] c_m1;
-  reg [2:0] c_a1;
-  reg c_keep;
-  reg [1:0] c_e;
-  reg c_zwin;
-  reg c_a2;
-  reg [1:0] c_r;
-  reg [1:0] c_m2;
-  reg c_znone;
-  reg c_zzero;
-  reg [1:0] c_m3;
-  reg c_a3;
-  reg c_relu;
-  reg [3:0] c_dst;
-  reg c_tsb;
+  wire [BW_VEC_CFG_W-1:0] beat_cfg;
 
-  wire is_max = (func == BW_VEC_F_MAX_C) || (func == BW_VEC_F_MAX_P);
-  wire is_mean = (func == BW_VEC_F_MEAN_C) || (func == BW_VEC_F_MEAN_P);
+  bw_vec_step u_step (
+      .step(step),
+      .func(func),
+      .cfg (beat_cfg)
+  );
 
-  always @(*) begin
-    c_src = BW_VEC_SRC_RA;
-    c_m1 = BW_VEC_M1_BYP;
-    c_a1 = BW_VEC_A1_BYP;
-    c_keep = 1'b0;
-    c_e = BW_VEC_E_BYP;
-    c_zwin = 1'b0;
-    c_a2 = 1'b0;
-    c_r = BW_VEC_R_BYP;
-    c_m2 = BW_VEC_M2_BYP;
-    c_znone = 1'b0;
-    c_zzero = 1'b0;
-    c_m3 = BW_VEC_M3_BYP;
-    c_a3 = 1'b0;
-    c_relu = 1'b0;
-    c_dst = BW_VEC_DST_ACC;
-    c_tsb = 1'b0;
-    case (step)
-      P_ELEM: begin
-        c_dst = BW_VEC_DST_WR;
-        case (func)
-          BW_VEC_F_RELU: c_relu = 1'b1;
-          BW_VEC_F_SIGMOID: begin
-            c_e  = BW_VEC_E_NEG;
-            c_a2 = 1'b1;
-            c_r  = BW_VEC_R_RECIP;
-          end
-          BW_VEC_F_GELU: begin
-            c_m1 = BW_VEC_M1_GELU;
-            c_e  = BW_VEC_E_NEG;
-            c_a2 = 1'b1;
-            c_r  = BW_VEC_R_RECIP;
-            c_m2 = BW_VEC_M2_KEEP;
-          end
-          default: begin
-            c_m3 = BW_VEC_M3_GAMMA;
-            c_a3 = 1'b1;
-          end
-        endcase
-      end
-      P_PARAM: begin
-        c_src = BW_VEC_SRC_RB;
-        c_dst = BW_VEC_DST_PARAM;
-      end
-      P_LN2: begin
-        c_src = BW_VEC_SRC_SA;
-        c_m1  = BW_VEC_M1_INVC;
-        c_dst = BW_VEC_DST_SA;
-      end
-      P_LN3: begin
-        c_a1   = BW_VEC_A1_SUBA;
-        c_keep = 1'b1;
-        c_m2   = BW_VEC_M2_KEEP;
-        c_tsb  = 1'b1;
-      end
-      P_LN4: begin
-        c_src = BW_VEC_SRC_SB;
-        c_m1  = BW_VEC_M1_INVC;
-        c_a1  = BW_VEC_A1_EPS;
-        c_r   = BW_VEC_R_RSQRT;
-        c_dst = BW_VEC_DST_SB;
-      end
-      P_LN5: begin
-        c_a1  = BW_VEC_A1_SUBA;
-        c_m2  = BW_VEC_M2_SB;
-        c_m3  = BW_VEC_M3_GAMMA;
-        c_a3  = 1'b1;
-        c_dst = BW_VEC_DST_WR;
-      end
-      P_SM1: c_dst = BW_VEC_DST_MAX;
-      P_SM2: begin
-        c_a1   = BW_VEC_A1_SUBA;
-        c_e    = BW_VEC_E_POS;
-        c_zwin = 1'b1;
-        c_tsb  = 1'b1;
-      end
-      P_SM3: begin
-        c_src = BW_VEC_SRC_SB;
-        c_r   = BW_VEC_R_RECIP;
-        c_dst = BW_VEC_DST_SB;
-      end
-      P_SM4: begin
-        c_a1 = BW_VEC_A1_SUBA;
-        c_e = BW_VEC_E_POS;
-        c_zwin = 1'b1;
-        c_m2 = BW_VEC_M2_SB;
-        c_znone = 1'b1;
-        c_dst = BW_VEC_DST_WR;
-      end
-      P_RC1, P_RP1: c_dst = is_max ? BW_VEC_DST_MAX : BW_VEC_DST_ACC;
-      P_RC2: begin
-        c_src = BW_VEC_SRC_SA;
-        c_m1  = is_mean ? BW_VEC_M1_INVC : BW_VEC_M1_BYP;
-        c_dst = BW_VEC_DST_OUTPIX;
-      end
-      P_RP2: begin
-        c_src = BW_VEC_SRC_ACC;
-        c_m1  = is_mean ? BW_VEC_M1_INVN : BW_VEC_M1_BYP;
-        c_dst = BW_VEC_DST_WR2;
-      end
-      P_EX1: begin
-        c_m1 = BW_VEC_M1_STEP;
-        c_a1 = BW_VEC_A1_BASE;
-        c_r  = BW_VEC_R_RECIP;
-        c_m2 = BW_VEC_M2_KEEP;
-      end
-      P_EX2: begin
-        c_src = BW_VEC_SRC_SA;
-        c_dst = BW_VEC_DST_OUTPIX;
-      end
-      P_ST2: begin
-        c_src = BW_VEC_SRC_ACC;
-        c_m1  = BW_VEC_M1_INVN;
-        c_dst = BW_VEC_DST_VREG;
-      end
-      P_ST3: begin
-        c_a1   = BW_VEC_A1_SUBV;
-        c_keep = 1'b1;
-        c_m2   = BW_VEC_M2_KEEP;
-      end
-      P_ST4: begin
-        c_src = BW_VEC_SRC_SA;
-        c_m1  = BW_VEC_M1_INVN;
-        c_m3  = BW_VEC_M3_INVC;
-        c_dst = BW_VEC_DST_ST0;
-      end
-      P_ST5: c_src = BW_VEC_SRC_RB;
-      P_ST6: begin
-        c_src = BW_VEC_SRC_SA;
-        c_m1  = BW_VEC_M1_INVN;
-        c_dst = BW_VEC_DST_ST1;
-      end
-      P_ST7: begin
-        c_src  = BW_VEC_SRC_RB;
-        c_a1   = BW_VEC_A1_SUBA;
-        c_keep = 1'b1;
-        c_m2   = BW_VEC_M2_KEEP;
-        c_tsb  = 1'b1;
-      end
-      P_ST8: begin
-        c_src = BW_VEC_SRC_SB;
-        c_m1 = BW_VEC_M1_INVN;
-        c_keep = 1'b1;
-        c_r = BW_VEC_R_RSQRT;
-        c_m2 = BW_VEC_M2_KEEP;
-        c_zzero = 1'b1;
-        c_dst = BW_VEC_DST_ST2;
-      end
-      default: ;
-    endcase
-  end
-
-  wire [BW_VEC_CFG_W-1:0] beat_cfg = {
-    c_tsb,
-    c_dst,
-    c_relu,
-    c_a3,
-    c_m3,
-    c_zzero,
-    c_znone,
-    c_m2,
-    c_r,
-    c_a2,
-    c_zwin,
-    c_e,
-    c_keep,
-    c_a1,
-    c_m1,
-    c_src
-  };
+  wire [2:0] c_src = beat_cfg[BW_VEC_C_SRC+:3];
+  wire [3:0] c_dst = beat_cfg[BW_VEC_C_DST+:4];
 
   // BEAT FIELDS AND ADDRESSES
   reg [BW_VEC_JW-1:0] b_j;
@@ -426,15 +215,15 @@ module bw_vec_seq #(
         b_group = 1'b1;
       end
       L_COLUMN: begin
-        b_j = {{(BW_VEC_JW - 1) {1'b0}}, step == P_ST1};
+        b_j = {{(BW_VEC_JW - 1) {1'b0}}, step == BW_VEC_P_ST1};
         b_s = slice;
         b_offset = cnt_pw + {15'd0, slice};
-        b_first = (cnt_p == 13'd0) && ((step != P_ST3) || (slice == 5'd0));
-        b_last = (step == P_ST3) && p_last && !slice_more;
+        b_first = (cnt_p == 13'd0) && ((step != BW_VEC_P_ST3) || (slice == 5'd0));
+        b_last = (step == BW_VEC_P_ST3) && p_last && !slice_more;
         b_end = p_last;
       end
       L_ONE: begin
-        b_j = {{(BW_VEC_JW - 1) {1'b0}}, step == P_ST2};
+        b_j = {{(BW_VEC_JW - 1) {1'b0}}, step == BW_VEC_P_ST2};
         b_s = slice;
         b_mask = 32'hFFFF_FFFF;
         b_woffset = {14'd0, slice, 1'b0};
@@ -477,10 +266,10 @@ module bw_vec_seq #(
   wire b_commits = b_outpix && seqf;
   wire b_w0 = b_writes && b_wok0;
   wire b_w1 = b_two && b_wok1;
-  wire b_fault = (b_read && !b_read_ok) || (b_read_b && !b_read_ok_b) || (b_writes && !b_wok0) ||
-      (b_two && !b_wok1);
+  wire b_wfault = (b_writes && !b_wok0) || (b_two && !b_wok1);
 
   assign beat_tag = {
+    b_wfault,
     cnt_h,
     b_read_b && !b_read_ok_b,
     b_read && !b_read_ok,
@@ -503,25 +292,26 @@ module bw_vec_seq #(
   assign beat_addr = b_top[BW_SPM_AW-1:0];
   assign beat_port_b = b_read_b && b_read_ok_b;
   assign beat_addr_b = b_top_b[BW_SPM_AW-1:0];
-  assign beat_reserve = b_w0 || b_w1;
-  assign beat_writes = b_writes;
+  // Every result beat of a pixel waits for queue room, flush or not, which keeps the flush decode
+  // out of the issue path.
+  assign beat_writes = (c_dst == BW_VEC_DST_WR) || (c_dst == BW_VEC_DST_WR2) || b_outpix;
   assign beat_commits = b_commits;
-  assign beat_fault = b_fault;
   assign beat_accumulates = (c_dst == BW_VEC_DST_ACC) || (c_dst == BW_VEC_DST_MAX);
   assign beat_slot = b_j;
-  assign stats_step = (step == P_ST9) && !wait_drain && !busy;
+  assign stats_step = (step == BW_VEC_P_ST9) && !wait_drain && !busy;
   assign outpix_step = b_outpix && (loop == L_POST);
   assign outpix_end = outpix_step && b_end;
-  assign group_end = b_end && ((step == P_LN5) || (step == P_SM4) || (step == P_RC2) ||
-                               (step == P_EX2));
-  assign params_done = (step != P_PARAM) && !wait_drain;
-  assign done = (step == P_END);
+  assign group_end = b_end && ((step == BW_VEC_P_LN5) || (step == BW_VEC_P_SM4) ||
+                               (step == BW_VEC_P_RC2) ||
+                               (step == BW_VEC_P_EX2));
+  assign params_done = (step != BW_VEC_P_PARAM) && !wait_drain;
+  assign done = (step == BW_VEC_P_END);
   assign w_ok = b_wok0;
 
   // STEP ORDER
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      step <= P_END;
+      step <= BW_VEC_P_END;
       wait_drain <= 1'b0;
       cnt_s <= 5'd0;
       cnt_g <= 3'd0;
@@ -543,22 +333,22 @@ module bw_vec_seq #(
       group_words <= first_words;
       slice <= 5'd0;
       wait_drain <= 1'b0;
-      if (!enable) step <= P_END;
+      if (!enable) step <= BW_VEC_P_END;
       else begin
         case (func)
-          BW_VEC_F_BN: step <= P_PARAM;
-          BW_VEC_F_LN: step <= (CONTEXT == 0) ? P_PARAM : P_LN1;
-          BW_VEC_F_SOFTMAX: step <= P_SM1;
-          BW_VEC_F_SUM_C, BW_VEC_F_MAX_C, BW_VEC_F_MEAN_C: step <= P_RC1;
-          BW_VEC_F_SUM_P, BW_VEC_F_MAX_P, BW_VEC_F_MEAN_P: step <= P_RP1;
-          BW_VEC_F_EXPECT: step <= P_EX1;
-          BW_VEC_F_STATS: step <= P_ST1;
-          default: step <= P_ELEM;
+          BW_VEC_F_BN: step <= BW_VEC_P_PARAM;
+          BW_VEC_F_LN: step <= (CONTEXT == 0) ? BW_VEC_P_PARAM : BW_VEC_P_LN1;
+          BW_VEC_F_SOFTMAX: step <= BW_VEC_P_SM1;
+          BW_VEC_F_SUM_C, BW_VEC_F_MAX_C, BW_VEC_F_MEAN_C: step <= BW_VEC_P_RC1;
+          BW_VEC_F_SUM_P, BW_VEC_F_MAX_P, BW_VEC_F_MEAN_P: step <= BW_VEC_P_RP1;
+          BW_VEC_F_EXPECT: step <= BW_VEC_P_EX1;
+          BW_VEC_F_STATS: step <= BW_VEC_P_ST1;
+          default: step <= BW_VEC_P_ELEM;
         endcase
       end
     end else begin
       if (wait_drain && !busy) wait_drain <= 1'b0;
-      if (stats_ack) step <= P_END;
+      if (stats_ack) step <= BW_VEC_P_END;
       if (issue) begin
         if (!b_end) begin
           case (loop)
@@ -598,57 +388,57 @@ module bw_vec_seq #(
           cnt_pw <= 20'd0;
           wait_drain <= 1'b1;
           case (step)
-            P_PARAM: step <= (func == BW_VEC_F_BN) ? P_ELEM : P_LN1;
-            P_LN1:   step <= P_LN2;
-            P_LN2:   step <= P_LN3;
-            P_LN3:   step <= P_LN4;
-            P_LN4:   step <= P_LN5;
-            P_SM1:   step <= P_SM2;
-            P_SM2:   step <= P_SM3;
-            P_SM3:   step <= P_SM4;
-            P_RC1:   step <= P_RC2;
-            P_RP1:   step <= P_RP2;
-            P_EX1:   step <= P_EX2;
-            P_ST1:   step <= P_ST2;
-            P_ST2:   step <= P_ST3;
-            P_ST4: begin
-              step <= P_ST5;
+            BW_VEC_P_PARAM: step <= (func == BW_VEC_F_BN) ? BW_VEC_P_ELEM : BW_VEC_P_LN1;
+            BW_VEC_P_LN1:   step <= BW_VEC_P_LN2;
+            BW_VEC_P_LN2:   step <= BW_VEC_P_LN3;
+            BW_VEC_P_LN3:   step <= BW_VEC_P_LN4;
+            BW_VEC_P_LN4:   step <= BW_VEC_P_LN5;
+            BW_VEC_P_SM1:   step <= BW_VEC_P_SM2;
+            BW_VEC_P_SM2:   step <= BW_VEC_P_SM3;
+            BW_VEC_P_SM3:   step <= BW_VEC_P_SM4;
+            BW_VEC_P_RC1:   step <= BW_VEC_P_RC2;
+            BW_VEC_P_RP1:   step <= BW_VEC_P_RP2;
+            BW_VEC_P_EX1:   step <= BW_VEC_P_EX2;
+            BW_VEC_P_ST1:   step <= BW_VEC_P_ST2;
+            BW_VEC_P_ST2:   step <= BW_VEC_P_ST3;
+            BW_VEC_P_ST4: begin
+              step <= BW_VEC_P_ST5;
               wait_drain <= 1'b0;
             end
-            P_ST5:   step <= P_ST6;
-            P_ST6:   step <= P_ST7;
-            P_ST7:   step <= P_ST8;
-            P_ST8:   step <= P_ST9;
-            P_ST3: begin
+            BW_VEC_P_ST5:   step <= BW_VEC_P_ST6;
+            BW_VEC_P_ST6:   step <= BW_VEC_P_ST7;
+            BW_VEC_P_ST7:   step <= BW_VEC_P_ST8;
+            BW_VEC_P_ST8:   step <= BW_VEC_P_ST9;
+            BW_VEC_P_ST3: begin
               if (slice_more) begin
                 slice <= slice + 5'd1;
-                step <= P_ST1;
+                step <= BW_VEC_P_ST1;
                 wait_drain <= 1'b0;
-              end else step <= P_ST4;
+              end else step <= BW_VEC_P_ST4;
             end
-            P_RP2: begin
+            BW_VEC_P_RP2: begin
               wait_drain <= 1'b0;
               if (slice_more) begin
                 slice <= slice + 5'd1;
-                step  <= P_RP1;
-              end else step <= P_END;
+                step  <= BW_VEC_P_RP1;
+              end else step <= BW_VEC_P_END;
             end
-            P_LN5, P_SM4, P_RC2, P_EX2: begin
+            BW_VEC_P_LN5, BW_VEC_P_SM4, BW_VEC_P_RC2, BW_VEC_P_EX2: begin
               wait_drain <= 1'b0;
               if (group_more) begin
                 group_base  <= group_base + stride;
                 group_words <= group_words + stride_words;
                 case (step)
-                  P_LN5:   step <= P_LN1;
-                  P_SM4:   step <= P_SM1;
-                  P_RC2:   step <= P_RC1;
-                  default: step <= P_EX1;
+                  BW_VEC_P_LN5: step <= BW_VEC_P_LN1;
+                  BW_VEC_P_SM4: step <= BW_VEC_P_SM1;
+                  BW_VEC_P_RC2: step <= BW_VEC_P_RC1;
+                  default: step <= BW_VEC_P_EX1;
                 endcase
-              end else step <= P_END;
+              end else step <= BW_VEC_P_END;
             end
             default: begin
               wait_drain <= 1'b0;
-              step <= P_END;
+              step <= BW_VEC_P_END;
             end
           endcase
         end

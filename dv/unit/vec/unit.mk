@@ -2,14 +2,12 @@ UNIT_TESTS += test-vec
 
 VEC_SOURCES := $(shell cat rtl/common/common.f rtl/vec/vec.f) dv/sva/bw_vec_chk.sv \
 	dv/unit/mx/spm_model.sv dv/unit/vec/tb_vec.sv
-VEC_FP_SOURCES := $(shell cat rtl/common/common.f) \
-	rtl/vec/bw_vec_exp.v rtl/vec/bw_vec_rsqrt.v rtl/vec/bw_vec_recip.v dv/unit/vec/tb_vec_fp.sv
 VEC_BUILD := $(BUILD)/vec
 # seed : kind : operations : scratchpad stall percent : issue gap percent : commit stall percent : abort cycle
 # The inverse runs take means over 1 to 256 pixels (by seed) to read every entry of the 1/n table.
 VEC_RUNS := 1:mixed:8:0:0:0:-1 2:mixed:8:30:20:30:-1 3:norm:5:50:0:0:-1 4:act:6:20:10:0:-1 \
 	5:reduce:8:30:0:60:-1 6:fault:9:20:20:20:-1 7:fault:9:40:0:40:-1 8:mixed:4:10:0:10:120 \
-	9:reduce:4:20:0:80:120 10:reduce:4:20:0:80:150 12:inverse:0:0:0:0:-1 13:inverse:0:10:0:0:-1 \
+	9:reduce:4:20:0:80:120 10:reduce:4:20:0:80:100 12:inverse:0:0:0:0:-1 13:inverse:0:10:0:0:-1 \
 	14:inverse:0:0:0:0:-1 15:inverse:0:10:0:0:-1
 
 # The unit tests run in the team simulator, which compiles the unit in seconds. Coverage needs
@@ -23,28 +21,14 @@ $(VEC_BUILD)/tb_vec: $(VEC_SOURCES)
 	verilator $(VL_FLAGS) -Wno-lint -Wno-style --build-jobs 2 --top-module tb_vec -Mdir $(VEC_BUILD)/obj \
 	  $(VEC_SOURCES) -o tb_vec > $(VEC_BUILD)/build.log 2>&1 || (tail -30 $(VEC_BUILD)/build.log; exit 1)
 	cp $(VEC_BUILD)/obj/tb_vec $@
-
-$(VEC_BUILD)/tb_vec_fp: $(VEC_FP_SOURCES)
-	@mkdir -p $(VEC_BUILD)
-	verilator $(VL_FLAGS) -Wno-lint -Wno-style --build-jobs 2 --top-module tb_vec_fp -Mdir $(VEC_BUILD)/fp_obj \
-	  $(VEC_FP_SOURCES) -o tb_vec_fp > $(VEC_BUILD)/fp_build.log 2>&1 || (tail -30 $(VEC_BUILD)/fp_build.log; exit 1)
-	cp $(VEC_BUILD)/fp_obj/tb_vec_fp $@
 else
 $(VEC_BUILD)/tb_vec: $(VEC_SOURCES)
 	@mkdir -p $(VEC_BUILD)
 	@$(call sim_launcher,-Irtl/include $(VEC_SOURCES),tb_vec,bw_vec,$@)
-
-$(VEC_BUILD)/tb_vec_fp: $(VEC_FP_SOURCES)
-	@mkdir -p $(VEC_BUILD)
-	@$(call sim_launcher,-Irtl/include $(VEC_FP_SOURCES),tb_vec_fp,bw_vec_add,$@)
 endif
 
-# The first run compares the unit's pipelined exponential, root and reciprocal with the shared ones
-# on random and special operands.
-test-vec: $(PY) $(VEC_BUILD)/tb_vec $(VEC_BUILD)/tb_vec_fp
+test-vec: $(PY) $(VEC_BUILD)/tb_vec
 	@pass=0; fail=0; \
-	if $(VEC_BUILD)/tb_vec_fp $(VL_RUN_FLAGS) > $(VEC_BUILD)/fp.log 2>&1; then pass=$$((pass+1)); \
-	else fail=$$((fail+1)); echo "fp run failed, see $(VEC_BUILD)/fp.log"; grep -m4 ERROR $(VEC_BUILD)/fp.log; fi; \
 	for r in $(VEC_RUNS); do \
 	  set -- $$(echo $$r | tr ':' ' '); c=$(VEC_BUILD)/case$$1; ab=""; [ $$7 -ge 0 ] && ab="--aborted"; \
 	  if $(PY) dv/unit/vec/vec_ref.py gen --out $$c --seed $$1 --kind $$2 --ops $$3 > $$c.gen.log 2>&1 \

@@ -116,7 +116,10 @@ module bw_fp32_exp (
   // The fine factor is 1 + fine * 2^-30, so its leading one is added as the shifted coarse
   // value in the next stage and only fine enters the multiplier.
   wire       [54:0] table_product = s3_coarse * s3_fine;
+  // Only the scaled square is kept.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire       [39:0] arg_square = s3_arg * s3_arg;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   reg signed [ 8:0] s4_int;
   reg        [54:0] s4_product;

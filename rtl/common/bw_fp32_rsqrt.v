@@ -91,7 +91,10 @@ module bw_fp32_rsqrt (
   // The error 2^55 - x * seed^2 is kept only in bits 49 to 23, which the constant does not
   // reach, so the stages form -x * seed^2 from the negated operand, in two halves of the square.
   wire signed [42:0] low_product = s1_negated * $signed({1'b0, s1_square[15:0]});
+  // The top bits of the high half lie above the kept error bits.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire signed [42:0] high_product = s1_negated * $signed({1'b0, s1_square[31:16]});
+  /* verilator lint_on UNUSEDSIGNAL */
 
   reg signed  [42:0] s2_low;
   reg signed  [33:0] s2_high;

@@ -194,12 +194,12 @@ operation overlaps the cache region in the scratchpad or the cached maps in
 system memory. The contents of the cache region are unspecified after a
 BILINEAR, and a program reads nothing from it.
 
-The sampler runs one operation at a time. Taps are generated hypothesis by
-hypothesis, within a hypothesis view by view, then slice by slice, and within
-a slice across the batch in pixel order, skipping pixels whose hypothesis set
+Operations run in issue order. Taps are generated hypothesis by hypothesis,
+within a hypothesis view by view, then slice by slice, and within a slice
+across the batch in pixel order, skipping pixels whose hypothesis set
 excludes ``k``. Consecutive taps are then neighbours in the source map and
 consecutive hypotheses move them by about a pixel, so most taps hit. Up to
-512 slice taps (64 taps of 8 slices) wait for their lines in order, and
+1,024 slice taps (128 taps of 8 slices) wait for their lines in order, and
 results leave in tap order.
 
 Faults
@@ -233,10 +233,17 @@ needs about 40 percent of that bandwidth, and one whose taps move by 1.6
 pixels about 70 percent.
 
 The next operation is checked, its pixels and reference slices are loaded and
-its lookups are made while the previous operation runs. It starts once the
-previous one has drained. With ``SEQF`` set the hash takes ``K S`` cycles per
-pixel (see the depth cache) and a pixel that hits searches ``(D / R) NV S``
-slices, so over a stream of hitting batches the hash is hidden when ``K <=
+its lookups are made while the previous operation runs. Its taps follow the
+previous operation's into the pipeline as soon as the last of those has been
+generated, when both operations have the same mode, cache region and map
+range and no write notice has reached the cache in between. Otherwise it
+starts once the previous one has drained. Results are written and operations
+retire in issue order either way. Reference slices alternate between two
+banks, so an operation loads only after the one two places before it has
+retired.
+
+With ``SEQF`` set the hash takes ``K S`` cycles per pixel (see the depth
+cache) and a pixel that hits searches ``(D / R) NV S`` slices, so over a stream of hitting batches the hash is hidden when ``K <=
 (D / R) NV / 0.9``. Outside that condition the sampler runs at about ``(D /
 R) NV / K`` slices per cycle. The first batch after the sampler was idle
 waits for its own hash, ``NPIX K S`` cycles.
@@ -274,40 +281,43 @@ their slices are counted over the same span. Fills count every operation.
      - Slices per cycle
    * - full sweep along rows
      - 98,304
-     - 102,467
+     - 102,459
      - 520
      - 0.959
    * - full sweep down columns
      - 98,304
-     - 103,151
+     - 102,591
      - 832
-     - 0.953
+     - 0.958
    * - hashed, 4 views
      - 36,864
-     - 50,096
+     - 47,489
      - 2,832
-     - 0.736
+     - 0.776
    * - hashed, 2 views
      - 12,288
-     - 24,444
+     - 24,638
      - 780
-     - 0.503
+     - 0.499
    * - sample, 16 operations
-     - 23,040
-     - 33,893
+     - 23,012
+     - 23,918
      - 1,112
-     - 0.680
+     - 0.962
 
 The 2-view row is held to 0.9 of its stated rate of 0.5. The 4-view hashed row
-and the sample row are below 0.9, and both are bound by the fill stream:
+is below 0.9 because it is bound by the fill stream. Each hitting batch starts
+on a new footprint of about 290 lines (12 slices of the three views, four
+quarter maps, about six lines each), which takes about 4,600 cycles to fill,
+while the first hypothesis of its window has only 768 slices. The batch's
+taps enter the pipeline right behind the previous batch's, but the 1,024
+queued taps start its fills only about 1,000 cycles early. The 4,096-word
+region holds 512 lines, fewer than that footprint and the lines of the
+current window together. Over the four batches the stream fills 2,832 lines,
+of which 1,620 are distinct, so about 1,200 fills bring back lines that an
+earlier batch had loaded and the region had since evicted.
 
-* Each hitting batch starts on a new footprint of about 290 lines (12 slices
-  of the three views, four quarter maps, about six lines each), which takes
-  about 4,600 cycles to fill. The 4,096-word region cannot hold a batch's
-  window sweep, so the next batch finds few of its lines.
-* Each sample operation covers two hypotheses, and its first fills are
-  requested only after the previous operation has drained.
-
-When the testbench returns fills without the 16-cycle gap, the 4-view hashed
-row runs at 0.91 and the sample row at 0.83, or at 0.94 and 0.92 with the
-latency also cut to 20 cycles (``tb_smp`` with ``+fill_gap=0``).
+When the testbench returns fills without the 16-cycle gap (``tb_smp`` with
+``+fill_gap=0``), the 4-view hashed row runs at 0.948 and the sample row at
+0.987, and cutting the latency to 20 cycles as well changes neither by more
+than 0.005.

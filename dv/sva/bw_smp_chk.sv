@@ -88,11 +88,11 @@ module bw_smp_tagset_chk (
     input logic rst_n,
     input logic release_valid,
     input logic [6:0] release_slot,
-    input logic [9:0] line_refs[0:127]
+    input logic [10:0] line_refs[0:127]
 );
   // A released line was pinned.
   always @(posedge clk) begin
-    if (rst_n && release_valid) assert (line_refs[release_slot] != 10'd0) else $error("release of an unpinned line");
+    if (rst_n && release_valid) assert (line_refs[release_slot] != 11'd0) else $error("release of an unpinned line");
   end
 endmodule
 

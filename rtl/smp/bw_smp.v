@@ -101,12 +101,12 @@ module bw_smp (
   input [31:0] wnote_dram_bytes;
   output perf_slice;
 
-  localparam TAG_W = 22;
-  localparam ENTRY_W = 136;
-  localparam INFO_W = 96;
+  localparam TAG_W = 23;
+  localparam ENTRY_W = 137;
+  localparam INFO_W = 97;
   localparam HOMO_DEPTH = 64;  // credits for the homography latency, about 45 cycles
   localparam HOMO_W = TAG_W + 17 + 17 + 1 + 64;
-  localparam TAP_DEPTH = 512;
+  localparam TAP_DEPTH = 1024;
 
   // JOB FIELDS
   wire [1:0] views = job_cfg[BW_JOB_VIEWS+:2] - 2'd1;  // sampled views, VIEWS is 2 to 4
@@ -125,8 +125,6 @@ module bw_smp (
   wire [6:0] npix;
   wire [7:0] k_first;
   wire [7:0] k_count_m1;
-  wire [12:0] w_base;
-  wire [12:0] w_len;
   wire [12:0] rb_base;
   wire [12:0] rb_len;
   wire [39:0] map_base;
@@ -150,71 +148,91 @@ module bw_smp (
   wire ref_rd_bank;
   wire [511:0] ref_wr_data;
   wire fault_range_tag;
+  wire fault_range_tag_bank;
   wire fault_range_exec;
+  wire fault_range_exec_bank;
   wire [1:0] fault_resp;
+  wire fault_resp_bank;
+  wire [13:0] bank_npix;
+  wire [15:0] bank_k_first;
+  wire [15:0] bank_k_count_m1;
+  wire [25:0] bank_w_base;
+  wire [25:0] bank_w_len;
+  wire [127:0] bank_pixel_hit;
+  wire [1023:0] bank_pixel_start;
+  wire [1:0] bank_busy;
 
   bw_smp_ctl u_ctl (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .job_start       (job_start),
-      .abort           (abort),
-      .hyps            (hyps),
-      .slices          (slices),
-      .op_valid        (op_valid),
-      .op_ready        (op_ready),
-      .op_desc         (op_desc),
-      .op_tag          (op_tag),
-      .op_skip         (op_skip),
-      .op_seq          (op_seq),
-      .ret_valid       (ret_valid),
-      .ret_tag         (ret_tag),
-      .ret_fault       (ret_fault),
-      .cost_mode       (cost_mode),
-      .npix            (npix),
-      .k_first         (k_first),
-      .k_count_m1      (k_count_m1),
-      .w_base          (w_base),
-      .w_len           (w_len),
-      .rb_base         (rb_base),
-      .rb_len          (rb_len),
-      .map_base        (map_base),
-      .map_bytes       (map_bytes),
-      .view_stride     (view_stride),
-      .pixel_xy        (pixel_xy),
-      .pixel_hit       (pixel_hit),
-      .pixel_start     (pixel_start),
-      .gen_start       (gen_start),
-      .gen_busy        (gen_busy),
-      .pipe_busy       (pipe_busy),
-      .invalidate      (invalidate),
-      .idle            (ctl_idle),
-      .rd_valid        (ctl_rd_valid),
-      .rd_ready        (ctl_rd_ready),
-      .rd_addr         (ctl_rd_addr),
-      .rsp_valid       (ctl_rsp_valid),
-      .rsp_data        (ctl_rsp_data),
-      .ref_wr_en       (ref_wr_en),
-      .ref_wr_addr     (ref_wr_addr),
-      .ref_wr_data     (ref_wr_data),
-      .ref_rd_bank     (ref_rd_bank),
-      .dc_slice_valid  (dc_slice_valid),
-      .dc_slice_ready  (dc_slice_ready),
-      .dc_slice_data   (dc_slice_data),
-      .dc_slice_last   (dc_slice_last),
-      .dc_slice_seq    (dc_slice_seq),
-      .dc_slice_null   (dc_slice_null),
-      .dc_win_valid    (dc_win_valid),
-      .dc_win_ready    (dc_win_ready),
-      .dc_win_hit      (dc_win_hit),
-      .dc_win_start    (dc_win_start),
-      .wnote_valid     (wnote_valid),
-      .wnote_spm_base  (wnote_spm_base),
-      .wnote_spm_len   (wnote_spm_len),
-      .wnote_dram_base (wnote_dram_base),
-      .wnote_dram_bytes(wnote_dram_bytes),
-      .fault_range_tag (fault_range_tag),
-      .fault_range_exec(fault_range_exec),
-      .fault_resp      (fault_resp)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .job_start            (job_start),
+      .abort                (abort),
+      .hyps                 (hyps),
+      .slices               (slices),
+      .op_valid             (op_valid),
+      .op_ready             (op_ready),
+      .op_desc              (op_desc),
+      .op_tag               (op_tag),
+      .op_skip              (op_skip),
+      .op_seq               (op_seq),
+      .ret_valid            (ret_valid),
+      .ret_tag              (ret_tag),
+      .ret_fault            (ret_fault),
+      .cost_mode            (cost_mode),
+      .npix                 (npix),
+      .k_first              (k_first),
+      .k_count_m1           (k_count_m1),
+      .rb_base              (rb_base),
+      .rb_len               (rb_len),
+      .map_base             (map_base),
+      .map_bytes            (map_bytes),
+      .view_stride          (view_stride),
+      .pixel_xy             (pixel_xy),
+      .pixel_hit            (pixel_hit),
+      .pixel_start          (pixel_start),
+      .bank_npix            (bank_npix),
+      .bank_k_first         (bank_k_first),
+      .bank_k_count_m1      (bank_k_count_m1),
+      .bank_w_base          (bank_w_base),
+      .bank_w_len           (bank_w_len),
+      .bank_pixel_hit       (bank_pixel_hit),
+      .bank_pixel_start     (bank_pixel_start),
+      .gen_start            (gen_start),
+      .gen_busy             (gen_busy),
+      .pipe_busy            (pipe_busy),
+      .bank_busy            (bank_busy),
+      .invalidate           (invalidate),
+      .idle                 (ctl_idle),
+      .rd_valid             (ctl_rd_valid),
+      .rd_ready             (ctl_rd_ready),
+      .rd_addr              (ctl_rd_addr),
+      .rsp_valid            (ctl_rsp_valid),
+      .rsp_data             (ctl_rsp_data),
+      .ref_wr_en            (ref_wr_en),
+      .ref_wr_addr          (ref_wr_addr),
+      .ref_wr_data          (ref_wr_data),
+      .ref_rd_bank          (ref_rd_bank),
+      .dc_slice_valid       (dc_slice_valid),
+      .dc_slice_ready       (dc_slice_ready),
+      .dc_slice_data        (dc_slice_data),
+      .dc_slice_last        (dc_slice_last),
+      .dc_slice_seq         (dc_slice_seq),
+      .dc_slice_null        (dc_slice_null),
+      .dc_win_valid         (dc_win_valid),
+      .dc_win_ready         (dc_win_ready),
+      .dc_win_hit           (dc_win_hit),
+      .dc_win_start         (dc_win_start),
+      .wnote_valid          (wnote_valid),
+      .wnote_spm_base       (wnote_spm_base),
+      .wnote_spm_len        (wnote_spm_len),
+      .wnote_dram_base      (wnote_dram_base),
+      .wnote_dram_bytes     (wnote_dram_bytes),
+      .fault_range_tag      (fault_range_tag),
+      .fault_range_tag_bank (fault_range_tag_bank),
+      .fault_range_exec     (fault_range_exec),
+      .fault_range_exec_bank(fault_range_exec_bank),
+      .fault_resp           (fault_resp),
+      .fault_resp_bank      (fault_resp_bank)
   );
 
   // TAP GENERATOR
@@ -288,7 +306,9 @@ module bw_smp (
     tap_y <= gen_y;
     tap_k <= gen_k;
     tap_view <= gen_view;
-    tap_tag <= {gen_marker, gen_last, gen_first, gen_slice, gen_pixel, gen_view, gen_k};
+    tap_tag <= {
+      ref_rd_bank, gen_marker, gen_last, gen_first, gen_slice, gen_pixel, gen_view, gen_k
+    };
   end
 
   bw_smp_homo #(
@@ -354,42 +374,44 @@ module bw_smp (
       .TAG_W  (TAG_W),
       .ENTRY_W(ENTRY_W)
   ) u_tag (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .abort          (abort),
-      .invalidate     (invalidate | abort),
-      .clear_pins     (abort & ~lanes_busy),
-      .map_w          (map_w),
-      .map_h          (map_h),
-      .slices         (slices),
-      .map_base       (map_base),
-      .map_bytes      (map_bytes),
-      .view_stride    (view_stride),
-      .rb_base        (rb_base),
-      .rb_len         (rb_len),
-      .in_valid       (tap_in_valid),
-      .in_ready       (tap_in_ready),
-      .in_tag         (tap_in[HOMO_W-1:HOMO_W-TAG_W]),
-      .in_x0          (tap_in[98:82]),
-      .in_y0          (tap_in[81:65]),
-      .in_zero        (tap_in[64]),
-      .in_weights     (tap_in[63:0]),
-      .queue_valid    (entry_valid),
-      .queue_ready    (entry_ready),
-      .queue_entry    (entry),
-      .release_valid  (release_valid),
-      .release_slot   (release_slot),
-      .query_slot     (query_slot),
-      .query_pending  (query_pending),
-      .fill_req_valid (fill_req_valid),
-      .fill_req_ready (fill_req_ready),
-      .fill_req_addr  (fill_req_addr),
-      .fill_req_spm   (fill_req_spm),
-      .fill_done_valid(fill_done_valid),
-      .fill_done_resp (fill_done_resp),
-      .fault_range    (fault_range_tag),
-      .fault_resp     (fault_resp),
-      .busy           (tag_busy)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .abort           (abort),
+      .invalidate      (invalidate | abort),
+      .clear_pins      (abort & ~lanes_busy),
+      .map_w           (map_w),
+      .map_h           (map_h),
+      .slices          (slices),
+      .map_base        (map_base),
+      .map_bytes       (map_bytes),
+      .view_stride     (view_stride),
+      .rb_base         (rb_base),
+      .rb_len          (rb_len),
+      .in_valid        (tap_in_valid),
+      .in_ready        (tap_in_ready),
+      .in_tag          (tap_in[HOMO_W-1:HOMO_W-TAG_W]),
+      .in_x0           (tap_in[98:82]),
+      .in_y0           (tap_in[81:65]),
+      .in_zero         (tap_in[64]),
+      .in_weights      (tap_in[63:0]),
+      .queue_valid     (entry_valid),
+      .queue_ready     (entry_ready),
+      .queue_entry     (entry),
+      .release_valid   (release_valid),
+      .release_slot    (release_slot),
+      .query_slot      (query_slot),
+      .query_pending   (query_pending),
+      .fill_req_valid  (fill_req_valid),
+      .fill_req_ready  (fill_req_ready),
+      .fill_req_addr   (fill_req_addr),
+      .fill_req_spm    (fill_req_spm),
+      .fill_done_valid (fill_done_valid),
+      .fill_done_resp  (fill_done_resp),
+      .fault_range     (fault_range_tag),
+      .fault_range_bank(fault_range_tag_bank),
+      .fault_resp      (fault_resp),
+      .fault_resp_bank (fault_resp_bank),
+      .busy            (tag_busy)
   );
 
   // TAP QUEUE
@@ -436,6 +458,8 @@ module bw_smp (
   wire wr_ready;
   wire [12:0] wr_addr;
   wire [511:0] wr_data;
+  wire wr_bank;
+  wire [1:0] write_busy;
   wire [3:0] ret_valid_lane;
   wire [2047:0] ret_data;
   wire [3:0] ret_pop;
@@ -467,6 +491,8 @@ module bw_smp (
       .wr_ready     (wr_ready),
       .wr_addr      (wr_addr),
       .wr_data      (wr_data),
+      .wr_bank      (wr_bank),
+      .write_busy   (write_busy),
       .ret_valid    (ret_valid_lane),
       .ret_data     (ret_data),
       .ret_pop      (ret_pop),
@@ -503,7 +529,7 @@ module bw_smp (
 
   // REFERENCE SLICES
   wire ref_rd_en;
-  wire [8:0] ref_rd_addr;
+  wire [9:0] ref_rd_addr;
   wire [511:0] ref_rd_data;
 
   bw_ram_1r1w #(
@@ -515,12 +541,13 @@ module bw_smp (
       .wr_addr(ref_wr_addr),
       .wr_data(ref_wr_data),
       .rd_en  (ref_rd_en),
-      .rd_addr({ref_rd_bank, ref_rd_addr}),
+      .rd_addr(ref_rd_addr),
       .rd_data(ref_rd_data)
   );
 
   // INTERPOLATION AND COST
   wire exec_busy;
+  wire [1:0] exec_bank_busy;
 
   bw_smp_exec #(
       .INFO_W(INFO_W)
@@ -529,17 +556,17 @@ module bw_smp (
       .rst_n      (rst_n),
       .abort      (abort),
       .cost_mode  (cost_mode),
-      .npix       (npix),
+      .npix       (bank_npix),
       .views      (views),
       .slices     (slices),
       .hyps       (hyps),
       .log2r      (log2r),
-      .k_first    (k_first),
-      .k_count_m1 (k_count_m1),
-      .w_base     (w_base),
-      .w_len      (w_len),
-      .pixel_hit  (pixel_hit),
-      .pixel_start(pixel_start),
+      .k_first    (bank_k_first),
+      .k_count_m1 (bank_k_count_m1),
+      .w_base     (bank_w_base),
+      .w_len      (bank_w_len),
+      .pixel_hit  (bank_pixel_hit),
+      .pixel_start(bank_pixel_start),
       .info_valid (info_valid),
       .info_ready (info_ready),
       .info_data  (info),
@@ -553,10 +580,36 @@ module bw_smp (
       .wr_ready   (wr_ready),
       .wr_addr    (wr_addr),
       .wr_data    (wr_data),
+      .wr_bank    (wr_bank),
       .fault_range(fault_range_exec),
+      .fault_bank (fault_range_exec_bank),
       .perf_slice (perf_slice),
-      .busy       (exec_busy)
+      .busy       (exec_busy),
+      .bank_busy  (exec_bank_busy)
   );
+
+  // TAPS IN FLIGHT BY BANK
+  // Counted from the generator to the combine in the interpolator, so that an operation can retire
+  // while the next one's taps fill the pipeline.
+  reg [10:0] flight[0:1];
+  wire info_take = info_valid & info_ready;
+  integer b;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flight[0] <= 11'd0;
+      flight[1] <= 11'd0;
+    end else if (abort) begin
+      flight[0] <= 11'd0;
+      flight[1] <= 11'd0;
+    end else begin
+      for (b = 0; b < 2; b = b + 1)
+      flight[b] <= flight[b] + {10'd0, gen_valid & (ref_rd_bank == b[0])}
+          - {10'd0, info_take & (info[INFO_W-5] == b[0])};
+    end
+  end
+
+  assign bank_busy = {flight[1] != 11'd0, flight[0] != 11'd0} | exec_bank_busy | write_busy;
 
   // STATUS
   assign pipe_busy = (homo_flight != 6'd0) | tap_in_valid | tag_busy | stage_valid | head_valid | lanes_busy

@@ -21,8 +21,6 @@ module bw_smp_ctl (
     output reg [   6:0] npix,
     output reg [   7:0] k_first,
     output reg [   7:0] k_count_m1,
-    output reg [  12:0] w_base,
-    output reg [  12:0] w_len,
     output reg [  12:0] rb_base,
     output reg [  12:0] rb_len,
     output reg [  39:0] map_base,
@@ -31,9 +29,18 @@ module bw_smp_ctl (
     output reg [1151:0] pixel_xy,
     output reg [  63:0] pixel_hit,
     output reg [ 511:0] pixel_start,
+    // the same per operation bank, for the stages behind the generator
+    output     [  13:0] bank_npix,
+    output     [  15:0] bank_k_first,
+    output     [  15:0] bank_k_count_m1,
+    output     [  25:0] bank_w_base,
+    output     [  25:0] bank_w_len,
+    output     [ 127:0] bank_pixel_hit,
+    output     [1023:0] bank_pixel_start,
     output              gen_start,
     input               gen_busy,
     input               pipe_busy,
+    input      [   1:0] bank_busy,
     output              invalidate,
     output              idle,
     // reference reads
@@ -65,8 +72,11 @@ module bw_smp_ctl (
     input      [  31:0] wnote_dram_bytes,
     // faults from the pipeline
     input               fault_range_tag,
+    input               fault_range_tag_bank,
     input               fault_range_exec,
-    input      [   1:0] fault_resp
+    input               fault_range_exec_bank,
+    input      [   1:0] fault_resp,
+    input               fault_resp_bank
 );
   `include "bw_defs.vh"
   `include "bw_smp.vh"
@@ -79,7 +89,7 @@ module bw_smp_ctl (
 
   localparam [1:0] RUN_IDLE = 2'd0;
   localparam [1:0] RUN_START = 2'd1;
-  localparam [1:0] RUN_DRAIN = 2'd2;
+  localparam [1:0] RUN_GEN = 2'd2;
   localparam [1:0] RUN_RETIRE = 2'd3;
 
   localparam SLICE_DEPTH = 4;
@@ -101,7 +111,11 @@ module bw_smp_ctl (
 
   assign op_ready = out_of_reset & ~buf_valid & ~abort;
   wire op_take = op_valid & op_ready;
-  wire start_op = (state == ST_IDLE) & buf_valid & ~abort;
+  // The next operation loads into the reference bank of the operation before the running one,
+  // so it waits until that one has retired.
+  reg [1:0] slot_valid;
+  reg ref_wr_bank;
+  wire start_op = (state == ST_IDLE) & buf_valid & ~abort & ~slot_valid[ref_wr_bank];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) buf_valid <= 1'b0;
@@ -185,11 +199,17 @@ module bw_smp_ctl (
 
   // HAND-OVER
   // The next operation is checked and loaded, and its lookups made, while the previous one still
-  // runs. It takes over the outputs below only once the previous operation has drained.
+  // runs. It takes over the generator once the previous one has generated its last tap, if it
+  // keeps the cache region, the map range and the mode. Otherwise, or when it is illegal or
+  // skipped, it waits until every running operation has retired.
   reg [1:0] run_state;
   reg held_illegal;
-  wire promote = (state == ST_HOLD) & (run_state == RUN_IDLE) & ~abort;
-  wire promote_run = promote & ~held_illegal & ~skip;
+  wire runs_none = (slot_valid == 2'b00) & (run_state == RUN_IDLE);
+  wire runs = ~held_illegal & ~skip;
+  wire follow = (run_state == RUN_IDLE) & ~slot_valid[ref_wr_bank] & runs & key_same & ~inval_pending
+      & (cost_mode == instr[BW_I_BL_MODE]);
+  wire promote = (state == ST_HOLD) & (runs_none | follow) & ~abort;
+  wire promote_run = promote & runs;
   assign invalidate = promote_run & (~key_same | inval_pending);
 
   always @(posedge clk or negedge rst_n) begin
@@ -215,8 +235,6 @@ module bw_smp_ctl (
       npix <= instr_npix;
       k_first <= ext[BW_X_BL_K0+:8];
       k_count_m1 <= ext[BW_X_BL_KN+:8];
-      w_base <= instr_w_base;
-      w_len <= instr_w_len;
       rb_base <= instr_rb_base;
       rb_len <= instr_rb_len;
       map_base <= ext_base;
@@ -301,8 +319,8 @@ module bw_smp_ctl (
   end
 
   // REFERENCE WORDS
-  // Two banks, so that the next operation loads while the running one reads.
-  reg ref_wr_bank;
+  // Two banks, so that the next operation loads while the running one reads. The bank also names
+  // the operation on its way through the pipeline.
   assign ref_wr_en   = rsp_valid & ~coords_phase;
   assign ref_wr_addr = {ref_wr_bank, answer_pixel, answer_slice};
 
@@ -377,6 +395,35 @@ module bw_smp_ctl (
     end
   end
 
+  // PARAMETERS BY BANK
+  reg [6:0] op_npix[0:1];
+  reg [7:0] op_k_first[0:1];
+  reg [7:0] op_k_count_m1[0:1];
+  reg [12:0] op_w_base[0:1];
+  reg [12:0] op_w_len[0:1];
+  reg [63:0] op_hit[0:1];
+  reg [511:0] op_start[0:1];
+
+  always @(posedge clk) begin
+    if (promote_run) begin
+      op_npix[ref_wr_bank] <= instr_npix;
+      op_k_first[ref_wr_bank] <= ext[BW_X_BL_K0+:8];
+      op_k_count_m1[ref_wr_bank] <= ext[BW_X_BL_KN+:8];
+      op_w_base[ref_wr_bank] <= instr_w_base;
+      op_w_len[ref_wr_bank] <= instr_w_len;
+      op_hit[ref_wr_bank] <= next_hit;
+      op_start[ref_wr_bank] <= next_start;
+    end
+  end
+
+  assign bank_npix = {op_npix[1], op_npix[0]};
+  assign bank_k_first = {op_k_first[1], op_k_first[0]};
+  assign bank_k_count_m1 = {op_k_count_m1[1], op_k_count_m1[0]};
+  assign bank_w_base = {op_w_base[1], op_w_base[0]};
+  assign bank_w_len = {op_w_len[1], op_w_len[0]};
+  assign bank_pixel_hit = {op_hit[1], op_hit[0]};
+  assign bank_pixel_start = {op_start[1], op_start[0]};
+
   // SEQUENCE
   wire load_done = ~reads_left & (reads_out == 4'd0) & (slice_count == 3'd0)
       & (~seqf | (win_count == npix_all)) & (~skip | (null_count == npix_all));
@@ -408,25 +455,47 @@ module bw_smp_ctl (
   end
 
   // RUN AND RETIRE
+  // An operation holds the slot of its bank from promotion to retire. Operations retire in order,
+  // the older slot first, once their taps and writes have left the pipeline.
+  reg older;
+  reg [1:0] slot_gen_done;
+  reg [2:0] slot_tag[0:1];
+  reg [4:0] slot_fault[0:1];
+  wire alone = ~slot_valid[~older];
+  wire retire_run = slot_valid[older] & slot_gen_done[older] & ~bank_busy[older] & (~alone | ~pipe_busy)
+      & ~abort;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run_state <= RUN_IDLE;
       ret_valid <= 1'b0;
+      slot_valid <= 2'b00;
+      slot_gen_done <= 2'b00;
+      older <= 1'b0;
     end else if (abort) begin
       run_state <= RUN_IDLE;
       ret_valid <= 1'b0;
+      slot_valid <= 2'b00;
+      slot_gen_done <= 2'b00;
     end else begin
-      ret_valid <= 1'b0;
+      ret_valid <= retire_run | (run_state == RUN_RETIRE);
       case (run_state)
-        RUN_IDLE:  if (promote) run_state <= promote_run ? RUN_START : RUN_RETIRE;
-        RUN_START: run_state <= RUN_DRAIN;
-        RUN_DRAIN: if (~gen_busy & ~pipe_busy) run_state <= RUN_RETIRE;
-        RUN_RETIRE: begin
-          ret_valid <= 1'b1;
-          run_state <= RUN_IDLE;
-        end
-        default:   run_state <= RUN_IDLE;
+        RUN_IDLE: if (promote) run_state <= promote_run ? RUN_START : RUN_RETIRE;
+        RUN_START: run_state <= RUN_GEN;
+        RUN_GEN: if (~gen_busy) run_state <= RUN_IDLE;
+        RUN_RETIRE: run_state <= RUN_IDLE;
+        default: run_state <= RUN_IDLE;
       endcase
+      if (run_state == RUN_GEN & ~gen_busy) slot_gen_done[ref_rd_bank] <= 1'b1;
+      if (retire_run) begin
+        slot_valid[older] <= 1'b0;
+        older <= ~older;
+      end
+      if (promote_run) begin
+        slot_valid[ref_wr_bank] <= 1'b1;
+        slot_gen_done[ref_wr_bank] <= 1'b0;
+        if (runs_none) older <= ref_wr_bank;
+      end
     end
   end
 
@@ -504,25 +573,39 @@ module bw_smp_ctl (
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) run_fault <= 5'd0;
-    else if (promote) run_fault <= load_fault;
-    else begin
-      if (fault_range_tag | fault_range_exec) run_fault[BW_FAULT_RANGE] <= 1'b1;
-      if (fault_resp == BW_RESP_SLVERR) run_fault[BW_FAULT_SLVERR] <= 1'b1;
-      if (fault_resp == BW_RESP_DECERR) run_fault[BW_FAULT_DECERR] <= 1'b1;
+  integer b;
+  always @(posedge clk) begin
+    for (b = 0; b < 2; b = b + 1) begin
+      if (promote_run & (ref_wr_bank == b[0])) slot_fault[b] <= load_fault;
+      else begin
+        if ((fault_range_tag & (fault_range_tag_bank == b[0]))
+            | (fault_range_exec & (fault_range_exec_bank == b[0])))
+          slot_fault[b][BW_FAULT_RANGE] <= 1'b1;
+        if ((fault_resp == BW_RESP_SLVERR) & (fault_resp_bank == b[0]))
+          slot_fault[b][BW_FAULT_SLVERR] <= 1'b1;
+        if ((fault_resp == BW_RESP_DECERR) & (fault_resp_bank == b[0]))
+          slot_fault[b][BW_FAULT_DECERR] <= 1'b1;
+      end
     end
   end
 
   always @(posedge clk) begin
-    if (promote) run_tag <= tag;
-    if (run_state == RUN_RETIRE) begin
+    if (promote) begin
+      run_tag   <= tag;
+      run_fault <= load_fault;
+    end
+    if (promote_run) slot_tag[ref_wr_bank] <= tag;
+    if (retire_run) begin
+      ret_tag   <= slot_tag[older];
+      ret_fault <= slot_fault[older];
+    end else if (run_state == RUN_RETIRE) begin
       ret_tag   <= run_tag;
       ret_fault <= run_fault;
     end
   end
 
-  assign idle = ~buf_valid & (state == ST_IDLE) & (run_state == RUN_IDLE) & (reads_out == 4'd0)
+  assign idle = ~buf_valid & (state == ST_IDLE) & (run_state == RUN_IDLE) & (slot_valid == 2'b00)
+      & (reads_out == 4'd0)
       & (slice_count == 3'd0);
 
 endmodule

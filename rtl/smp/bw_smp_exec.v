@@ -1,23 +1,23 @@
 // Bilinear interpolation, matching score accumulation and result writes.
 module bw_smp_exec #(
-    parameter INFO_W = 92
+    parameter INFO_W = 97
 ) (
     input               clk,
     input               rst_n,
     input               abort,
-    // operation parameters
+    // operation parameters, two banks picked by the bank bit of each tap
     input               cost_mode,
-    input  [       6:0] npix,
+    input  [      13:0] npix,
     input  [       1:0] views,
     input  [       3:0] slices,
     input  [       8:0] hyps,
     input  [       1:0] log2r,
-    input  [       7:0] k_first,
-    input  [       7:0] k_count_m1,
-    input  [      12:0] w_base,
-    input  [      12:0] w_len,
-    input  [      63:0] pixel_hit,
-    input  [     511:0] pixel_start,
+    input  [      15:0] k_first,
+    input  [      15:0] k_count_m1,
+    input  [      25:0] w_base,
+    input  [      25:0] w_len,
+    input  [     127:0] pixel_hit,
+    input  [    1023:0] pixel_start,
     // taps
     input               info_valid,
     output              info_ready,
@@ -27,16 +27,19 @@ module bw_smp_exec #(
     output [       3:0] ret_pop,
     // reference slices
     output              ref_rd_en,
-    output [       8:0] ref_rd_addr,
+    output [       9:0] ref_rd_addr,
     input  [     511:0] ref_rd_data,
     // results
     output              wr_valid,
     input               wr_ready,
     output [      12:0] wr_addr,
     output [     511:0] wr_data,
+    output              wr_bank,
     output              fault_range,
+    output              fault_bank,
     output              perf_slice,
-    output              busy
+    output              busy,
+    output [       1:0] bank_busy
 );
   `include "bw_defs.vh"
   `include "bw_fp.vh"
@@ -48,7 +51,7 @@ module bw_smp_exec #(
   localparam T_DOT = T_SMP + L_MAC + 5 * L_ADD;
   localparam T_ACC = T_DOT + L_ADD;
   localparam HAZARD = L_ADD + 1;  // combines of one pixel that must not follow each other
-  localparam TAG_W = 22;
+  localparam TAG_W = 23;
   localparam OUT_DEPTH = 16;
 
   // INFO FIELDS
@@ -56,8 +59,8 @@ module bw_smp_exec #(
   wire [63:0] weights = info_data[67:4];
   wire x_odd = info_data[68];
   wire y_odd = info_data[69];
-  wire [TAG_W-1:0] tag = info_data[91:70];
-  wire [3:0] share_lane = info_data[95:92];  // word of the previous tap, not popped
+  wire [TAG_W-1:0] tag = info_data[92:70];
+  wire [3:0] share_lane = info_data[96:93];  // word of the previous tap, not popped
   wire tag_marker = tag[21];
   wire tag_last = tag[20];
   wire [5:0] tag_pixel = tag[15:10];
@@ -241,7 +244,7 @@ module bw_smp_exec #(
   // Read two cycles ahead and register the word, off the macro output mux.
   reg [511:0] ref_word;
   assign ref_rd_en   = pipe_valid[T_SMP-2] & cost_mode;
-  assign ref_rd_addr = {pre_tag[15:10], pre_tag[18:16]};
+  assign ref_rd_addr = {pre_tag[22], pre_tag[15:10], pre_tag[18:16]};
   always @(posedge clk) ref_word <= ref_rd_data;
 
   // MATCHING SCORE
@@ -294,6 +297,7 @@ module bw_smp_exec #(
 
   // STAGING
   wire [511:0] staged;
+  reg drain_bank;
   reg [6:0] drain_next;  // next pixel to read
   reg [5:0] drain_pixel;  // pixel at the staging output
   wire drain_read;
@@ -324,16 +328,21 @@ module bw_smp_exec #(
   // verilator lint_on UNUSEDSIGNAL
   wire [7:0] window_len = window_full[7:0];  // at most 128, since R is 2 or more
   wire [4:0] words_per_pixel = hyps[8:4];
+  wire [6:0] drain_npix = npix[7*drain_bank+:7];
+  wire [12:0] drain_w_base = w_base[13*drain_bank+:13];
+  wire [12:0] drain_w_len = w_len[13*drain_bank+:13];
+  wire [63:0] drain_hit = pixel_hit[64*drain_bank+:64];
+  wire [511:0] drain_start = pixel_start[512*drain_bank+:512];
   wire [10:0] drain_offset = drain_pixel * words_per_pixel + {7'd0, drain_block};
-  wire drain_inside = {2'd0, drain_offset} < w_len;
-  wire [12:0] drain_addr = w_base + {2'd0, drain_offset};
+  wire drain_inside = {2'd0, drain_offset} < drain_w_len;
+  wire [12:0] drain_addr = drain_w_base + {2'd0, drain_offset};
 
   reg [511:0] drain_word;
   integer lane;
   always @(*) begin
     for (lane = 0; lane < 16; lane = lane + 1) begin
-      if (!pixel_hit[drain_pixel] ||
-          (({drain_block, lane[3:0]} - pixel_start[8*drain_pixel+:8]) < window_len))
+      if (!drain_hit[drain_pixel] ||
+          (({drain_block, lane[3:0]} - drain_start[8*drain_pixel+:8]) < window_len))
         drain_word[32*lane+:32] = staged[32*lane+:32];
       else drain_word[32*lane+:32] = BW_SMP_MINUS_INF;
     end
@@ -341,7 +350,7 @@ module bw_smp_exec #(
 
   wire drain_write = drain_have & drain_inside;
   wire drain_step = drain_have & (~drain_inside | wr_ready);
-  wire drain_more = drain_next != npix;
+  wire drain_more = drain_next != drain_npix;
   assign drain_read = drain_busy & drain_more & (~drain_have | drain_step);
   wire drain_end = drain_busy & ~drain_more & (~drain_have | drain_step);
 
@@ -370,6 +379,7 @@ module bw_smp_exec #(
     if (~drain_busy & acc_marker) begin
       drain_next  <= 7'd0;
       drain_block <= acc_tag[7:4];
+      drain_bank  <= acc_tag[22];
     end else if (drain_read) begin
       drain_next  <= drain_next + 7'd1;
       drain_pixel <= drain_next[5:0];
@@ -377,19 +387,21 @@ module bw_smp_exec #(
   end
 
   // SAMPLE RESULTS
-  wire [7:0] sample_index = smp_tag[7:0] - k_first;
+  wire smp_bank = smp_tag[22];
+  wire [7:0] sample_index = smp_tag[7:0] - k_first[8*smp_bank+:8];
   wire [7:0] view_row = smp_tag[15:10] * views + {6'd0, smp_tag[9:8]} - 8'd1;
-  wire [16:0] plane_count = {9'd0, k_count_m1} + 17'd1;
+  wire [16:0] plane_count = {9'd0, k_count_m1[8*smp_bank+:8]} + 17'd1;
   wire [16:0] plane_index = {9'd0, view_row} * plane_count + {9'd0, sample_index};
   wire [20:0] sample_offset = plane_index * slices + {18'd0, smp_tag[18:16]};
-  wire sample_inside = sample_offset < {8'd0, w_len};
-  wire [12:0] sample_addr = w_base + sample_offset[12:0];
+  wire sample_inside = sample_offset < {8'd0, w_len[13*smp_bank+:13]};
+  wire [12:0] sample_addr = w_base[13*smp_bank+:13] + sample_offset[12:0];
   wire sample_push = smp_valid & ~smp_marker & ~cost_mode;
 
   wire out_valid;
-  wire [525:0] out_head;
+  wire [526:0] out_head;
+  wire out_pop = out_valid & (~out_head[525] | wr_ready);
   bw_smp_queue #(
-      .W    (526),
+      .W    (527),
       .DEPTH(OUT_DEPTH)
   ) u_out (
       .clk      (clk),
@@ -397,12 +409,29 @@ module bw_smp_exec #(
       .flush    (abort),
       .in_valid (sample_push),
       .in_ready (),
-      .in_data  ({sample_inside, sample_addr, sample}),
+      .in_data  ({smp_bank, sample_inside, sample_addr, sample}),
       .out_valid(out_valid),
-      .out_ready(~out_head[525] | wr_ready),
+      .out_ready(out_pop),
       .out_data (out_head),
       .count    (out_count)
   );
+
+  // Queued results of each bank, so that an operation retires only after its own writes.
+  reg [4:0] out_held[0:1];
+  integer b;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_held[0] <= 5'd0;
+      out_held[1] <= 5'd0;
+    end else if (abort) begin
+      out_held[0] <= 5'd0;
+      out_held[1] <= 5'd0;
+    end else begin
+      for (b = 0; b < 2; b = b + 1)
+      out_held[b] <= out_held[b] + {4'd0, sample_push & (smp_bank == b[0])}
+          - {4'd0, out_pop & (out_head[526] == b[0])};
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) sample_flight <= 5'd0;
@@ -415,10 +444,27 @@ module bw_smp_exec #(
   assign wr_valid = cost_mode ? drain_write : (out_valid & out_head[525]);
   assign wr_addr = cost_mode ? drain_addr : out_head[524:512];
   assign wr_data = cost_mode ? drain_word : out_head[511:0];
+  assign wr_bank = cost_mode ? drain_bank : out_head[526];
 
   assign fault_range = (drain_have & ~drain_inside & cost_mode)
       | (out_valid & ~out_head[525] & ~cost_mode);
+  assign fault_bank = wr_bank;
   assign perf_slice = smp_valid & ~smp_marker;
   assign busy = (pipe_valid != {(T_ACC + 1) {1'b0}}) | drain_busy | drain_pending | out_valid;
+
+  // BUSY BY BANK
+  reg [1:0] stage_bank;
+  always @(*) begin
+    stage_bank = 2'b00;
+    for (stage = 0; stage <= T_ACC; stage = stage + 1)
+    if (pipe_valid[stage]) stage_bank[pipe_tag[stage][22]] = 1'b1;
+  end
+
+  genvar k;
+  generate
+    for (k = 0; k < 2; k = k + 1) begin : g_bank_busy
+      assign bank_busy[k] = stage_bank[k] | (drain_busy & (drain_bank == k)) | (out_held[k] != 5'd0);
+    end
+  endgenerate
 
 endmodule

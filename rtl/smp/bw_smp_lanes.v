@@ -1,7 +1,7 @@
 // Four scratchpad lanes, one per feature bank group: tap reads, reference reads and result writes.
 module bw_smp_lanes #(
-    parameter ENTRY_W = 136,
-    parameter INFO_W  = 96
+    parameter ENTRY_W = 137,
+    parameter INFO_W  = 97
 ) (
     input                clk,
     input                rst_n,
@@ -29,6 +29,8 @@ module bw_smp_lanes #(
     output               wr_ready,
     input  [       12:0] wr_addr,
     input  [      511:0] wr_data,
+    input                wr_bank,
+    output [        1:0] write_busy,     // writes of each operation bank not yet taken
     // returned tap words
     output [        3:0] ret_valid,
     output [     2047:0] ret_data,
@@ -78,6 +80,7 @@ module bw_smp_lanes #(
   wire [3:0] delay_busy;
   wire [3:0] ctl_arrive;
   wire [3:0] tap_wants;
+  wire [1:0] lane_writes[0:3];
 
   wire entry_complete = ((tap_done | grant_tap | ~tap_read) == 4'hF);
   assign tap_ready  = tap_valid & entry_complete & info_ready & ~abort;
@@ -105,6 +108,7 @@ module bw_smp_lanes #(
       reg [12:0] rq_addr;
       reg [511:0] rq_wdata;
       reg [6:0] rq_slot;
+      reg rq_bank;
 
       // RETURN QUEUE
       reg [511:0] ret_word[0:RET_DEPTH-1];
@@ -122,6 +126,8 @@ module bw_smp_lanes #(
       // A buffered write yields to the head tap until the buffer is full.
       reg [511:0] wb_data[0:WRITE_DEPTH-1];
       reg [12:0] wb_addr[0:WRITE_DEPTH-1];
+      reg wb_bank[0:WRITE_DEPTH-1];
+      reg [2:0] wb_held[0:1];
       reg [1:0] wb_wr;
       reg [1:0] wb_rd;
       reg [2:0] wb_count;
@@ -155,8 +161,25 @@ module bw_smp_lanes #(
         if (wb_push) begin
           wb_data[wb_wr] <= wr_data;
           wb_addr[wb_wr] <= wr_addr;
+          wb_bank[wb_wr] <= wr_bank;
         end
       end
+
+      // Writes of each bank until the scratchpad takes them.
+      wire write_taken = accept[g] & rq_write;
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          wb_held[0] <= 3'd0;
+          wb_held[1] <= 3'd0;
+        end else if (abort) begin
+          wb_held[0] <= 3'd0;
+          wb_held[1] <= 3'd0;
+        end else begin
+          wb_held[0] <= wb_held[0] + {2'd0, wb_push & ~wr_bank} - {2'd0, write_taken & ~rq_bank};
+          wb_held[1] <= wb_held[1] + {2'd0, wb_push & wr_bank} - {2'd0, write_taken & rq_bank};
+        end
+      end
+      assign lane_writes[g] = {wb_held[1] != 3'd0, wb_held[0] != 3'd0};
       assign accept[g] = rq_valid & spm_req_ready[g];
       assign ctl_waiting[g] = rq_valid & rq_ctl;
 
@@ -172,6 +195,7 @@ module bw_smp_lanes #(
           rq_ctl   <= 1'b0;
           rq_addr  <= wb_addr[wb_rd];
           rq_wdata <= wb_data[wb_rd];
+          rq_bank  <= wb_bank[wb_rd];
         end else if (grant_ctl[g]) begin
           rq_write <= 1'b0;
           rq_ctl   <= 1'b1;
@@ -241,5 +265,6 @@ module bw_smp_lanes #(
       ctl_arrive[3] ? spm_rsp_data[2047:1536] : spm_rsp_data[511:0];
 
   assign busy = (delay_busy != 4'd0) | (fifo_nonempty != 4'd0);
+  assign write_busy = lane_writes[0] | lane_writes[1] | lane_writes[2] | lane_writes[3];
 
 endmodule

@@ -1,7 +1,7 @@
 // Tap-cache tag stage: line lookup per bank group, victim choice and fill requests.
 module bw_smp_tag #(
-    parameter TAG_W   = 22,
-    parameter ENTRY_W = 172
+    parameter TAG_W   = 23,
+    parameter ENTRY_W = 137
 ) (
     input                clk,
     input                rst_n,
@@ -45,12 +45,14 @@ module bw_smp_tag #(
     input                fill_done_valid,
     input  [        1:0] fill_done_resp,
     output               fault_range,
+    output               fault_range_bank,
     output [        1:0] fault_resp,
+    output               fault_resp_bank,
     output               busy
 );
   `include "bw_defs.vh"
 
-  localparam FILL_W = 40 + 13 + 2 + 7;
+  localparam FILL_W = 1 + 40 + 13 + 2 + 7;  // operation bank, address, region word, group, slot
   localparam FLIGHT_DEPTH = 64;
 
   // MAP GEOMETRY
@@ -145,7 +147,7 @@ module bw_smp_tag #(
   wire [FILL_W-1:0] fill_head;
   wire flight_ready;
   wire flight_pop;
-  wire [8:0] flight_head;
+  wire [9:0] flight_head;
   wire flight_valid;
   wire [3:0] hit;
   wire [3:0] hit_zero;
@@ -277,7 +279,7 @@ module bw_smp_tag #(
       .flush    (1'b0),
       .in_valid (fill_push),
       .in_ready (fill_push_ready),
-      .in_data  ({pick_addr, pick_spm, pick_group, victim_slot[7*pick_group+:7]}),
+      .in_data  ({t_tag[22], pick_addr, pick_spm, pick_group, victim_slot[7*pick_group+:7]}),
       .out_valid(fill_head_valid),
       .out_ready(fill_req_ready & flight_ready),
       .out_data (fill_head),
@@ -285,11 +287,11 @@ module bw_smp_tag #(
   );
 
   assign fill_req_valid = fill_head_valid & flight_ready;
-  assign fill_req_addr  = fill_head[FILL_W-1:22];
+  assign fill_req_addr  = fill_head[61:22];
   assign fill_req_spm   = fill_head[21:9];
 
   bw_smp_queue #(
-      .W    (9),
+      .W    (10),
       .DEPTH(FLIGHT_DEPTH)
   ) u_flight (
       .clk      (clk),
@@ -297,7 +299,7 @@ module bw_smp_tag #(
       .flush    (1'b0),
       .in_valid (fill_req_valid & fill_req_ready),
       .in_ready (flight_ready),
-      .in_data  (fill_head[8:0]),
+      .in_data  ({fill_head[62], fill_head[8:0]}),
       .out_valid(flight_valid),
       .out_ready(fill_done_valid),
       .out_data (flight_head),
@@ -308,7 +310,9 @@ module bw_smp_tag #(
 
   // FAULTS
   assign fault_range = can_allocate & ~pick_inside;
+  assign fault_range_bank = t_tag[22];
   assign fault_resp = fill_done_valid ? fill_done_resp : 2'b00;
+  assign fault_resp_bank = flight_head[9];
   assign busy = t_valid | fill_head_valid | flight_valid | (tagset_busy != 4'd0);
 
 endmodule

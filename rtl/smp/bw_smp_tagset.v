@@ -27,7 +27,7 @@ module bw_smp_tagset (
     output        busy
 );
   localparam SLOTS = 128;
-  localparam REF_W = 10;
+  localparam REF_W = 11;  // pins of one line, up to every tap in the queue
 
   reg [SLOTS-1:0] line_valid;
   reg [SLOTS-1:0] line_zero;

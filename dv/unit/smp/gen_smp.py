@@ -254,6 +254,26 @@ def functional(seed, out):
     for index, (words, w_base) in enumerate(batch):
         case.expect(words, w_base=w_base, wait=index == 0)
 
+    # Operations of one mode and one cache key back to back, so that each one's taps follow the one
+    # before into the pipeline. The middle one of each group has a short W range, so its range fault
+    # arrives while the one before drains and must not reach that one's retire.
+    follow = []
+    for index, (mode, k0, kn) in enumerate([(1, 0, 0), (1, 0, 0), (1, 0, 0), (0, 3, 2), (0, 9, 1), (0, 17, 3)]):
+        fxs = np.array([(3 * index + p % 4) % job.width for p in range(8)])
+        fys = np.array([(index + p // 4) % job.height for p in range(8)])
+        fref = np.float16(rng.normal(size=(8, job.channels)))
+        rect = (int(fxs[0]), int(fys[0]), 3)
+        ra_base = 0x1200 + 0x20 * index
+        w_base = 0x1400 + 0x80 * index
+        if index % 3 == 1:
+            case.op(mode, 8, fxs, fys, fref, rect=rect, k0=k0, kn=kn, w_len=5, fault=2, expect=False,
+                    load="preload", ra_base=ra_base, w_base=w_base)
+        else:
+            follow.append((case.op(mode, 8, fxs, fys, fref, rect=rect, k0=k0, kn=kn, load="preload",
+                                   ra_base=ra_base, w_base=w_base), w_base))
+    for index, (words, w_base) in enumerate(follow):
+        case.expect(words, w_base=w_base, wait=index == 0)
+
     # Abort in mid-operation, then a reset in mid-operation with an issue in the first cycle after it.
     case.op(1, npix, xs, ys, ref, rect=(4, 5, 3), expect=False)
     case.cmds.append("abort 12c")

@@ -108,6 +108,11 @@ module tb_smp;
   always @(posedge clk)
     if (rst_n && dut.u_ctl.state == 3 && dut.u_ctl.run_state != 0) overlap_cycles <= overlap_cycles + 1;
 
+  // Cycles in which two operations run, one generating and the older one draining.
+  longint follow_cycles = 0;
+  integer min_follow = 0;
+  always @(posedge clk) if (rst_n && dut.u_ctl.slot_valid == 2'b11) follow_cycles <= follow_cycles + 1;
+
   // PROFILE (printed with +debug)
   longint prof_combine = 0, prof_shared = 0, prof_reads = 0, prof_head_wait = 0, prof_info_full = 0;
   longint prof_writes = 0, prof_pending = 0, prof_tail = 0, prof_credit = 0, prof_between = 0;
@@ -122,8 +127,8 @@ module tb_smp;
     if (dut.head_valid && (dut.u_lanes.query_pending & dut.u_lanes.tap_read & ~dut.u_lanes.tap_done) != 0)
       prof_pending <= prof_pending + 1;
     if (dut.wr_valid && dut.wr_ready) prof_writes <= prof_writes + 1;
-    if (dut.u_ctl.run_state == 2 && !dut.gen_busy) prof_tail <= prof_tail + 1;  // RUN_DRAIN
-    if (dut.u_ctl.run_state != 2) prof_between <= prof_between + 1;
+    if (dut.u_ctl.run_state == 0 && dut.u_ctl.slot_valid != 2'b00) prof_tail <= prof_tail + 1;
+    if (dut.u_ctl.slot_valid == 2'b00) prof_between <= prof_between + 1;
     if (dut.u_gen.state == 2 && !dut.credit_ok) prof_credit <= prof_credit + 1;
   end
 
@@ -490,6 +495,7 @@ module tb_smp;
     void'($value$plusargs("hash_k=%d", hash_k));
     void'($value$plusargs("fill_gap=%d", fill_gap));
     void'($value$plusargs("min_overlap=%d", min_overlap));
+    void'($value$plusargs("min_follow=%d", min_follow));
     void'($value$plusargs("min_rate=%f", min_rate));
     if ($test$plusargs("debug")) debug = 1;
     load_files(dir);
@@ -532,6 +538,14 @@ module tb_smp;
       if (overlap_cycles < min_overlap) begin
         errors = errors + 1;
         $display("FAIL no operation loaded while another ran");
+      end
+    end
+    if (min_follow > 0) begin
+      checks = checks + 1;
+      $display("smp: %0d cycles of two operations running", follow_cycles);
+      if (follow_cycles < min_follow) begin
+        errors = errors + 1;
+        $display("FAIL no operation followed another into the pipeline");
       end
     end
     if (debug)

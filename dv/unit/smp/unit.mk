@@ -16,7 +16,7 @@ test-smp: $(PY) $(SMP_TB)
 	@pass=0; fail=0; \
 	for run in "1 20 40" "2 0 5" "3 50 120"; do set -- $$run; \
 	  $(PY) dv/unit/smp/gen_smp.py --seed $$1 --out $(SMP_BUILD)/case$$1 || exit 1; \
-	  if $(SMP_TB) $(VL_RUN_FLAGS) +dir=$(SMP_BUILD)/case$$1 +seed=$$1 +pressure=$$2 +latency=$$3 +min_overlap=1 > $(SMP_BUILD)/run$$1.log 2>&1 \
+	  if $(SMP_TB) $(VL_RUN_FLAGS) +dir=$(SMP_BUILD)/case$$1 +seed=$$1 +pressure=$$2 +latency=$$3 +min_overlap=1 +min_follow=1 > $(SMP_BUILD)/run$$1.log 2>&1 \
 	     && grep -q " 0 mismatches" $(SMP_BUILD)/run$$1.log; then pass=$$((pass+1)); \
 	  else fail=$$((fail+1)); echo "seed $$1 failed, see $(SMP_BUILD)/run$$1.log"; grep -m5 -E "FAIL|Error|Fatal" $(SMP_BUILD)/run$$1.log; fi; \
 	done; \
@@ -32,7 +32,7 @@ test-smp: $(PY) $(SMP_TB)
 # to back with every lookup hitting, K = 32, R = 8 and 4 or 2 views, timed from the first retire.
 # The 2-view row is held to 0.9 of the rate stated for the hash, (D / R)(V - 1) / K = 0.5. The sample
 # row is sixteen sample operations of two hypotheses on one 8 by 8 batch, 4 views, 128 channels.
-SMP_PERF_ROWS := throughput:0:0.9:0 vertical:0:0.9:0 hashed:32:0.9:1 hashed_v2:32:0.45:0 sample:0:0.9:1
+SMP_PERF_ROWS := throughput:0:0.9:0 vertical:0:0.9:0 hashed:32:0.9:1 hashed_v2:32:0.45:0 sample:0:0.9:0
 
 .PHONY: perf-smp
 perf-smp: $(PY) $(SMP_TB)

@@ -286,6 +286,15 @@ with the FP16 coefficients c_n taken exactly, the products exact and the sum
 exact, so it is rounded once. If a coefficient in the sum is not finite, the
 result is the canonical NaN (0x7E00).
 
+Beside the record, the unit hands the tile scheduler every coefficient as FP32
+(``gout_sh``, coefficient j at bits 32 j to 32 j + 31). A rotated coefficient
+is the same exact sum rounded to odd: its significand is cut to 24 bits and
+the last kept bit is set when a bit cut off is one. These sums are never
+subnormal in FP32, and rounding the FP32 value to FP16 gives the record's
+coefficient. Band 0 is the FP16 input widened exactly. A coefficient that is
+the canonical NaN in the record is 0x7FC00000, and one that the degree leaves
+out is +0.
+
 The SH degree comes from ``SH_DEGREE``. Coefficients of bands above the
 degree are zero in the record. A build without SH degrees 2 and 3 writes zero
 for bands 2 and 3 (the command processor rejects a job that asks for them).
@@ -380,5 +389,13 @@ The recurrence and the SH rotation cannot finish inside their stage, because
 each needs 15 phases of issue and several cycles of latency. Band 3 therefore
 runs 7 phases behind the stage shift and the SH rotation 14. Each takes its
 operands in the one cycle between the last result of one Gaussian and the
-first result of the next. Which entry each D^l lane computes in each phase,
-with its products and constants, is a generated table.
+first result of the next.
+
+Every product of a band-1 entry and a band l - 1 entry that the entries of a
+phase need is formed once in that phase and shared by them. Band 2 has six
+such multipliers and band 3 eleven, for 63 and 135 distinct products. The
+lanes only add the products they are given, with their signs, and apply the
+constants. In phases 0 to 5 the first three band 2 multipliers form
+R_i0 R_j0, R_i1 R_j1 and R_i2 R_j2 for the covariance entry of that phase, so
+the covariance forms no products of R itself. Which entry each lane computes
+in each phase, and which products each phase forms, are generated tables.

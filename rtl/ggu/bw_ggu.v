@@ -15,6 +15,7 @@ module bw_ggu #(
     output wire [   1:0] gout_valid,     // lane 0 is the older result
     input  wire [   1:0] gout_ready,
     output wire [2175:0] gout_rec,
+    output wire [3071:0] gout_sh,        // FP32 SH of each record, rounded to odd
     output wire [  33:0] gout_pix,
     output wire [   1:0] gout_fault,
     output wire [   3:0] spm_req_valid,  // lane k reads the words whose address ends in k
@@ -226,6 +227,7 @@ module bw_ggu #(
   // CONVERSION CORE
   wire [       1:0] core_valid;
   wire [    2175:0] core_rec;
+  wire [    2879:0] core_sh;
   wire [      33:0] core_pix;
   wire [       1:0] core_fault;
   wire              core_busy;
@@ -246,6 +248,7 @@ module bw_ggu #(
       .out_valid(core_valid),
       .out_ready(result_room),
       .out_rec  (core_rec),
+      .out_sh   (core_sh),
       .out_pix  (core_pix),
       .out_fault(core_fault),
       .busy     (core_busy)
@@ -272,12 +275,44 @@ module bw_ggu #(
       .out_data (result_head)
   );
 
+  // The FP32 SH go in a queue of their own that moves with the records, so
+  // that each of its banks stays below the size of a RAM macro.
+  wire [2879:0] sh_head;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [   3:0] sh_count;
+  wire [   1:0] sh_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bw_ggu_pair_queue #(
+      .W(1440)
+  ) u_result_sh (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (abort),
+      .push     (result_push[0] ? result_push : {1'b0, result_push[1]}),
+      .push_data(result_push[0] ? core_sh : {core_sh[2879:1440], core_sh[2879:1440]}),
+      .count    (sh_count),
+      .out_valid(sh_valid),
+      .pop      (result_pop),
+      .out_data (sh_head)
+  );
+
   genvar out;
+  genvar sh;
   generate
     for (out = 0; out < 2; out = out + 1) begin : g_out
-      assign gout_rec[1088*out+:1088] = result_head[RES_W*out+:1088];
-      assign gout_pix[17*out+:17]     = result_head[RES_W*out+1088+:17];
-      assign gout_fault[out]          = result_head[RES_W*out+1105];
+      assign gout_rec[1088*out+:1088]   = result_head[RES_W*out+:1088];
+      assign gout_pix[17*out+:17]       = result_head[RES_W*out+1088+:17];
+      assign gout_fault[out]            = result_head[RES_W*out+1105];
+      assign gout_sh[1536*out+96+:1440] = sh_head[1440*out+:1440];
+
+      // band 0 is the FP16 input, widened exactly
+      for (sh = 0; sh < 3; sh = sh + 1) begin : g_band0
+        bw_fp16_to_fp32 u_widen (
+            .a(result_head[RES_W*out+320+16*sh+:16]),
+            .y(gout_sh[1536*out+32*sh+:32])
+        );
+      end
     end
   endgenerate
 

@@ -15,6 +15,7 @@ module bw_ggu_core #(
     output wire [   1:0] out_valid,  // lane 0 is the older result
     input  wire          out_ready,
     output wire [2175:0] out_rec,
+    output wire [2879:0] out_sh,     // FP32 SH 3 to 47 of each result
     output wire [  33:0] out_pix,
     output wire [   1:0] out_fault,
     output wire          busy
@@ -127,6 +128,7 @@ module bw_ggu_core #(
   wire [PIPES-1:0] pipe_fault;
   wire [PIPES-1:0] pipe_busy;
   wire [1088*PIPES-1:0] pipe_rec;
+  wire [1440*PIPES-1:0] pipe_sh;
   wire [17*PIPES-1:0] pipe_pix;
 
   genvar p;
@@ -135,7 +137,15 @@ module bw_ggu_core #(
       localparam integer PAIR_INDEX = p / 2;
       localparam [3:0] PAIR = PAIR_INDEX[3:0];
       localparam LANE = p % 2;
-      wire [3:0] local_phase = phase - PAIR;
+      localparam [3:0] PHASE_RESET = 4'd0 - PAIR;
+      reg [3:0] local_phase;
+
+      // Each pipeline keeps its own copy of the phase, because one counter
+      // driving all of them missed the clock on its fan-out
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) local_phase <= PHASE_RESET;
+        else if (en) local_phase <= local_phase + 4'd1;
+      end
 
       bw_ggu_pipe #(
           .HAS_SH23(HAS_SH23)
@@ -159,6 +169,7 @@ module bw_ggu_core #(
           .degree   (degree),
           .out_valid(pipe_valid[p]),
           .out_rec  (pipe_rec[1088*p+:1088]),
+          .out_sh   (pipe_sh[1440*p+:1440]),
           .out_pix  (pipe_pix[17*p+:17]),
           .out_fault(pipe_fault[p]),
           .busy     (pipe_busy[p])
@@ -172,6 +183,7 @@ module bw_ggu_core #(
 
   assign out_valid = present ? pipe_valid[even+:2] : 2'b00;
   assign out_rec   = pipe_rec[1088*even+:2176];
+  assign out_sh    = pipe_sh[1440*even+:2880];
   assign out_pix   = pipe_pix[17*even+:34];
   assign out_fault = pipe_fault[even+:2];
   assign busy      = |pipe_busy;

@@ -1,10 +1,15 @@
 // Upper triangle of R S S^T R^T, one entry a cycle over ten cycles each, rounded once to FP32.
-module bw_ggu_cov (
+module bw_ggu_cov #(
+    parameter SHARED = 1  // R_ik R_jk taken from pairs, else formed here
+) (
     input  wire         clk,
     input  wire         en,
     input  wire [  3:0] phase,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [368:0] world,  // R, Q39 row major
     input  wire [ 47:0] scale,  // FP16 s_x, s_y, s_z
+    input  wire [245:0] pairs,  // R_ik R_jk of the entry of phase - 3, by k
+    /* verilator lint_on UNUSEDSIGNAL */
     output reg  [191:0] cov     // s00 s01 s02 s11 s12 s22
 );
 
@@ -39,8 +44,10 @@ module bw_ggu_cov (
   endgenerate
 
   // ROWS OF THIS PHASE
+  /* verilator lint_off UNUSEDSIGNAL */
   reg [1:0] row_i;
   reg [1:0] row_j;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(*) begin
     case (phase)
@@ -58,30 +65,35 @@ module bw_ggu_cov (
 
   generate
     for (k = 0; k < 3; k = k + 1) begin : g_term
-      reg  [ 40:0] left;
-      reg  [ 40:0] right;
       wire [ 81:0] pair;
       wire [104:0] scaled;
 
-      always @(posedge clk) begin
-        if (en) begin
-          left  <= world[41*(3*row_i+k)+:41];
-          right <= world[41*(3*row_j+k)+:41];
-        end
-      end
+      if (SHARED != 0) begin : g_shared
+        assign pair = pairs[82*k+:82];
+      end else begin : g_own
+        reg [40:0] left;
+        reg [40:0] right;
 
-      bw_ggu_mul #(
-          .AW(41),
-          .BW(41),
-          .AP(21),
-          .BP(14)
-      ) u_pair (
-          .clk(clk),
-          .en (en),
-          .a  (left),
-          .b  (right),
-          .y  (pair)
-      );
+        always @(posedge clk) begin
+          if (en) begin
+            left  <= world[41*(3*row_i+k)+:41];
+            right <= world[41*(3*row_j+k)+:41];
+          end
+        end
+
+        bw_ggu_mul #(
+            .AW(41),
+            .BW(41),
+            .AP(21),
+            .BP(14)
+        ) u_pair (
+            .clk(clk),
+            .en (en),
+            .a  (left),
+            .b  (right),
+            .y  (pair)
+        );
+      end
 
       bw_ggu_mul #(
           .AW(82),

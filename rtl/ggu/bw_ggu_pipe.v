@@ -21,6 +21,7 @@ module bw_ggu_pipe #(
     input  wire [   1:0] degree,
     output reg           out_valid,
     output reg  [1087:0] out_rec,
+    output reg  [1439:0] out_sh,     // FP32 SH 3 to 47, rounded to odd
     output reg  [  16:0] out_pix,
     output reg           out_fault,
     output wire          busy
@@ -245,12 +246,18 @@ module bw_ggu_pipe #(
     end
   endgenerate
 
-  bw_ggu_cov u_cov (
+  // With bands 2 and 3 built, the products R_ik R_jk come from band 2.
+  wire [245:0] sigma_pairs;
+
+  bw_ggu_cov #(
+      .SHARED(HAS_SH23 != 0)
+  ) u_cov (
       .clk  (clk),
       .en   (en),
       .phase(phase),
       .world(s4_world),
       .scale(s4_scale),
+      .pairs(sigma_pairs),
       .cov  (s4_cov)
   );
 
@@ -312,11 +319,15 @@ module bw_ggu_pipe #(
   reg  [1910:0] shrot_d3;
   reg  [ 719:0] shrot_sh;
   wire [ 719:0] rotated;
+  wire [1439:0] rotated_wide;
 
   generate
     if (HAS_SH23 != 0) begin : g_sh23
       wire [   3:0] band3_phase = phase - BAND3_DELAY;
       wire [1024:0] band3_wide;
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [ 245:0] band3_pairs;
+      /* verilator lint_on UNUSEDSIGNAL */
 
       // band 3 reads D^2 in 41-bit slots, sign extended
       for (i = 0; i < 25; i = i + 1) begin : g_d2_wide
@@ -332,7 +343,8 @@ module bw_ggu_pipe #(
           .phase (phase),
           .r1    (s4_d1),
           .prev  ({656'd0, s4_d1}),
-          .matrix(d2)
+          .matrix(d2),
+          .pairs (sigma_pairs)
       );
 
       bw_ggu_wigner #(
@@ -344,11 +356,13 @@ module bw_ggu_pipe #(
           .phase (band3_phase),
           .r1    (band3_d1),
           .prev  (band3_wide),
-          .matrix(d3)
+          .matrix(d3),
+          .pairs (band3_pairs)
       );
     end else begin : g_no_sh23
       assign d2 = 1000'd0;
       assign d3 = 1911'd0;
+      assign sigma_pairs = 246'd0;
     end
   endgenerate
 
@@ -373,22 +387,26 @@ module bw_ggu_pipe #(
   bw_ggu_shrot #(
       .HAS_SH23(HAS_SH23)
   ) u_shrot (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .en    (en),
-      .phase (shrot_phase),
-      .degree(degree),
-      .sh_in (shrot_sh),
-      .d1    (shrot_d1),
-      .d2    (shrot_d2),
-      .d3    (shrot_d3),
-      .sh_out(rotated)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .en     (en),
+      .phase  (shrot_phase),
+      .degree (degree),
+      .sh_in  (shrot_sh),
+      .d1     (shrot_d1),
+      .d2     (shrot_d2),
+      .d3     (shrot_d3),
+      .sh_out (rotated),
+      .sh_wide(rotated_wide)
   );
 
   // The rotated bands of a Gaussian are complete in its stage 8, in phase
   // SH_DONE, after the collector has read the record of the one before.
   always @(posedge clk) begin
-    if (en && phase == SH_DONE) out_rec[1087:368] <= rotated;
+    if (en && phase == SH_DONE) begin
+      out_rec[1087:368] <= rotated;
+      out_sh            <= rotated_wide;
+    end
   end
 
   // STAGE VALIDS

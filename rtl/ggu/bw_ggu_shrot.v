@@ -11,10 +11,12 @@ module bw_ggu_shrot #(
     input wire [368:0] d1,  // Q39, (m, n) order, held to phase 14
     input wire [999:0] d2,  // Q38
     input wire [1910:0] d3,  // Q37
-    output wire [719:0] sh_out  // coefficients 3 to 47, complete LATENCY - 1 cycles after phase 15
+    output wire [719:0] sh_out,  // coefficients 3 to 47, complete LATENCY - 1 cycles after phase 15
+    output wire [1439:0] sh_wide  // the same sums in FP32, rounded to odd
 );
 
   localparam [15:0] FP16_QNAN = 16'h7E00;
+  localparam [31:0] FP32_QNAN = 32'h7FC0_0000;
   localparam [3:0] LATENCY = 4'd6;  // operands, products, sum, sign, leading zeros, alignment
 
   // ROW OF A PHASE
@@ -127,6 +129,7 @@ module bw_ggu_shrot #(
 
   // THREE COLOURS
   wire [47:0] results;
+  wire [95:0] wide_results;
 
   generate
     for (colour = 0; colour < 3; colour = colour + 1) begin : g_sum
@@ -183,6 +186,15 @@ module bw_ggu_shrot #(
       reg signed  [17:0] round_exp;
       reg                round_negative;
       reg                round_zero;
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire        [23:0] wide_kept;  // the leading one is implied
+      wire               wide_guard;
+      wire               wide_sticky;
+      wire signed [17:0] wide_exp;  // -63 to 19
+      /* verilator lint_on UNUSEDSIGNAL */
+      reg         [22:0] odd_kept;
+      reg                odd_inexact;
+      reg         [ 7:0] odd_exp;
 
       bw_lzc #(
           .W(84)
@@ -205,6 +217,23 @@ module bw_ggu_shrot #(
           .target_exp(target_exp)
       );
 
+      // The FP32 copy is cut and rounded to odd, so the tile scheduler can mix
+      // it and still round once to the FP16 that the record holds. A nonzero
+      // sum is at least 2^-63 and below 2^20, so it is always a normal number.
+      bw_ggu_align #(
+          .W   (84),
+          .MANW(23),
+          .EXPW(8)
+      ) u_wide_align (
+          .magnitude (aligned_magnitude),
+          .lsb_exp   (-16'sd63),
+          .zeros     (lead_zeros),
+          .kept      (wide_kept),
+          .guard     (wide_guard),
+          .sticky    (wide_sticky),
+          .target_exp(wide_exp)
+      );
+
       always @(posedge clk) begin
         if (en) begin
           low_sum           <= low;
@@ -223,6 +252,9 @@ module bw_ggu_shrot #(
           round_exp         <= target_exp;
           round_negative    <= aligned_negative;
           round_zero        <= ~|aligned_magnitude;
+          odd_kept          <= wide_kept[22:0];
+          odd_inexact       <= wide_guard | wide_sticky;
+          odd_exp           <= wide_exp[7:0] + 8'd127;
           finite_all[3]     <= finite_all[2];
         end
       end
@@ -243,12 +275,15 @@ module bw_ggu_shrot #(
       );
 
       assign results[16*colour+:16] = finite_all[3] ? value : FP16_QNAN;
+      assign wide_results[32*colour+:32] = !finite_all[3] ? FP32_QNAN : round_zero ? 32'd0 :
+          {round_negative, odd_exp, odd_kept[22:1], odd_kept[0] | odd_inexact};
     end
   endgenerate
 
   // RESULTS
   // The row is decoded a cycle ahead of its write.
   reg [719:0] rotated;
+  reg [1439:0] rotated_wide;
   wire [3:0] next = phase - LATENCY + 4'd1;
   wire [4:0] next_row = row_of(next);
   wire [1:0] next_band = next_row[4:3];
@@ -270,7 +305,10 @@ module bw_ggu_shrot #(
 
   always @(posedge clk) begin
     if (en && write) begin
-      for (r = 0; r < 3; r = r + 1) rotated[16*(3*write_k+r)+:16] <= results[16*r+:16];
+      for (r = 0; r < 3; r = r + 1) begin
+        rotated[16*(3*write_k+r)+:16]      <= results[16*r+:16];
+        rotated_wide[32*(3*write_k+r)+:32] <= wide_results[32*r+:32];
+      end
     end
   end
 
@@ -280,7 +318,8 @@ module bw_ggu_shrot #(
     for (j = 3; j < 48; j = j + 1) begin : g_mask
       localparam [1:0] BAND_J = (j < 12) ? 2'd1 : (j < 27) ? 2'd2 : 2'd3;
       wire keep = (degree >= BAND_J) && (HAS_SH23 != 0 || j < 12);
-      assign sh_out[16*(j-3)+:16] = keep ? rotated[16*(j-3)+:16] : 16'd0;
+      assign sh_out[16*(j-3)+:16]  = keep ? rotated[16*(j-3)+:16] : 16'd0;
+      assign sh_wide[32*(j-3)+:32] = keep ? rotated_wide[32*(j-3)+:32] : 32'd0;
     end
   endgenerate
 

@@ -13,6 +13,7 @@ rtl/ggu/bw_ggu_norm.v
 rtl/ggu/bw_ggu_local.v
 rtl/ggu/bw_ggu_rot.v
 rtl/ggu/bw_ggu_cov.v
+rtl/ggu/bw_ggu_wigner_ops.v
 rtl/ggu/bw_ggu_wigner_rom.v
 rtl/ggu/bw_ggu_wigner_lane.v
 rtl/ggu/bw_ggu_wigner.v

@@ -179,6 +179,7 @@ module bw_top #(
   wire gout_valid;
   wire gout_ready;
   wire [BW_GREC_W-1:0] gout_rec;
+  wire [1535:0] gout_sh;
   wire [BW_PIX_W-1:0] gout_pix;
   wire gout_fault;
   // The scheduler sends and takes one Gaussian a cycle, on lane 0 of the
@@ -189,6 +190,7 @@ module bw_top #(
   wire [2*BW_GREC_W-1:0] ggu_gout_rec;
   wire [2*BW_PIX_W-1:0] ggu_gout_pix;
   wire [1:0] ggu_gout_fault;
+  wire [3071:0] ggu_gout_sh;
   /* verilator lint_on UNUSEDSIGNAL */
   wire wr_in_valid;
   wire wr_in_ready;
@@ -623,6 +625,7 @@ module bw_top #(
       .gout_valid(gout_valid),
       .gout_ready(gout_ready),
       .gout_rec(gout_rec),
+      .gout_sh(gout_sh),
       .gout_pix(gout_pix),
       .gout_fault(gout_fault),
       .wr_in_valid(wr_in_valid),
@@ -653,6 +656,7 @@ module bw_top #(
       .gout_valid(ggu_gout_valid),
       .gout_ready({1'b0, gout_ready}),
       .gout_rec(ggu_gout_rec),
+      .gout_sh(ggu_gout_sh),
       .gout_pix(ggu_gout_pix),
       .gout_fault(ggu_gout_fault),
       .spm_req_valid(lane_req_valid[BW_LANE_GGU+:4]),
@@ -671,6 +675,8 @@ module bw_top #(
   assign gout_rec   = ggu_gout_rec[BW_GREC_W-1:0];
   assign gout_pix   = ggu_gout_pix[BW_PIX_W-1:0];
   assign gout_fault = ggu_gout_fault[0];
+
+  assign gout_sh    = ggu_gout_sh[1535:0];
 
   // RECORD WRITER
   bw_wr u_wr (

@@ -267,7 +267,7 @@ def main():
         row = random_row(rng)
         item = pack_item(1, 2, f32(3.0), 0, row)
         for _ in range(args.perf):
-            lines.append(f"I {item:x} 0")
+            lines.append(f"I {item:x} 0 0")
     else:
         pix = 0
         for _name, job, items in directed_sets(rng, has_sh23):
@@ -276,7 +276,8 @@ def main():
                 rec = ggu_ref.convert(x, y, depth, row, job.cam, job.thresh,
                                       job.degree, fp_ref.sigmoid, has_sh23)
                 item = pack_item(x, y, depth, pix & 0x1FFFF, row)
-                lines.append(f"I {item:x} {pack_record(rec, pix & 0x1FFFF):x}")
+                wide = sum(value << (32 * k) for k, value in enumerate(rec["sh32"]))
+                lines.append(f"I {item:x} {pack_record(rec, pix & 0x1FFFF):x} {wide:x}")
                 pix += 1
     lines.append("E")
     with open(args.out, "w") as out:

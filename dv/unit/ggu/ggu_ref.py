@@ -324,10 +324,34 @@ def wigner(r):
 
 # SPHERICAL HARMONICS
 
+def rnd32_odd(value):
+    """FP32 by rounding to odd, for a nonzero value in the normal range: the
+    significand is cut to 24 bits and its last bit set if a bit was cut off."""
+    if value == 0:
+        return 0
+    magnitude = abs(value)
+    exponent = ilog2(magnitude)
+    assert -126 <= exponent <= 127
+    scaled = magnitude / Fraction(2) ** (exponent - 23)
+    kept = math.floor(scaled)
+    if kept != scaled:
+        kept |= 1
+    bits = ((exponent + 127) << 23) | (kept - (1 << 23))
+    return bits | (0x80000000 if value < 0 else 0)
+
+
 def rotate_sh(sh_bits, r, degree, has_sh23=True):
     """sh_bits: 48 FP16 patterns, j = 3 k + colour."""
+    return rotate_sh_both(sh_bits, r, degree, has_sh23)[0]
+
+
+def rotate_sh_both(sh_bits, r, degree, has_sh23=True):
+    """The 48 FP16 record coefficients, and the 48 FP32 values of the same sums
+    rounded to odd that the tile scheduler mixes (band 0 widened)."""
     out = [0] * 48
     out[0:3] = sh_bits[0:3]
+    wide = [0] * 48
+    wide[0:3] = [f16_to_f32_bits(bits) for bits in sh_bits[0:3]]
     d = wigner(r)
     for l in (1, 2, 3):
         if l > degree or (l >= 2 and not has_sh23):
@@ -340,12 +364,14 @@ def rotate_sh(sh_bits, r, degree, has_sh23=True):
                 j = 3 * (l * l + l + m) + colour
                 if not finite:
                     out[j] = NAN16
+                    wide[j] = NAN32
                     continue
                 total = sum((-1) ** ((m + n) & 1) * d[l][(m, n)]
                             * f16_int(coeffs[n + l])
                             for n in range(-l, l + 1))
                 out[j] = rnd16(Fraction(total, 1 << (D_FRAC[l] + 24)))
-    return out
+                wide[j] = rnd32_odd(Fraction(total, 1 << (D_FRAC[l] + 24)))
+    return out, wide
 
 
 # WHOLE GAUSSIAN
@@ -358,10 +384,12 @@ def convert(x, y, depth, row, cam, thresh, degree, sigmoid, has_sh23=True):
     logit = row[7]
     sh = row[8:32] + row[32:56]
     r, degenerate = rotation(quat, cam["rot"], thresh)
+    narrow, wide = rotate_sh_both(sh, r, degree, has_sh23)
     rec = {
         "pos": position(x, y, depth, cam),
         "cov": covariance(r, scale),
-        "sh": rotate_sh(sh, r, degree, has_sh23),
+        "sh": narrow,
+        "sh32": wide,
         "fault": degenerate,
         "r": r,
     }

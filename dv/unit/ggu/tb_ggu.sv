@@ -27,6 +27,7 @@ module tb_ggu;
   reg [2585:0] cfgs[0:MAX_JOBS-1];
   reg [ITEM_W-1:0] items[0:MAX_ITEMS-1];
   reg [EXP_W-1:0] expect_rec[0:MAX_ITEMS-1];
+  reg [1535:0] expect_sh[0:MAX_ITEMS-1];  // FP32 SH, coefficient j at 32 j
   integer item_job[0:MAX_ITEMS-1];
   integer jobs = 0;
   integer count = 0;
@@ -38,6 +39,7 @@ module tb_ggu;
     reg [2585:0] cfg_word;
     reg [ITEM_W-1:0] item_word;
     reg [EXP_W-1:0] expect_word;
+    reg [1535:0] sh_word;
     begin
       fd = $fopen(path, "r");
       if (fd == 0) $fatal(1, "cannot open %s", path);
@@ -49,9 +51,10 @@ module tb_ggu;
           cfgs[jobs] = cfg_word;
           jobs = jobs + 1;
         end else begin
-          code = $fscanf(fd, "%h %h", item_word, expect_word);
+          code = $fscanf(fd, "%h %h %h", item_word, expect_word, sh_word);
           items[count] = item_word;
           expect_rec[count] = expect_word;
+          expect_sh[count] = sh_word;
           item_job[count] = jobs - 1;
           count = count + 1;
         end
@@ -70,6 +73,7 @@ module tb_ggu;
   wire [   1:0] gout_valid;
   reg  [   1:0] gout_ready;
   wire [2175:0] gout_rec;
+  wire [3071:0] gout_sh;
   wire [  33:0] gout_pix;
   wire [   1:0] gout_fault;
   wire [   3:0] spm_req_valid;
@@ -96,6 +100,7 @@ module tb_ggu;
       .gout_valid   (gout_valid),
       .gout_ready   (gout_ready),
       .gout_rec     (gout_rec),
+      .gout_sh      (gout_sh),
       .gout_pix     (gout_pix),
       .gout_fault   (gout_fault),
       .spm_req_valid(spm_req_valid),
@@ -180,6 +185,9 @@ module tb_ggu;
                  !== expect_rec[expected_next]) begin
       failed = failed + 1;
       if (failed <= 10) $display("FAIL item %0d", expected_next);
+    end else if (gout_sh[1536*out+:1536] !== expect_sh[expected_next]) begin
+      failed = failed + 1;
+      if (failed <= 10) $display("FAIL item %0d, FP32 SH", expected_next);
     end else begin
       passed = passed + 1;
     end

@@ -17,6 +17,7 @@ module tb_ggu_core;
   reg [2585:0] cfgs[0:MAX_JOBS-1];
   reg [ITEM_W-1:0] items[0:MAX_ITEMS-1];
   reg [EXP_W-1:0] expect_rec[0:MAX_ITEMS-1];
+  reg [1535:0] expect_sh[0:MAX_ITEMS-1];  // FP32 SH, coefficient j at 32 j
   integer item_job[0:MAX_ITEMS-1];
   integer jobs = 0;
   integer count = 0;
@@ -28,6 +29,7 @@ module tb_ggu_core;
     reg [2585:0] cfg_word;
     reg [ITEM_W-1:0] item_word;
     reg [EXP_W-1:0] expect_word;
+    reg [1535:0] sh_word;
     begin
       fd = $fopen(path, "r");
       if (fd == 0) $fatal(1, "cannot open %s", path);
@@ -39,9 +41,10 @@ module tb_ggu_core;
           cfgs[jobs] = cfg_word;
           jobs = jobs + 1;
         end else begin
-          code = $fscanf(fd, "%h %h", item_word, expect_word);
+          code = $fscanf(fd, "%h %h %h", item_word, expect_word, sh_word);
           items[count] = item_word;
           expect_rec[count] = expect_word;
+          expect_sh[count] = sh_word;
           item_job[count] = jobs - 1;
           count = count + 1;
         end
@@ -58,6 +61,7 @@ module tb_ggu_core;
   wire [   1:0] out_valid;
   reg           out_ready;
   wire [2175:0] out_rec;
+  wire [2879:0] out_sh;
   wire [  33:0] out_pix;
   wire [   1:0] out_fault;
   wire          busy;
@@ -77,6 +81,7 @@ module tb_ggu_core;
       .out_valid(out_valid),
       .out_ready(out_ready),
       .out_rec  (out_rec),
+      .out_sh   (out_sh),
       .out_pix  (out_pix),
       .out_fault(out_fault),
       .busy     (busy)
@@ -94,7 +99,8 @@ module tb_ggu_core;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  task automatic check_one(input [1087:0] rec, input [16:0] pix, input fault);
+  task automatic check_one(input [1087:0] rec, input [1439:0] sh, input [16:0] pix,
+                           input fault);
     reg [EXP_W-1:0] got;
     begin
       got = {fault, pix, rec};
@@ -110,6 +116,13 @@ module tb_ggu_core;
             $display("  got  %h", got);
             $display("  want %h", expect_rec[received]);
           end
+        end else if (sh !== expect_sh[received][1535:96]) begin
+          failed = failed + 1;
+          if (failed <= 10) begin
+            $display("FAIL item %0d job %0d, FP32 SH", received, item_job[received]);
+            $display("  got  %h", sh);
+            $display("  want %h", expect_sh[received][1535:96]);
+          end
         end else begin
           passed = passed + 1;
         end
@@ -122,8 +135,9 @@ module tb_ggu_core;
 
   always @(posedge clk) begin
     if (rst_n && out_ready) begin
-      if (out_valid[0]) check_one(out_rec[1087:0], out_pix[16:0], out_fault[0]);
-      if (out_valid[1]) check_one(out_rec[2175:1088], out_pix[33:17], out_fault[1]);
+      if (out_valid[0]) check_one(out_rec[1087:0], out_sh[1439:0], out_pix[16:0], out_fault[0]);
+      if (out_valid[1])
+        check_one(out_rec[2175:1088], out_sh[2879:1440], out_pix[33:17], out_fault[1]);
     end
   end
 

@@ -62,10 +62,10 @@ Basic operators
      - ``BW_FP32_RECIP_LAT`` (6)
    * - ``bw_fp32_rsqrt``
      - 1/sqrt(a) by the algorithm below
-     - ``BW_FP32_RSQRT_LAT`` (6)
+     - ``BW_FP32_RSQRT_LAT`` (8)
    * - ``bw_fp32_exp``
      - e\ :sup:`a` by the algorithm below
-     - ``BW_FP32_EXP_LAT`` (6)
+     - ``BW_FP32_EXP_LAT`` (9)
 
 The product of two FP16 numbers is exact in FP32 (22 significand bits, and
 exponents from 2\ :sup:`-48` to 2\ :sup:`32`), so ``bw_fp16_mac`` equals an FP32
@@ -291,8 +291,23 @@ The statistics word read by DECIDE gives the feature variance V (lane 0),
 the mean depth m_d (lane 1) and the depth deviation s_d (lane 2). The
 registers give ``BETA_X``, ``BETA_F``, ``BETA_D`` and ``EPSILON``. Probe p has
 the depth d_p that its conversion used and the record of its conversion,
-with position P_p, covariance upper triangle Sigma_p, opacity o_p and SH
-coefficients h_p.
+with position P_p, covariance upper triangle Sigma_p and opacity o_p. Its SH
+coefficients h_p are not taken from the record. The Gaussian conversion hands
+them over in FP32 beside the record, as follows:
+
+* a rotated coefficient (bands 1 to 3) is the exact sum that the record
+  rounds to FP16, rounded to FP32 by rounding to odd (the significand is cut
+  to 24 bits and its last bit is set when any bit cut off is one);
+* a band 0 coefficient is the FP16 input widened exactly;
+* a coefficient that is NaN in the record is the canonical FP32 NaN, and a
+  coefficient that the degree masks is +0.
+
+We mix these values and round once to FP16 at the end. Mixing the FP16 record
+values kept their rounding error (up to 2^-12 for coefficients near 1), which
+is far above 4 FP16 ulp of a result near zero when the mix cancels. Rounding
+to odd at 24 bits makes the later rounding to FP16 equal to a direct rounding
+of the exact sum, so a representative that absorbed nothing keeps its probe's
+SH bit for bit.
 
 .. list-table::
    :header-rows: 1
@@ -380,9 +395,9 @@ The representative of probe p is computed after the tile's last pixel:
 #. covariance jk is add(Sigma_p,jk, add(mul(Q_p,jk, c_p),
    neg(mul(m_j, m_k)))) for the six entries, so the lower triangle is the
    mirror and the matrix stays exactly symmetric;
-#. every attribute a (the opacity and each of the 48 SH coefficients) starts
-   at A = a_p, adds mul(N_pq, a_q) for q in probe order, and ends as
-   A = mul(A, c_p);
+#. every attribute a (the opacity o and each of the 48 FP32 SH coefficients
+   h) starts at A = a_p, adds mul(N_pq, a_q) for q in probe order, and ends
+   as A = mul(A, c_p);
 #. the opacity is 1.0 when lt(1.0, A), +0 when lt(A, +0) and A otherwise;
 #. each SH coefficient is A rounded once to FP16.
 
@@ -534,21 +549,34 @@ Hardware notes
 --------------
 
 Each stage of a pipeline holds at most one 32-bit carry-propagate add or one
-multiplier tree, to meet 384 MHz on ASAP7. The table-based functions have the
-same six-stage shape:
+multiplier tree, to meet 384 MHz on ASAP7. In the table-based functions no
+stage holds a product followed by an add, and a product wider than about 24
+by 24 bits is formed as two halves whose sum takes the next stage.
 
-#. unpack, normalize a subnormal operand and read the table (exp: the product
-   m × L);
-#. the first product (exp: the shift to fixed point and the sign);
-#. the error term E and its reduction (exp: table reads and G);
-#. the square Q (exp: A and H side by side);
-#. the refinement multiply, with the additions folded into its adder tree;
-#. normalization, the subnormal shift and the rounding increment.
+The error terms E = 2\ :sup:`39` - m × T of the reciprocal and
+E = 2\ :sup:`55` - x × Z of the root are kept only in bits that the constant
+does not reach. Both functions therefore negate the significand in their
+first stage and form the error as a plain product.
 
-The reciprocal forms T × (2\ :sup:`32` + E) beside the square in its fourth
-stage and adds T × Q in its fifth, which is the same integer as the product
-with the summed factor. For every normalized m its refined value lies in
-[2\ :sup:`29`, 2\ :sup:`30`), so the last stage needs no leading-zero count.
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Stages
+   * - ``bw_fp32_recip`` (6)
+     - unpack, normalize, read T and negate m; the product giving R; Q beside
+       T × R; T × 2\ :sup:`32` + T × R beside T × Q; their sum; rounding
+   * - ``bw_fp32_rsqrt`` (8)
+     - unpack, normalize, read T and Z and negate x; the two halves of the
+       product with Z; their sum giving R; Q; the factor 2\ :sup:`35` + C;
+       the product with T; leading zeros and shift; rounding
+   * - ``bw_fp32_exp`` (9)
+     - m × L; the shift to fixed point and the sign; table reads and G;
+       T1 × T2 beside G × G; A and H; the two halves of A × H; their sum;
+       leading zeros and shift; rounding
+
+For every normalized m the refined reciprocal lies in
+[2\ :sup:`29`, 2\ :sup:`30`), so its last stage needs no leading-zero count.
 We checked this bound over all 2\ :sup:`23` values of m with the reference
 model.
 

@@ -258,7 +258,8 @@ L0 and L1 paths
 ^^^^^^^^^^^^^^^
 
 On an L0 or L1 tile the probes are converted as on the Full path, but their
-records stay in the tile scheduler. Every other pixel of the tile is absorbed
+records stay in the tile scheduler, together with the SH coefficients that
+the Gaussian unit hands over in FP32 before its FP16 rounding. Every other pixel of the tile is absorbed
 into the probes by soft assignment and gets no record of its own. After the
 tile's last batch we write one representative per probe, built by moment
 matching from the probe's record and the pixels it absorbed. The arithmetic

@@ -193,12 +193,8 @@ module bw_tile_stream_chk (
     input wire       take,
     input wire [6:0] gap,
     input wire [6:0] frame,
-    input wire       pos_start,
-    input wire       pos_front,
-    input wire       pos_hand,
-    input wire       pos_back,
     input wire       alias_push,
-    input wire [4:0] alias_count
+    input wire [5:0] alias_count
 );
 
   default clocking cb @(posedge clk);
@@ -207,11 +203,7 @@ module bw_tile_stream_chk (
 
   assert property (take |=> gap == frame - 7'd1)
   else $error("frame not restarted on a new pixel");
-  assert property (pos_start |-> !pos_front)
-  else $error("position chain started during a back-projection");
-  assert property (pos_hand |-> !pos_back)
-  else $error("extrinsics handed a pixel while busy");
-  assert property (alias_push |-> alias_count < 5'd16)
+  assert property (alias_push |-> alias_count < 6'd32)
   else $error("alias queue overflow");
 
 endmodule
@@ -222,12 +214,38 @@ bind bw_tile_saes bw_tile_stream_chk u_stream_chk (
     .take       (take),
     .gap        (gap),
     .frame      (frame),
-    .pos_start  (u_position.start),
-    .pos_front  (u_position.front),
-    .pos_hand   (u_position.hand),
-    .pos_back   (u_position.back),
     .alias_push (alias_push),
     .alias_count(alias_wr - alias_rd)
+);
+
+// Each position chain takes a pixel only when its halves are free.
+module bw_tile_position_chk (
+    input wire clk,
+    input wire rst_n,
+    input wire start,
+    input wire front,
+    input wire hand,
+    input wire back
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  assert property (start |-> !front)
+  else $error("position chain started during a back-projection");
+  assert property (hand |-> !back)
+  else $error("extrinsics handed a pixel while busy");
+
+endmodule
+
+bind bw_tile_position bw_tile_position_chk u_position_chk (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .start(start),
+    .front(front),
+    .hand (hand),
+    .back (back)
 );
 
 // A stream operation and a tile-level command never meet on one operator,
@@ -243,8 +261,8 @@ module bw_tile_lane_chk (
     input wire       madd_c,
     input wire [2:0] kernel_mul,
     input wire [1:0] kernel_add,
-    input wire [6:0] moment_add,
-    input wire [6:0] moment_madd
+    input wire [3:0] moment_add,
+    input wire [8:0] moment_madd
 );
 
   default clocking cb @(posedge clk);
@@ -275,6 +293,6 @@ bind bw_tile_lane bw_tile_lane_chk u_lane_chk (
     .madd_c     (cmd_valid && cmd_op == 3'd2),
     .kernel_mul ({kernel_go, kernel_t[K_SPATIAL-1], kernel_t[K_SCALE-1]}),
     .kernel_add ({kernel_t[K_SUM-1], level1 && kernel_t[K_OFFSET-1]}),
-    .moment_add ({moment_go, moment_t[2:0], moment_t[M_ACCUM+1:M_ACCUM-1]}),
-    .moment_madd({moment_t[M_ACCUM+4:M_ACCUM-1], mix_valid})
+    .moment_add ({moment_go, moment_t[2:0]}),
+    .moment_madd(moment_t[M_FIRST+1:M_ACCUM-1])
 );

@@ -35,6 +35,9 @@ module bw_tile (
     input  wire          gout_valid,
     output wire          gout_ready,
     input  wire [1087:0] gout_rec,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [1535:0] gout_sh,        // FP32 SH before the record's rounding, used on L0 and L1
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [  16:0] gout_pix,
     input  wire          gout_fault,
     output reg           wr_in_valid,
@@ -89,13 +92,13 @@ module bw_tile (
   // JOB PARAMETERS
   // job_cfg holds for the whole job and the first operation comes many cycles
   // after job_start, so the fields are taken through registers.
-  reg  [  8:0] map_width;
-  reg  [  8:0] map_height;
-  reg  [  3:0] slices;
-  reg  [  2:0] log2t;
-  reg  [ 31:0] tau_f;
-  reg  [ 31:0] tau_d;
-  wire [  5:0] side = 6'd1 << log2t;
+  reg  [ 8:0] map_width;
+  reg  [ 8:0] map_height;
+  reg  [ 3:0] slices;
+  reg  [ 2:0] log2t;
+  reg  [31:0] tau_f;
+  reg  [31:0] tau_d;
+  wire [ 5:0] side = 6'd1 << log2t;
 
   always @(posedge clk) begin
     map_width  <= job_cfg[BW_JOB_MAP_W+:9];
@@ -107,55 +110,55 @@ module bw_tile (
   end
 
   // OPERATION FIELDS
-  reg  [127:0] instr;
-  reg  [  2:0] tag;
-  wire [ 12:0] ra_base = instr[BW_I_RA_BASE+:13];
-  wire [ 12:0] ra_len = instr[BW_I_RA_LEN+:13];
-  wire [ 12:0] rb_base = instr[BW_I_RB_BASE+:13];
-  wire [ 12:0] rb_len = instr[BW_I_RB_LEN+:13];
-  wire [ 12:0] w_base = instr[BW_I_W_BASE+:13];
-  wire [ 12:0] w_len = instr[BW_I_W_LEN+:13];
-  wire [  6:0] npix = instr[BW_I_NPIX+:7];
-  wire [  5:0] op_tx = instr[BW_I_OPS+:6];
-  wire [  5:0] op_ty = instr[BW_I_OPS+6+:6];
-  wire [  3:0] op_batch = instr[BW_I_OPS+:4];
-  wire         op_batch_high = instr[BW_I_OPS+4];
-  wire [  4:0] op_row0 = instr[BW_I_OPS+5+:5];
-  wire         op_last = instr[BW_I_OPS+5];
+  reg [127:0] instr;
+  reg [2:0] tag;
+  wire [12:0] ra_base = instr[BW_I_RA_BASE+:13];
+  wire [12:0] ra_len = instr[BW_I_RA_LEN+:13];
+  wire [12:0] rb_base = instr[BW_I_RB_BASE+:13];
+  wire [12:0] rb_len = instr[BW_I_RB_LEN+:13];
+  wire [12:0] w_base = instr[BW_I_W_BASE+:13];
+  wire [12:0] w_len = instr[BW_I_W_LEN+:13];
+  wire [6:0] npix = instr[BW_I_NPIX+:7];
+  wire [5:0] op_tx = instr[BW_I_OPS+:6];
+  wire [5:0] op_ty = instr[BW_I_OPS+6+:6];
+  wire [3:0] op_batch = instr[BW_I_OPS+:4];
+  wire op_batch_high = instr[BW_I_OPS+4];
+  wire [4:0] op_row0 = instr[BW_I_OPS+5+:5];
+  wire op_last = instr[BW_I_OPS+5];
 
   // TILE STATE
-  reg  [  4:0] state;
-  reg  [  8:0] tile_x0;
-  reg  [  8:0] tile_y0;
-  reg  [  5:0] tile_w;
-  reg  [  5:0] tile_h;
-  reg  [ 15:0] tile_index;
-  reg  [ 16:0] slot_base;
-  wire [ 10:0] tile_area = tile_w * tile_h;
-  reg  [  4:0] fault;
+  reg [4:0] state;
+  reg [8:0] tile_x0;
+  reg [8:0] tile_y0;
+  reg [5:0] tile_w;
+  reg [5:0] tile_h;
+  reg [15:0] tile_index;
+  reg [16:0] slot_base;
+  wire [10:0] tile_area = tile_w * tile_h;
+  reg [4:0] fault;
 
-  wire [ 14:0] begin_x0 = {9'd0, op_tx} << log2t;
-  wire [ 14:0] begin_y0 = {9'd0, op_ty} << log2t;
-  wire         begin_legal = (begin_x0 < {6'd0, map_width}) && (begin_y0 < {6'd0, map_height});
-  wire [  9:0] begin_rest_w = {1'b0, map_width} - begin_x0[9:0];
-  wire [  9:0] begin_rest_h = {1'b0, map_height} - begin_y0[9:0];
-  wire [  5:0] begin_w = (begin_rest_w >= {4'd0, side}) ? side : begin_rest_w[5:0];
-  wire [  5:0] begin_h = (begin_rest_h >= {4'd0, side}) ? side : begin_rest_h[5:0];
-  wire [  9:0] tiles_across = ({1'b0, map_width} + {4'd0, side} - 10'd1) >> log2t;
-  wire [ 15:0] begin_index = {10'd0, op_ty} * tiles_across + {10'd0, op_tx};
-  wire [ 16:0] begin_slot = begin_y0[8:0] * map_width + begin_x0[8:0] * begin_h;
+  wire [14:0] begin_x0 = {9'd0, op_tx} << log2t;
+  wire [14:0] begin_y0 = {9'd0, op_ty} << log2t;
+  wire begin_legal = (begin_x0 < {6'd0, map_width}) && (begin_y0 < {6'd0, map_height});
+  wire [9:0] begin_rest_w = {1'b0, map_width} - begin_x0[9:0];
+  wire [9:0] begin_rest_h = {1'b0, map_height} - begin_y0[9:0];
+  wire [5:0] begin_w = (begin_rest_w >= {4'd0, side}) ? side : begin_rest_w[5:0];
+  wire [5:0] begin_h = (begin_rest_h >= {4'd0, side}) ? side : begin_rest_h[5:0];
+  wire [9:0] tiles_across = ({1'b0, map_width} + {4'd0, side} - 10'd1) >> log2t;
+  wire [15:0] begin_index = {10'd0, op_ty} * tiles_across + {10'd0, op_tx};
+  wire [ 16:0] begin_slot = tile_y0 * map_width + tile_x0 * {3'd0, tile_h};  // a cycle after the geometry
 
   // QUEUE GENERATOR
-  wire         build_done;
-  reg          queue_build;
-  reg          queue_start;
-  wire         queue_next;
-  wire         pixel_valid;
-  wire [  4:0] pixel_x;
-  wire [  4:0] pixel_y;
-  wire         pixel_beyond;
-  wire         queue_running;
-  wire [  3:0] probe_count;
+  wire build_done;
+  reg queue_build;
+  reg queue_start;
+  wire queue_next;
+  wire pixel_valid;
+  wire [4:0] pixel_x;
+  wire [4:0] pixel_y;
+  wire pixel_beyond;
+  wire queue_running;
+  wire [3:0] probe_count;
 
   bw_tile_queue u_queue (
       .clk         (clk),
@@ -504,6 +507,7 @@ module bw_tile (
           .probe_rec_we     (gout_valid && gout_ready && emit_sparse),
           .probe_rec_pix    (gout_pix),
           .probe_rec        (gout_rec),
+          .probe_sh         (gout_sh),
           .probe_feat_we    ((feat_return && feat_dest[12]) || probe_zero),
           .probe_feat_addr  (probe_zero ? {feat_probe, feat_slice} : feat_dest[6:0]),
           .probe_feat_data  (probe_zero ? 512'd0 : spm_rsp_data),
@@ -754,15 +758,17 @@ module bw_tile (
                 tile_w      <= begin_w;
                 tile_h      <= begin_h;
                 tile_index  <= begin_index;
-                slot_base   <= begin_slot;
                 queue_build <= 1'b1;
                 begin_armed <= 1'b1;
                 path        <= BW_PATH_FULL;
                 probes_held <= 1'b0;
               end
-            end else if (build_done && !queue_build) begin
-              begin_armed <= 1'b0;
-              state       <= ST_RETIRE;
+            end else begin
+              slot_base <= begin_slot;
+              if (build_done && !queue_build) begin
+                begin_armed <= 1'b0;
+                state       <= ST_RETIRE;
+              end
             end
           end
 

@@ -2,7 +2,7 @@
 module bw_tile_lane (
     input  wire          clk,
     input  wire          rst_n,
-    input  wire          clear,         // start of an L0 or L1 tile
+    input  wire          clear,        // start of an L0 or L1 tile
     input  wire          level1,
     // tile-level commands
     input  wire          cmd_valid,
@@ -23,8 +23,11 @@ module bw_tile_lane (
     input  wire [   4:0] coord_y,
     input  wire          depth_we,
     input  wire [  31:0] depth_data,
-    input  wire          rec_we,        // probe record from the Gaussian unit
-    input  wire [1087:0] rec_data,
+    input  wire          rec_we,       // probe record from the Gaussian unit
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [1087:0] rec_data,     // position, covariance and opacity only
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [1535:0] rec_sh,       // FP32 SH before the record's rounding
     // pixel stream
     input  wire [  31:0] stat_var,
     input  wire [  31:0] scale_x,
@@ -41,17 +44,17 @@ module bw_tile_lane (
     output wire          k_ready,
     output reg  [  31:0] k,
     input  wire          weight_go,
-    input  wire [   2:0] weight_slot,
+    input  wire [   3:0] weight_slot,
     input  wire [  31:0] norm,
     output wire          r_ready,
     output reg  [  31:0] r,
     output wire          y_ready,
     output reg  [  31:0] y,
     input  wire          moment_go,
-    input  wire [   2:0] moment_slot,
+    input  wire [   3:0] moment_slot,
     input  wire [  95:0] world,
-    output wire          mix_next,      // the mixing products start on the next cycle
-    input  wire [   2:0] mix_slot,
+    output wire          mix_next,     // the mixing products start on the next cycle
+    input  wire [   3:0] mix_slot,
     output wire [  31:0] mix_own,
     input  wire          mix_valid,
     input  wire [   3:0] mix_index,
@@ -87,32 +90,21 @@ module bw_tile_lane (
   localparam R_SPAN = R_DEPTH + ML + 1;
   localparam M_PRODUCT = AL + 1;
   localparam M_ACCUM = AL + ML + 2;
+  localparam M_FIRST = M_ACCUM + 6;  // first moments after the second
   localparam M_MIX = M_ACCUM + 6;
-  localparam M_SPAN = M_MIX;
+  localparam M_SPAN = M_FIRST + 3;
 
   // STORAGE
   reg [31:0] regs[0:63];
   reg [31:0] accum[0:48];  // representative opacity and SH
-  reg [15:0] sh[0:47];
+  reg [31:0] sh[0:47];
   reg [4:0] probe_x;
   reg [4:0] probe_y;
   integer i;
 
   // OWN ATTRIBUTES
-  wire [31:0] sh_wide[0:47];
-
-  genvar j;
-  generate
-    for (j = 0; j < 48; j = j + 1) begin : g_widen
-      bw_fp16_to_fp32 u_widen (
-          .a(sh[j]),
-          .y(sh_wide[j])
-      );
-    end
-  endgenerate
-
-  wire [31:0] own_cmd = (cmd_attr == 6'd0) ? regs[BW_TL_OPACITY[5:0]] : sh_wide[cmd_attr-6'd1];
-  wire [31:0] own_rd = (rd_attr == 6'd0) ? regs[BW_TL_OPACITY[5:0]] : sh_wide[rd_attr-6'd1];
+  wire [31:0] own_cmd = (cmd_attr == 6'd0) ? regs[BW_TL_OPACITY[5:0]] : sh[cmd_attr-6'd1];
+  wire [31:0] own_rd = (rd_attr == 6'd0) ? regs[BW_TL_OPACITY[5:0]] : sh[rd_attr-6'd1];
 
   always @(*) begin
     case (rd_sel)
@@ -166,13 +158,14 @@ module bw_tile_lane (
   reg [31:0] kernel_b;
   reg [31:0] kernel_c;
   reg [31:0] kernel_e;
+  reg [31:0] kernel_z;
 
   wire signed [5:0] dx = $signed({1'b0, kernel_px}) - $signed({1'b0, probe_x});
   wire signed [5:0] dy = $signed({1'b0, kernel_py}) - $signed({1'b0, probe_y});
   wire [11:0] dist2 = dx * dx + dy * dy;
-  reg  [31:0] dist2_f;
+  reg [31:0] dist2_f;
   /* verilator lint_off UNUSEDSIGNAL */
-  reg  [34:0] dist2_shift;  // fraction bits only
+  reg [34:0] dist2_shift;  // fraction bits only
   /* verilator lint_on UNUSEDSIGNAL */
 
   // The squared pixel distance is below 2^11, so its FP32 value is exact.
@@ -246,14 +239,24 @@ module bw_tile_lane (
     if (kmul_valid && kernel_t[K_SPATIAL+ML-1]) kernel_a <= kmul_y;
     if (kmul_valid && kernel_t[K_SCALE+ML-1]) kernel_c <= kmul_y;
     if (kadd_valid && kernel_t[K_SUM+AL-1]) kernel_e <= kadd_y;
-    if (kernel_t[K_OFFSET+AL-1]) z <= level1 ? kadd_y : kernel_e;
+    if (kernel_t[K_OFFSET+AL-1]) kernel_z <= level1 ? kadd_y : kernel_e;
+  end
+
+  // z is held for the scan and the exponential, so the next pixel's kernel
+  // can finish while they still read it.
+  always @(posedge clk) begin
+    if (kernel_t[K_SPAN]) z <= kernel_z;
   end
 
   assign z_ready = kernel_t[K_SPAN];
 
   // EXPONENTIAL STAGE
   reg [E_SPAN:0] exp_t;
-  reg [2:0] exp_slot_q;
+  // The exponential outlasts a short frame, so up to two pixels are inside
+  // it and their slots queue in order.
+  reg [2:0] exp_slots[0:3];
+  reg [1:0] exp_slot_wr;
+  reg [1:0] exp_slot_rd;
   reg [31:0] shifted;
   reg [31:0] k_ring[0:7];
   wire eadd_valid;
@@ -295,11 +298,11 @@ module bw_tile_lane (
   );
 
   always @(posedge clk) begin
-    if (exp_go) exp_slot_q <= exp_slot;
+    if (exp_go) exp_slots[exp_slot_wr] <= exp_slot;
     if (eadd_valid) shifted <= eadd_y;
     if (exp_valid) begin
       k <= exp_y;
-      k_ring[exp_slot_q] <= exp_y;
+      k_ring[exp_slots[exp_slot_rd]] <= exp_y;
     end
   end
 
@@ -310,15 +313,15 @@ module bw_tile_lane (
   wire wmul_go = weight_go || weight_t[R_DEPTH-1];
   wire wmul_valid;
   wire [31:0] wmul_y;
-  reg [31:0] r_ring[0:7];
-  reg [2:0] weight_slot_q;
+  reg [31:0] r_ring[0:15];  // pixels between their weights and their mixing products
+  reg [3:0] weight_slot_q;
 
   reg wmul_go_q;
   reg [31:0] wmul_a_q;
   reg [31:0] wmul_b_q;
 
   always @(posedge clk) begin
-    wmul_a_q <= weight_go ? k_ring[weight_slot] : r;
+    wmul_a_q <= weight_go ? k_ring[weight_slot[2:0]] : r;
     wmul_b_q <= weight_go ? norm : regs[BW_TL_DP[5:0]];
   end
 
@@ -377,6 +380,7 @@ module bw_tile_lane (
   wire [31:0] second[0:7];
   wire [31:0] mixing[0:15];
 
+  genvar j;
   generate
     for (j = 0; j < 16; j = j + 1) begin : g_view
       if (j < 8) begin : g_small
@@ -396,26 +400,20 @@ module bw_tile_lane (
     moment_index = 3'd0;
     for (m = 0; m < 3; m = m + 1) begin
       if (moment_go && m == 0 || m > 0 && moment_t[m-1]) begin
-        add_s = 1'b1;
+        add_s  = 1'b1;
         add_sa = moment_go ? world[31:0] : moment_world[32*m+:32];
         add_sb = {~regs[BW_TL_P0[5:0]+m[5:0]][31], regs[BW_TL_P0[5:0]+m[5:0]][30:0]};
         add_sd = BW_TL_DL0 + m[6:0];
       end
-      if (moment_t[M_ACCUM-1+m]) begin
-        add_s = 1'b1;
-        add_sa = regs[BW_TL_M0[5:0]+m[5:0]];
-        add_sb = regs[BW_TL_T0[5:0]+m[5:0]];
-        add_sd = BW_TL_M0 + m[6:0];
-      end
       if (moment_t[M_PRODUCT-1+m]) moment_index = m[2:0];
     end
     if (moment_t[2]) begin
-      add_s = 1'b1;
+      add_s  = 1'b1;
       add_sa = regs[BW_TL_W[5:0]];
       add_sb = moment_r;
       add_sd = BW_TL_W;
     end
-    mul_s = |moment_t[M_PRODUCT+1:M_PRODUCT-1];
+    mul_s  = |moment_t[M_PRODUCT+1:M_PRODUCT-1];
     mul_sa = moment_r;
     mul_sb = delta[moment_index];
     mul_sd = BW_TL_T0 + {4'd0, moment_index};
@@ -435,12 +433,18 @@ module bw_tile_lane (
     madd_sb = delta[pair_b];
     madd_sc = second[pair_q];
     madd_sd = BW_TL_Q0 + {4'd0, pair_q};
-    if (mix_valid) begin
-      madd_s  = 1'b1;
-      madd_sa = mix_own;
-      madd_sb = mix_r;
-      madd_sc = mixing[mix_index];
-      madd_sd = BW_TL_N0 + {3'd0, mix_index};
+
+    // The first moments add t times one on the multiply-add, which rounds
+    // the exact product and then the sum, so the adder stays free for the
+    // next pixel's offsets.
+    for (m = 0; m < 3; m = m + 1) begin
+      if (moment_t[M_FIRST-1+m]) begin
+        madd_s  = 1'b1;
+        madd_sa = product[m];
+        madd_sb = FP32_ONE;
+        madd_sc = regs[BW_TL_M0[5:0]+m[5:0]];
+        madd_sd = BW_TL_M0 + m[6:0];
+      end
     end
   end
 
@@ -453,7 +457,7 @@ module bw_tile_lane (
     end
   end
 
-  assign mix_own = r_ring[mix_slot];
+  assign mix_own  = r_ring[mix_slot];
 
   assign mix_next = moment_t[M_MIX-2];
 
@@ -528,6 +532,37 @@ module bw_tile_lane (
       .y        (madd_y)
   );
 
+  // MIXING PRODUCTS
+  // The mixing products have a multiply-add of their own, so they overlap
+  // the next pixel's moments.
+  reg mix_go_q;
+  reg [31:0] mix_a_q;
+  reg [31:0] mix_b_q;
+  reg [31:0] mix_c_q;
+  reg [6:0] mix_tag[0:DL-1];
+  wire mix_done;
+  wire [31:0] mix_y;
+
+  always @(posedge clk) begin
+    mix_a_q <= mix_own;
+    mix_b_q <= mix_r;
+    mix_c_q <= mixing[mix_index];
+    mix_tag[0] <= BW_TL_N0 + {3'd0, mix_index};
+    for (i = 1; i < DL; i = i + 1) mix_tag[i] <= mix_tag[i-1];
+  end
+
+  bw_fp32_madd u_mix (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .en       (1'b1),
+      .in_valid (mix_go_q),
+      .a        (mix_a_q),
+      .b        (mix_b_q),
+      .c        (mix_c_q),
+      .out_valid(mix_done),
+      .y        (mix_y)
+  );
+
   bw_fp32_recip u_recip (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -539,9 +574,9 @@ module bw_tile_lane (
   );
 
   // DESTINATION TAGS
-  reg [12:0] add_tag[0:AL-1];
-  reg [12:0] mul_tag[0:ML-1];
-  reg [12:0] madd_tag[0:DL-1];
+  reg [12:0] add_tag  [0:AL-1];
+  reg [12:0] mul_tag  [0:ML-1];
+  reg [12:0] madd_tag [0:DL-1];
   reg [12:0] recip_tag[0:RL-1];
 
   always @(posedge clk) begin
@@ -557,22 +592,27 @@ module bw_tile_lane (
 
   // STAGE TIMING AND OCCUPANCY
   reg [5:0] pending;
-  wire [2:0] issued = {2'd0, add_go} + {2'd0, mul_go} + {2'd0, madd_go};
-  wire [2:0] retired = {2'd0, add_valid} + {2'd0, mul_valid} + {2'd0, madd_valid};
+  wire [2:0] issued = {2'd0, add_go} + {2'd0, mul_go} + {2'd0, madd_go} + {2'd0, mix_valid};
+  wire [2:0] retired = {2'd0, add_valid} + {2'd0, mul_valid} + {2'd0, madd_valid} + {2'd0, mix_done};
   wire recip_go = cmd_valid && cmd_op == BW_TL_RECIP;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      kmul_go_q  <= 1'b0;
-      kadd_go_q  <= 1'b0;
-      eadd_go_q  <= 1'b0;
-      exp_go_q   <= 1'b0;
-      wmul_go_q  <= 1'b0;
-      add_go_q   <= 1'b0;
-      mul_go_q   <= 1'b0;
-      madd_go_q  <= 1'b0;
+      exp_slot_wr <= 2'd0;
+      exp_slot_rd <= 2'd0;
+      kmul_go_q <= 1'b0;
+      kadd_go_q <= 1'b0;
+      eadd_go_q <= 1'b0;
+      exp_go_q <= 1'b0;
+      wmul_go_q <= 1'b0;
+      add_go_q <= 1'b0;
+      mul_go_q <= 1'b0;
+      madd_go_q <= 1'b0;
       recip_go_q <= 1'b0;
+      mix_go_q <= 1'b0;
     end else begin
+      if (exp_go) exp_slot_wr <= exp_slot_wr + 2'd1;
+      if (exp_valid) exp_slot_rd <= exp_slot_rd + 2'd1;
       kmul_go_q  <= kmul_go;
       kadd_go_q  <= kadd_go;
       eadd_go_q  <= exp_go;
@@ -582,6 +622,7 @@ module bw_tile_lane (
       mul_go_q   <= mul_go;
       madd_go_q  <= madd_go;
       recip_go_q <= recip_go;
+      mix_go_q   <= mix_valid;
     end
   end
 
@@ -595,7 +636,7 @@ module bw_tile_lane (
     end else begin
       pending  <= pending + {3'd0, issued} + {5'd0, recip_go} - {3'd0, retired} - {5'd0, recip_valid};
       kernel_t <= {kernel_t[K_SPAN-1:0], kernel_go};
-      exp_t    <= {exp_t[E_SPAN-1:0], exp_go};
+      exp_t <= {exp_t[E_SPAN-1:0], exp_go};
       weight_t <= {weight_t[R_SPAN-1:0], weight_go};
       moment_t <= {moment_t[M_SPAN-1:0], moment_go};
     end
@@ -616,21 +657,22 @@ module bw_tile_lane (
   always @(posedge clk) begin
     if (clear) begin
       for (i = 0; i < 64; i = i + 1) regs[i] <= 32'd0;
-      for (i = 0; i < 48; i = i + 1) sh[i] <= 16'd0;
+      for (i = 0; i < 48; i = i + 1) sh[i] <= 32'd0;
       regs[BW_TL_W[5:0]] <= FP32_ONE;
     end else begin
       if (depth_we) regs[BW_TL_DP[5:0]] <= depth_data;
       if (rec_we) begin
         for (i = 0; i < 10; i = i + 1) regs[BW_TL_P0[5:0]+i[5:0]] <= rec_data[32*i+:32];
-        for (i = 0; i < 48; i = i + 1) sh[i] <= rec_data[320+16*i+:16];
+        for (i = 0; i < 48; i = i + 1) sh[i] <= rec_sh[32*i+:32];
       end
       if (cmd_valid && cmd_op == BW_TL_INIT) begin
         accum[0] <= regs[BW_TL_OPACITY[5:0]];
-        for (i = 1; i < 49; i = i + 1) accum[i] <= sh_wide[i-1];
+        for (i = 1; i < 49; i = i + 1) accum[i] <= sh[i-1];
       end
       if (add_valid) write_result(add_tag[AL-1], add_y);
       if (mul_valid) write_result(mul_tag[ML-1], mul_y);
       if (madd_valid) write_result(madd_tag[DL-1], madd_y);
+      if (mix_done) regs[mix_tag[DL-1][5:0]] <= mix_y;
       if (recip_valid) write_result(recip_tag[RL-1], recip_y);
     end
   end

@@ -88,45 +88,64 @@ module bw_tile_queue (
     end
   endfunction
 
-  wire [5:0] col_lo = edge_of(grid_cell[3:2], width, grid);
-  wire [5:0] col_hi = edge_of(grid_cell[3:2] + 2'd1, width, grid);
-  wire [5:0] row_lo = edge_of(grid_cell[1:0], height, grid);
-  wire [5:0] row_hi = edge_of(grid_cell[1:0] + 2'd1, height, grid);
+  // The cell edges are registered, because the subgrid candidates come four
+  // cycles after the build starts and the tile size is set with it.
+  reg     [5:0] col_edge[0:3];
+  reg     [5:0] row_edge[0:3];
+  integer       k;
+
+  always @(posedge clk) begin
+    for (k = 0; k < 4; k = k + 1) begin
+      col_edge[k] <= edge_of(k[1:0], width, grid);
+      row_edge[k] <= edge_of(k[1:0], height, grid);
+    end
+  end
+
+  wire [5:0] col_lo = col_edge[grid_cell[3:2]];
+  wire [5:0] col_hi = col_edge[grid_cell[3:2]+2'd1];
+  wire [5:0] row_lo = row_edge[grid_cell[1:0]];
+  wire [5:0] row_hi = row_edge[grid_cell[1:0]+2'd1];
   /* verilator lint_off UNUSEDSIGNAL */
   wire [6:0] col_sum = col_lo + col_hi - 7'd1;  // halved below
   wire [6:0] row_sum = row_lo + row_hi - 7'd1;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  reg  [4:0] cand_x;
-  reg  [4:0] cand_y;
-  reg        cand_valid;
+  reg  [4:0] scan_x;
+  reg  [4:0] scan_y;
+  reg        scan_valid;
 
   always @(*) begin
-    cand_x = 5'd0;
-    cand_y = 5'd0;
-    cand_valid = 1'b1;
+    scan_x = 5'd0;
+    scan_y = 5'd0;
+    scan_valid = 1'b1;
     case (candidate)
       4'd0: ;
-      4'd1: cand_x = width[4:0] - 5'd1;
-      4'd2: cand_y = height[4:0] - 5'd1;
+      4'd1: scan_x = width[4:0] - 5'd1;
+      4'd2: scan_y = height[4:0] - 5'd1;
       4'd3: begin
-        cand_x = width[4:0] - 5'd1;
-        cand_y = height[4:0] - 5'd1;
+        scan_x = width[4:0] - 5'd1;
+        scan_y = height[4:0] - 5'd1;
       end
       default: begin
-        cand_x = col_sum[5:1];
-        cand_y = row_sum[5:1];
-        cand_valid = (candidate < 4'd4 + cells) && (col_hi != col_lo) && (row_hi != row_lo);
+        scan_x = col_sum[5:1];
+        scan_y = row_sum[5:1];
+        scan_valid = (candidate < 4'd4 + cells) && (col_hi != col_lo) && (row_hi != row_lo);
       end
     endcase
   end
 
   // PROBE TABLE
+  // Candidates are formed in one cycle and checked against the table in the
+  // next, one a cycle, so a candidate always sees the one before it.
   reg     [           4:0] probe_x     [0:MAX_PROBES-1];
   reg     [           4:0] probe_y     [0:MAX_PROBES-1];
   reg     [           9:0] probe_raster[0:MAX_PROBES-1];
   reg     [           3:0] probes;
+  reg                      scanning;
   reg                      building;
+  reg     [           4:0] cand_x;
+  reg     [           4:0] cand_y;
+  reg                      cand_valid;
   reg     [MAX_PROBES-1:0] duplicate;
   integer                  p;
 
@@ -136,21 +155,33 @@ module bw_tile_queue (
     end
   end
 
-  assign build_done = !building;
+  assign build_done = !scanning && !building;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      building  <= 1'b0;
-      candidate <= 4'd0;
-      probes    <= 4'd0;
+      scanning   <= 1'b0;
+      building   <= 1'b0;
+      candidate  <= 4'd0;
+      probes     <= 4'd0;
+      cand_x     <= 5'd0;
+      cand_y     <= 5'd0;
+      cand_valid <= 1'b0;
     end else if (build) begin
-      building  <= 1'b1;
-      candidate <= 4'd0;
-      probes    <= 4'd0;
-    end else if (building) begin
-      if (cand_valid && !(|duplicate)) probes <= probes + 4'd1;
-      if (candidate == CANDIDATES - 1) building <= 1'b0;
-      candidate <= candidate + 4'd1;
+      scanning   <= 1'b1;
+      building   <= 1'b0;
+      candidate  <= 4'd0;
+      probes     <= 4'd0;
+      cand_valid <= 1'b0;
+    end else begin
+      if (scanning) begin
+        if (candidate == CANDIDATES - 1) scanning <= 1'b0;
+        candidate <= candidate + 4'd1;
+      end
+      building   <= scanning;
+      cand_x     <= scan_x;
+      cand_y     <= scan_y;
+      cand_valid <= scanning && scan_valid;
+      if (building && cand_valid && !(|duplicate)) probes <= probes + 4'd1;
     end
   end
 

@@ -24,6 +24,7 @@ module bw_tile_saes (
     input  wire          probe_rec_we,
     input  wire [  16:0] probe_rec_pix,
     input  wire [1087:0] probe_rec,
+    input  wire [1535:0] probe_sh,           // FP32 SH before the record's rounding
     input  wire          probe_feat_we,
     input  wire [   6:0] probe_feat_addr,    // probe * 8 + slice
     input  wire [ 511:0] probe_feat_data,
@@ -71,8 +72,11 @@ module bw_tile_saes (
   localparam [6:0] AL7 = AL;
   localparam [6:0] FRONT_SPAN = {3'd0, BW_GGU_BACKPROJ_LAST} + 7'd2;
   localparam [6:0] BACK_SPAN = {3'd0, BW_GGU_EXTRINSIC_LAST} + 7'd2;
-  localparam [6:0] POS_SPAN = (FRONT_SPAN > BACK_SPAN) ? FRONT_SPAN : BACK_SPAN;
-  localparam [6:0] MOMENT_SPAN = LANE_AL + LANE_ML + 5;  // adder window of the moment stage
+  localparam [6:0] CHAIN_SPAN = (FRONT_SPAN > BACK_SPAN) ? FRONT_SPAN : BACK_SPAN;
+  localparam [6:0] POS_SPAN = (CHAIN_SPAN + 7'd1) >> 1;  // two chains take pixels in turn
+  localparam LANE_DL = BW_FP32_MADD_LAT + 1;
+  // nine moment products on the multiply-add, each reading its own result of the pixel before
+  localparam [6:0] MOMENT_SPAN = (LANE_DL + 2 > 9) ? LANE_DL + 2 : 9;
   localparam [6:0] FIXED_SPAN = (POS_SPAN > MOMENT_SPAN) ? POS_SPAN : MOMENT_SPAN;
 
   // job_cfg holds for the whole job
@@ -105,13 +109,13 @@ module bw_tile_saes (
   // FRAME
   // A new pixel enters at most once a frame. The frame covers the feature
   // distances (S slices of max(|P|, add latency) cycles, so the slice sums of
-  // a probe never overtake each other), the mixing products, the serial sums
-  // on their four engines, the adds of the moment stage and the front half of
-  // the position chain.
-  reg [6:0] frame;
+  // a probe never overtake each other), the scans and the mixing products,
+  // the serial sums on their four engines, the moment products and half the
+  // span of a position chain.
+  reg  [6:0] frame;
   wire [3:0] feed_width = (probe_count < AL4) ? AL4 : probe_count;
   wire [6:0] feed_cycles = {3'd0, feed_width} * {3'd0, slices};
-  wire [6:0] mix_cycles = {3'd0, probe_count} + 7'd6;
+  wire [6:0] mix_cycles = {3'd0, probe_count} + 7'd2;  // the scans and the mixing products
   wire [6:0] fold_cycles = (((({3'd0, probe_count} - 7'd1) * AL7) + 7'd3) >> 2) + 7'd1;
   wire [6:0] floor_a = (feed_cycles > mix_cycles) ? feed_cycles : mix_cycles;
   wire [6:0] floor_b = (fold_cycles > FIXED_SPAN) ? fold_cycles : FIXED_SPAN;
@@ -162,22 +166,22 @@ module bw_tile_saes (
 
   // ADMISSION
   reg [6:0] gap;
-  reg [4:0] inflight;  // entered and not yet through the mixing products
-  reg [4:0] owed;  // entered and alias not yet taken by the writer
-  reg [3:0] in_slot;
-  reg [44:0] info[0:15];  // slot, global y, x, local y, x
+  reg [5:0] inflight;  // entered and not yet through the mixing products
+  reg [5:0] owed;  // entered and alias not yet taken by the writer
+  reg [4:0] in_slot;
+  reg [44:0] info[0:31];  // slot, global y, x, local y, x
   reg [4:0] seq;
   reg fin_pending;
   localparam [4:0] Q_READY = 5'd3;
 
   wire live = !abort && !tile_start;
   assign pix_ready = live && (seq == Q_READY) && !fin_pending && !feeding && (gap == 7'd0) &&
-      (inflight < 5'd15) && (owed < 5'd16);
+      (inflight < 6'd31) && (owed < 6'd32);
   wire take = pix_valid && pix_ready;
   wire feed_last_probe = (feed_probe == feed_width - 4'd1);
   wire feed_end = feed_last_probe && ({1'b0, feed_slice} == slices - 4'd1);
   wire mix_last;
-  reg mix_valid;
+  reg  mix_valid;
   wire alias_pop = alias_valid && alias_ready;
 
   always @(posedge clk or negedge rst_n) begin
@@ -188,20 +192,20 @@ module bw_tile_saes (
       feed_probe  <= 4'd0;
       feed_slice  <= 3'd0;
       gap         <= 7'd0;
-      inflight    <= 5'd0;
-      owed        <= 5'd0;
-      in_slot     <= 4'd0;
+      inflight    <= 6'd0;
+      owed        <= 6'd0;
+      in_slot     <= 5'd0;
     end else if (!live) begin
       feeding     <= 1'b0;
       fill_buffer <= 1'b0;
       gap         <= 7'd0;
-      inflight    <= 5'd0;
-      owed        <= 5'd0;
-      in_slot     <= 4'd0;
+      inflight    <= 6'd0;
+      owed        <= 6'd0;
+      in_slot     <= 5'd0;
     end else begin
       if (gap != 7'd0) gap <= gap - 7'd1;
-      inflight <= inflight + {4'd0, take} - {4'd0, mix_valid && mix_last};
-      owed     <= owed + {4'd0, take} - {4'd0, alias_pop};
+      inflight <= inflight + {5'd0, take} - {5'd0, mix_valid && mix_last};
+      owed     <= owed + {5'd0, take} - {5'd0, alias_pop};
       if (take) begin
         feeding     <= 1'b1;
         feed_buffer <= fill_buffer;
@@ -209,7 +213,7 @@ module bw_tile_saes (
         feed_probe  <= 4'd0;
         feed_slice  <= 3'd0;
         gap         <= frame - 7'd1;
-        in_slot     <= in_slot + 4'd1;
+        in_slot     <= in_slot + 5'd1;
       end else if (feeding) begin
         if (feed_end) feeding <= 1'b0;
         else if (feed_last_probe) begin
@@ -264,20 +268,20 @@ module bw_tile_saes (
   );
 
   // LANES
-  wire stream = live && (inflight != 5'd0);
+  wire stream = live && (inflight != 6'd0);
   reg kernel_go;
-  reg [3:0] kernel_slot;
+  reg [4:0] kernel_slot;
   reg exp_go;
   reg [2:0] exp_slot;
   reg [31:0] zmin;
   reg weight_go;
-  reg [2:0] weight_slot;
+  reg [3:0] weight_slot;
   reg [31:0] norm;
   reg moment_go;
-  reg [2:0] moment_slot;
+  reg [3:0] moment_slot;
   reg [95:0] world;
   reg [3:0] mix_index;
-  reg [2:0] mix_slot;
+  reg [3:0] mix_slot;
   reg [31:0] mix_r;
   reg [31:0] kx;
   reg [31:0] kf;
@@ -351,6 +355,7 @@ module bw_tile_saes (
           .depth_data (probe_depth),
           .rec_we     (probe_rec_we && rec_index == g),
           .rec_data   (probe_rec),
+          .rec_sh     (probe_sh),
           .stat_var   (stat_var),
           .scale_x    (kx),
           .scale_f    (kf),
@@ -480,25 +485,41 @@ module bw_tile_saes (
       .sum   (depth_value)
   );
 
-  // POSITION CHAIN
-  reg [3:0] pos_slot;
-  wire pos_done;
-  wire [95:0] pos_value;
+  // POSITION CHAINS
+  // One chain takes a pixel every CHAIN_SPAN cycles, so two chains take
+  // pixels in turn. Both have the same latency, so results stay in order.
+  reg [4:0] pos_slot;
+  reg pos_turn;
+  wire [1:0] chain_done;
+  wire [95:0] chain_value[0:1];
+  wire pos_done = |chain_done;
+  wire [95:0] pos_value = chain_done[1] ? chain_value[1] : chain_value[0];
   /* verilator lint_off UNUSEDSIGNAL */
   wire [44:0] pos_info = info[pos_slot];  // global coordinates only
   /* verilator lint_on UNUSEDSIGNAL */
 
-  bw_tile_position u_position (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .job_cfg (job_cfg),
-      .start   (stream && depth_done),
-      .x       (pos_info[18:10]),
-      .y       (pos_info[27:19]),
-      .depth   (depth_value),
-      .done    (pos_done),
-      .position(pos_value)
-  );
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pos_turn <= 1'b0;
+    else if (!live) pos_turn <= 1'b0;
+    else if (stream && depth_done) pos_turn <= ~pos_turn;
+  end
+
+  genvar chain;
+  generate
+    for (chain = 0; chain < 2; chain = chain + 1) begin : g_chain
+      bw_tile_position u_position (
+          .clk     (clk),
+          .rst_n   (rst_n),
+          .job_cfg (job_cfg),
+          .start   (stream && depth_done && (pos_turn == (chain != 0))),
+          .x       (pos_info[18:10]),
+          .y       (pos_info[27:19]),
+          .depth   (depth_value),
+          .done    (chain_done[chain]),
+          .position(chain_value[chain])
+      );
+    end
+  endgenerate
 
   // SCANS
   // Minimum of z and winner of r, both in probe order with strict compares.
@@ -509,7 +530,7 @@ module bw_tile_saes (
   reg [3:0] winner;
   reg [31:0] best;
   reg alias_push;
-  reg [3:0] win_slot;
+  reg [4:0] win_slot;
   reg mix_run;
   reg [3:0] recip_pending;
   reg [2:0] pos_pending;
@@ -541,51 +562,51 @@ module bw_tile_saes (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       kernel_go     <= 1'b0;
-      kernel_slot   <= 4'd0;
+      kernel_slot   <= 5'd0;
       exp_go        <= 1'b0;
       exp_slot      <= 3'd0;
       weight_go     <= 1'b0;
-      weight_slot   <= 3'd0;
+      weight_slot   <= 4'd0;
       moment_go     <= 1'b0;
-      moment_slot   <= 3'd0;
+      moment_slot   <= 4'd0;
       min_scan      <= 1'b0;
       min_lane      <= 4'd0;
       winner_scan   <= 1'b0;
       lane          <= 4'd0;
       alias_push    <= 1'b0;
-      win_slot      <= 4'd0;
-      pos_slot      <= 4'd0;
+      win_slot      <= 5'd0;
+      pos_slot      <= 5'd0;
       mix_run       <= 1'b0;
       mix_valid     <= 1'b0;
       mix_index     <= 4'd0;
-      mix_slot      <= 3'd0;
+      mix_slot      <= 4'd0;
       recip_pending <= 4'd0;
       pos_pending   <= 3'd0;
     end else begin
-      kernel_go  <= 1'b0;
-      exp_go     <= 1'b0;
-      weight_go  <= 1'b0;
-      moment_go  <= 1'b0;
+      kernel_go <= 1'b0;
+      exp_go <= 1'b0;
+      weight_go <= 1'b0;
+      moment_go <= 1'b0;
       alias_push <= 1'b0;
-      mix_valid  <= 1'b0;
+      mix_valid <= 1'b0;
       recip_pending <= recip_pending + {3'd0, sc_recip_go && seq == Q_READY} -
           {3'd0, sc_recip_done && recip_pending != 4'd0};
       pos_pending <= pos_pending + {2'd0, stream && depth_done} - {2'd0, pos_done && pos_pending != 3'd0};
       if (!live) begin
-        kernel_slot <= 4'd0;
+        kernel_slot <= 5'd0;
         exp_slot    <= 3'd0;
-        weight_slot <= 3'd0;
-        moment_slot <= 3'd0;
+        weight_slot <= 4'd0;
+        moment_slot <= 4'd0;
         min_scan    <= 1'b0;
         winner_scan <= 1'b0;
-        win_slot    <= 4'd0;
-        pos_slot    <= 4'd0;
+        win_slot    <= 5'd0;
+        pos_slot    <= 5'd0;
         mix_run     <= 1'b0;
-        mix_slot    <= 3'd0;
+        mix_slot    <= 4'd0;
       end else if (stream) begin
         // distances to kernel
         if (dist_valid && dist_probe == probe_count - 4'd1) kernel_go <= 1'b1;
-        if (kernel_go) kernel_slot <= kernel_slot + 4'd1;
+        if (kernel_go) kernel_slot <= kernel_slot + 5'd1;
 
         // minimum of z
         if (z_ready[0]) begin
@@ -606,7 +627,7 @@ module bw_tile_saes (
           norm      <= sc_recip_y;
           weight_go <= 1'b1;
         end
-        if (weight_go) weight_slot <= weight_slot + 3'd1;
+        if (weight_go) weight_slot <= weight_slot + 4'd1;
 
         // winner and alias
         if (r_ready[0]) begin
@@ -623,18 +644,18 @@ module bw_tile_saes (
             alias_push  <= 1'b1;
           end
         end
-        if (alias_push) win_slot <= win_slot + 4'd1;
+        if (alias_push) win_slot <= win_slot + 5'd1;
 
         // position and moments
-        if (depth_done) pos_slot <= pos_slot + 4'd1;
+        if (depth_done) pos_slot <= pos_slot + 5'd1;
         if (pos_done) begin
           world     <= pos_value;
           moment_go <= 1'b1;
         end
-        if (moment_go) moment_slot <= moment_slot + 3'd1;
+        if (moment_go) moment_slot <= moment_slot + 4'd1;
 
         // mixing products, one probe a cycle
-        if (mix_valid && mix_last) mix_slot <= mix_slot + 3'd1;
+        if (mix_valid && mix_last) mix_slot <= mix_slot + 4'd1;
         if (mix_next[0]) begin
           mix_run   <= 1'b1;
           mix_index <= 4'd0;
@@ -643,7 +664,8 @@ module bw_tile_saes (
           mix_valid <= 1'b1;
           mix_r     <= (mix_pick < P) ? lane_mix[mix_pick] : 32'd0;
           if (!mix_next[0]) mix_index <= mix_index + 4'd1;
-          if (mix_next[0] ? (probe_count == 4'd1) : (mix_index + 4'd1 == probe_count - 4'd1)) mix_run <= 1'b0;
+          if (mix_next[0] ? (probe_count == 4'd1) : (mix_index + 4'd1 == probe_count - 4'd1))
+            mix_run <= 1'b0;
         end
       end
     end
@@ -651,31 +673,31 @@ module bw_tile_saes (
 
   // ALIAS QUEUE
   // Sized for every pixel admitted, so a push always finds room.
-  reg [20:0] alias_mem[0:15];
-  reg [4:0] alias_wr;
-  reg [4:0] alias_rd;
+  reg [20:0] alias_mem[0:31];
+  reg [ 5:0] alias_wr;
+  reg [ 5:0] alias_rd;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      alias_wr <= 5'd0;
-      alias_rd <= 5'd0;
+      alias_wr <= 6'd0;
+      alias_rd <= 6'd0;
     end else if (!live) begin
-      alias_wr <= 5'd0;
-      alias_rd <= 5'd0;
+      alias_wr <= 6'd0;
+      alias_rd <= 6'd0;
     end else begin
-      if (alias_push) alias_wr <= alias_wr + 5'd1;
-      if (alias_pop) alias_rd <= alias_rd + 5'd1;
+      if (alias_push) alias_wr <= alias_wr + 6'd1;
+      if (alias_pop) alias_rd <= alias_rd + 6'd1;
     end
   end
 
   always @(posedge clk) begin
-    if (alias_push) alias_mem[alias_wr[3:0]] <= {info[win_slot][44:28], winner};
+    if (alias_push) alias_mem[alias_wr[4:0]] <= {info[win_slot][44:28], winner};
   end
 
   assign alias_valid = (alias_wr != alias_rd);
-  assign drained     = (owed == 5'd0);
-  assign alias_pix   = alias_mem[alias_rd[3:0]][20:4];
-  assign alias_probe = alias_mem[alias_rd[3:0]][3:0];
+  assign drained     = (owed == 6'd0);
+  assign alias_pix   = alias_mem[alias_rd[4:0]][20:4];
+  assign alias_probe = alias_mem[alias_rd[4:0]][3:0];
 
   // SEQUENCER
   localparam [4:0] Q_IDLE = 5'd0;
@@ -698,19 +720,19 @@ module bw_tile_saes (
   localparam [9:0] F_INIT = F_COV + 6;
   localparam [9:0] FIN_ATTR = F_INIT + 1;
 
-  reg  [9:0] step;
-  reg        waiting;
+  reg  [ 9:0] step;
+  reg         waiting;
   reg  [31:0] acc;
-  reg  [3:0] const_step;
-  reg  [3:0] out_lane;
-  wire       last_out = (out_lane == probe_count - 4'd1);
+  reg  [ 3:0] const_step;
+  reg  [ 3:0] out_lane;
+  wire        last_out = (out_lane == probe_count - 4'd1);
 
   // Attribute pass of the representatives, one multiply-add per lane and cycle.
-  wire [9:0] attr_steps = {probe_count, 6'd0} - {2'd0, probe_count, 4'd0} + {6'd0, probe_count};
-  wire [9:0] fin_scale = FIN_ATTR + attr_steps;
-  wire [9:0] attr_offset = step - FIN_ATTR;
-  reg  [3:0] attr_probe;
-  reg  [5:0] attr_index;
+  wire [ 9:0] attr_steps = {probe_count, 6'd0} - {2'd0, probe_count, 4'd0} + {6'd0, probe_count};
+  wire [ 9:0] fin_scale = FIN_ATTR + attr_steps;
+  wire [ 9:0] attr_offset = step - FIN_ATTR;
+  reg  [ 3:0] attr_probe;
+  reg  [ 5:0] attr_index;
 
   always @(*) begin
     attr_probe = 4'd0;
@@ -769,14 +791,14 @@ module bw_tile_saes (
         bcast0 = read_value;
         if (step == 10'd0) issue(BW_TL_RECIP, BW_TL_CW, BW_TL_W, BW_TL_SRC_ZERO, BW_TL_SRC_ZERO);
         else if (step >= F_MEAN && step < F_MEAN + 10'd3)
-          issue(BW_TL_MUL, BW_TL_MM0 + step[6:0] - F_MEAN[6:0], BW_TL_M0 + step[6:0] - F_MEAN[6:0], BW_TL_CW,
-                BW_TL_SRC_ZERO);
+          issue(BW_TL_MUL, BW_TL_MM0 + step[6:0] - F_MEAN[6:0], BW_TL_M0 + step[6:0] - F_MEAN[6:0],
+                BW_TL_CW, BW_TL_SRC_ZERO);
         else if (step >= F_POS && step < F_POS + 10'd3)
           issue(BW_TL_ADD, BW_TL_O0 + step[6:0] - F_POS[6:0], BW_TL_P0 + step[6:0] - F_POS[6:0],
                 BW_TL_MM0 + step[6:0] - F_POS[6:0], BW_TL_SRC_ZERO);
         else if (step >= F_QQ && step < F_QQ + 10'd6)
-          issue(BW_TL_MUL, BW_TL_QQ0 + step[6:0] - F_QQ[6:0], BW_TL_Q0 + step[6:0] - F_QQ[6:0], BW_TL_CW,
-                BW_TL_SRC_ZERO);
+          issue(BW_TL_MUL, BW_TL_QQ0 + step[6:0] - F_QQ[6:0], BW_TL_Q0 + step[6:0] - F_QQ[6:0],
+                BW_TL_CW, BW_TL_SRC_ZERO);
         else if (step == F_MQ) issue(BW_TL_MUL, BW_TL_MQ0, BW_TL_MM0, BW_TL_MM0, BW_TL_SRC_ZERO);
         else if (step == F_MQ + 10'd1)
           issue(BW_TL_MUL, BW_TL_MQ0 + 7'd1, BW_TL_MM0, BW_TL_MM0 + 7'd1, BW_TL_SRC_ZERO);
@@ -789,15 +811,18 @@ module bw_tile_saes (
         else if (step == F_MQ + 10'd5)
           issue(BW_TL_MUL, BW_TL_MQ0 + 7'd5, BW_TL_MM0 + 7'd2, BW_TL_MM0 + 7'd2, BW_TL_SRC_ZERO);
         else if (step >= F_SPREAD && step < F_SPREAD + 10'd6) begin
-          issue(BW_TL_ADD, BW_TL_QQ0 + step[6:0] - F_SPREAD[6:0], BW_TL_QQ0 + step[6:0] - F_SPREAD[6:0],
-                BW_TL_MQ0 + step[6:0] - F_SPREAD[6:0], BW_TL_SRC_ZERO);
+          issue(BW_TL_ADD, BW_TL_QQ0 + step[6:0] - F_SPREAD[6:0],
+                BW_TL_QQ0 + step[6:0] - F_SPREAD[6:0], BW_TL_MQ0 + step[6:0] - F_SPREAD[6:0],
+                BW_TL_SRC_ZERO);
           cmd_neg_b = 1'b1;
         end else if (step >= F_COV && step < F_COV + 10'd6)
           issue(BW_TL_ADD, BW_TL_S0 + step[6:0] - F_COV[6:0], BW_TL_S0 + step[6:0] - F_COV[6:0],
                 BW_TL_QQ0 + step[6:0] - F_COV[6:0], BW_TL_SRC_ZERO);
-        else if (step == F_INIT) issue(BW_TL_INIT, BW_TL_TA, BW_TL_SRC_ZERO, BW_TL_SRC_ZERO, BW_TL_SRC_ZERO);
+        else if (step == F_INIT)
+          issue(BW_TL_INIT, BW_TL_TA, BW_TL_SRC_ZERO, BW_TL_SRC_ZERO, BW_TL_SRC_ZERO);
         else if (step >= FIN_ATTR && step < fin_scale) begin
-          issue(BW_TL_MADD, BW_TL_DST_ACC, BW_TL_N0 + {3'd0, attr_probe}, BW_TL_SRC_B0, BW_TL_SRC_ACC);
+          issue(BW_TL_MADD, BW_TL_DST_ACC, BW_TL_N0 + {3'd0, attr_probe}, BW_TL_SRC_B0,
+                BW_TL_SRC_ACC);
           cmd_attr = attr_index;
         end else if (step >= fin_scale && step < fin_scale + 10'd49) begin
           issue(BW_TL_MUL, BW_TL_DST_ACC, BW_TL_SRC_ACC, BW_TL_CW, BW_TL_SRC_ZERO);
@@ -838,8 +863,8 @@ module bw_tile_saes (
 
   // Opacity clamp and SH rounding of the record being read out, one cycle
   // behind the lane read.
-  reg  [31:0] read_q;
-  reg  [ 9:0] field;
+  reg [31:0] read_q;
+  reg [9:0] field;
   wire [15:0] rd_half;
   wire below_zero;
   wire above_one;
@@ -960,7 +985,7 @@ module bw_tile_saes (
         end
 
         Q_READY: begin
-          if (fin_pending && inflight == 5'd0 && !feeding && !busy_lanes && recip_pending == 4'd0 &&
+          if (fin_pending && inflight == 6'd0 && !feeding && !busy_lanes && recip_pending == 4'd0 &&
               pos_pending == 3'd0) begin
             fin_pending <= 1'b0;
             seq         <= Q_FINAL;
@@ -1014,7 +1039,7 @@ module bw_tile_saes (
     end
   end
 
-  assign idle = (seq == Q_IDLE || seq == Q_READY) && inflight == 5'd0 && owed == 5'd0 && !feeding &&
+  assign idle = (seq == Q_IDLE || seq == Q_READY) && inflight == 6'd0 && owed == 6'd0 && !feeding &&
       !busy_lanes && !fin_pending && recip_pending == 4'd0 && pos_pending == 3'd0;
 
 endmodule

@@ -1,7 +1,7 @@
 FORMAL_TESTS += formal-tile
 
 # Each entry is <sby file>:<task>. A proof that times out or ends undecided counts as failed.
-# The T = 8 order proof needs about 112 cycles of depth and over 20 minutes, so it
+# The T = 8 order proof needs about 114 cycles of depth and over 20 minutes, so it
 # runs on its own target (formal-tile-t8) outside the regression.
 TILE_PROOFS := tile_queue_stall:prove tile_queue_order:t4
 # Each entry is <mutant>:<miter>. The miter proves the module equal to a copy

@@ -221,8 +221,11 @@ def probe_record(rng, x, y, depth, camera):
     cov = [f32(v) for v in (0.02, 0.001, -0.002, 0.03, 0.0005, 0.015)]
     cov = [f32(float(np.frombuffer(np.uint32(c).tobytes(), np.float32)[0]) * rng.uniform(0.5, 2.0))
            for c in cov]
-    sh = [half(v) for v in rng.normal(0.0, 0.3, 48)]
-    return dict(pos=pos, cov=cov, opacity=f32(rng.uniform(0.05, 0.95)), sh=sh)
+    # The mix takes the FP32 values and the record holds them rounded to FP16.
+    wide = rng.normal(0.0, 0.3, 48).astype(np.float32)
+    sh32 = [int(v) for v in wide.view(np.uint32)]
+    sh = [int(v) for v in wide.astype(np.float16).view(np.uint16)]
+    return dict(pos=pos, cov=cov, opacity=f32(rng.uniform(0.05, 0.95)), sh=sh, sh32=sh32)
 
 
 def sparse_emit(stream, rng, geo, order, path, stats, flavour="random", quat_probe=None,
@@ -257,7 +260,8 @@ def sparse_emit(stream, rng, geo, order, path, stats, flavour="random", quat_pro
         assert abs(total - 1.0) <= 2 ** -10, f"weights sum to {total}"
     for p, probe in enumerate(probes):
         rec = tile_ref.record_bits(probe["rec"])
-        stream.lines.append(f"G {probe['slot']:x} {rec:x} {int(p == quat_probe)}")
+        wide = tile_ref.sh32_bits(probe["rec"])
+        stream.lines.append(f"G {probe['slot']:x} {rec:x} {wide:x} {int(p == quat_probe)}")
     batches = -(-len(order) // 64)
     alias_at = 0
     for batch in range(batches):

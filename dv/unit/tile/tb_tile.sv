@@ -50,6 +50,7 @@ module tb_tile;
   reg           gout_valid;
   wire          gout_ready;
   reg  [1087:0] gout_rec;
+  reg  [1535:0] gout_sh;
   reg  [  16:0] gout_pix;
   reg           gout_fault;
   wire          wr_in_valid;
@@ -94,6 +95,7 @@ module tb_tile;
       .gout_valid   (gout_valid),
       .gout_ready   (gout_ready),
       .gout_rec     (gout_rec),
+      .gout_sh      (gout_sh),
       .gout_pix     (gout_pix),
       .gout_fault   (gout_fault),
       .wr_in_valid  (wr_in_valid),
@@ -138,6 +140,7 @@ module tb_tile;
   // the item's pixel slot.
   reg [79:0] gq[$];
   reg [1087:0] table_rec[int];
+  reg [1535:0] table_sh[int];
   bit table_fault[int];
   int gout_delay = 0;
 
@@ -161,11 +164,13 @@ module tb_tile;
     queued = gq.size();
     gout_valid = (queued != 0) && (gout_delay == 0);
     gout_rec   = '0;
+    gout_sh    = '0;
     gout_pix   = '0;
     gout_fault = 1'b0;
     if (gq.size() > 0) begin
       gout_rec[79:0] = gq[0];
       if (table_rec.exists(int'(gq[0][79:63]))) gout_rec = table_rec[int'(gq[0][79:63])];
+      if (table_sh.exists(int'(gq[0][79:63]))) gout_sh = table_sh[int'(gq[0][79:63])];
       gout_pix = gq[0][79:63];
       gout_fault = (gq[0][49:18] == 32'h7F80_0000);
       if (table_fault.exists(int'(gq[0][79:63]))) gout_fault = table_fault[int'(gq[0][79:63])];
@@ -312,6 +317,7 @@ module tb_tile;
         code = $fscanf(fd, "%h", cfg_word);
         job_cfg = cfg_word;
         table_rec.delete();
+        table_sh.delete();
         table_fault.delete();
         @(negedge clk);
         job_start = 1'b1;
@@ -322,9 +328,11 @@ module tb_tile;
         begin : read_record
           integer slot;
           reg [1087:0] rec_line;
+          reg [1535:0] sh_line;
           integer degenerate;
-          code = $fscanf(fd, "%h %h %d", slot, rec_line, degenerate);
+          code = $fscanf(fd, "%h %h %h %d", slot, rec_line, sh_line, degenerate);
           table_rec[slot] = rec_line;
+          table_sh[slot] = sh_line;
           table_fault[slot] = (degenerate != 0);
         end
       end else if (kind == "M") begin

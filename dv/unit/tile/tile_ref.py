@@ -125,11 +125,6 @@ def f_abs(a):
     return a & 0x7FFFFFFF
 
 
-def f_widen(h):
-    fp, _ = _model()
-    return _b(fp.to_f32(fp.f16_from_bits(h)))
-
-
 def f_half(a):
     fp, _ = _model()
     return int(fp.f16_bits(fp.to_f16(_f(a))))
@@ -238,7 +233,7 @@ def sparse_tile(level1, stats, betas, camera, probes, pixels):
     attributes = []
     for probe in probes:
         rec = probe["rec"]
-        own = [rec["opacity"]] + [f_widen(h) for h in rec["sh"]]
+        own = [rec["opacity"]] + list(rec["sh32"])
         attributes.append(_vec(own))
     attributes = np.array(attributes, dtype=f32)  # probes x 49
     for p, probe in enumerate(probes):
@@ -262,6 +257,13 @@ def sparse_tile(level1, stats, betas, camera, probes, pixels):
         sh = [int(h) for h in fp.f16_bits(fp.to_f16(value[1:]))]
         records.append(dict(pos=_bits(pos), cov=_bits(cov), opacity=_bits(opacity)[0], sh=sh))
     return aliases, records, weights
+
+
+def sh32_bits(rec):
+    word = 0
+    for j, v in enumerate(rec["sh32"]):
+        word |= (v & 0xFFFFFFFF) << (32 * j)
+    return word
 
 
 def record_bits(rec):

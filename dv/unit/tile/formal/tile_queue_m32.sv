@@ -85,14 +85,20 @@ module tile_queue_m32 (
   always @(*) begin
     if (rst_n) begin
       assert (u_ref.probes == u_mut.probes && u_ref.building == u_mut.building);
+      assert (u_ref.scanning == u_mut.scanning && u_ref.cand_valid == u_mut.cand_valid);
+      assert (u_ref.cand_x == u_mut.cand_x && u_ref.cand_y == u_mut.cand_y);
       assert (u_ref.candidate == u_mut.candidate && u_ref.grid_cell == u_mut.grid_cell);
-      assert (u_ref.probes <= 4'd10 && u_ref.candidate <= 4'd10);
-      assert (u_ref.building || u_ref.candidate == 4'd10 || u_ref.candidate == 4'd0);
-      assert (!u_ref.building || u_ref.probes <= u_ref.candidate);
+      assert (u_ref.probes <= u_ref.candidate && u_ref.candidate <= 4'd10);
+      assert (u_ref.scanning || u_ref.candidate == 4'd10 || u_ref.candidate == 4'd0);
+      assert (!u_ref.building || u_ref.probes < u_ref.candidate);
+      assert (!u_ref.cand_valid || u_ref.building);
       assert (u_ref.state == u_mut.state && u_ref.position == u_mut.position && u_ref.skip == u_mut.skip);
       assert (u_ref.raster == u_mut.raster && u_ref.steps == u_mut.steps);
       assert (u_ref.remainder == u_mut.remainder && u_ref.quotient == u_mut.quotient);
       assert (u_ref.cur_x == u_mut.cur_x && u_ref.cur_y == u_mut.cur_y);
+      for (p = 0; p < 4; p = p + 1) begin
+        assert (u_ref.col_edge[p] == u_mut.col_edge[p] && u_ref.row_edge[p] == u_mut.row_edge[p]);
+      end
       for (p = 0; p < 10; p = p + 1) begin
         if (p < u_ref.probes) begin
           assert (u_ref.probe_x[p] == u_mut.probe_x[p] && u_ref.probe_y[p] == u_mut.probe_y[p]);

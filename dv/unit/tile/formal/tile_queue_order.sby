@@ -4,8 +4,8 @@ t8
 
 [options]
 mode bmc
-t4: depth 48
-t8: depth 112
+t4: depth 50
+t8: depth 114
 
 [engines]
 abc bmc3

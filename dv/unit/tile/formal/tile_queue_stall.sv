@@ -71,7 +71,7 @@ module tile_queue_stall (
 
   always @(*) begin
     if (taken >= 7'd64 || !current) assume (!next);
-    if (rst_n && current) assert (!u_queue.building);
+    if (rst_n && current) assert (!u_queue.scanning && !u_queue.building);
     if (rst_n && current) assert (u_queue.position == {batch_q, 6'd0} + {4'd0, taken} && taken <= 7'd64);
   end
 

@@ -100,18 +100,21 @@ Weight ring rules. The weight ring handshake of the MAC array pairs ring loads
 (DMA loads with ``WSYNC``) with ring CONVs (CONVs with ``WSYNC``) by program
 order. Two counters start from zero at START and after every FENCE: ``chunks``,
 the chunks of the ring CONVs decoded so far, and ``loads``, the ring loads
-decoded so far. The first ring CONV after START or a FENCE sets the ring (its
-``RB_BASE`` and ``WRING``), and ``Q`` is a quarter of the ring. Then:
+decoded so far. ``P``, the chunks in the ring before the first ring load, is 4
+at START and after every FENCE. The first ring CONV after START or a FENCE
+sets the ring (its ``RB_BASE`` and ``WRING``), and ``Q`` is a quarter of the
+ring. When that CONV has ``WCOLD`` set, ``P`` becomes 0. Then:
 
 * a ring CONV is illegal when its ``WRING`` is below 4 or above 8, when its ``RB_BASE``
-  or ``WRING`` differ from the ring already set, when its ``WFIRST`` differs
-  from ``chunks mod 4``, or when its ``PMASK`` is nonzero. Otherwise it adds
+  or ``WRING`` differ from the ring already set, when it has ``WCOLD`` set and
+  the ring is already set, when its ``WFIRST`` differs from ``chunks mod 4``,
+  or when its ``PMASK`` is nonzero. Otherwise it adds
   ``ceil(OW K^2 CW 32 / Q)`` to ``chunks``;
-* a ring load is illegal when ``loads`` is not below ``chunks`` (its slot
-  would wait for a release that no decoded CONV makes), when ``TABLE`` is set,
-  or when its ``W`` range does not lie inside slot ``loads mod 4`` of the ring.
-  Otherwise it adds one to ``loads``;
-* while ``loads + 4 < chunks``, the last ring CONV still waits for chunks that
+* a ring load is illegal when ``loads + P`` is not below ``chunks + 4`` (its
+  slot would wait for a release that no decoded CONV makes), when ``TABLE`` is
+  set, or when its ``W`` range does not lie inside slot ``loads mod 4`` of the
+  ring. Otherwise it adds one to ``loads``;
+* while ``loads + P < chunks``, the last ring CONV still waits for chunks that
   only later ring loads bring, so every instruction other than a ring load or
   a SET is illegal. A FENCE there is illegal too.
 
@@ -195,7 +198,8 @@ unit to take the operation are not counted.
   and PATH.DECIDE has retired. ``bw_tile`` must drive the new path no later
   than the cycle in which it retires the DECIDE.
 * A ring load leaves only when its ring slot is free. The four slots are
-  full at START, after every FENCE and after an abort. A ring load makes its
+  full at START, after every FENCE and after an abort, and all four become
+  free when a ring CONV with ``WCOLD`` leaves. A ring load makes its
   slot loading when it issues and full when it retires, and the MAC array
   makes a full slot free when it releases its chunk. A ring load does not
   wait for a ring CONV in flight because of the CONV's ``RB`` range, and every

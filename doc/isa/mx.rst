@@ -81,8 +81,8 @@ system-memory fields are ignored.
      - ``WSYNC``
      - weight ring with load handshake (see below)
    * - instr 127
-     - reserved
-     - must be zero
+     - ``WCOLD``
+     - the handshake ring starts empty (see below)
    * - ext 79:72
      - ``INW``
      - input map width minus one
@@ -177,6 +177,14 @@ and it reads ``ceil(OW K^2 CW 32 / Q)`` chunks. Its word ``L`` is word
   last output word that uses it, so every pixel block of that output word has
   read it. The release is sent once the scratchpad has accepted that read,
   so a load into the slot can never overtake it.
+
+A segment can also start cold. When the first ring CONV of a segment has
+``WCOLD`` set, no chunk is taken to be in the ring when it issues, and ring
+load ``j`` writes chunk ``j`` into slot ``j mod 4``. The first four ring loads
+find their slots free, so the CONV starts once chunk 0 has landed instead of
+after four chunk loads. The other rules above hold with chunk ``j`` in place
+of chunk ``j + 4``. ``WCOLD`` is legal on the first ring CONV of a segment
+only.
 
 The ring must hold the weights of one output word with a quarter to spare:
 ``K^2 CW 32 <= 3 Q``. Then at most four chunks are in use at once, and the
@@ -399,10 +407,11 @@ The MAC array checks these fields and retires the operation with the
 illegal-instruction fault and no access:
 
 * CONV: ``KSIZE`` 0, ``RING`` above 9, ``WRING`` above 8, ``XUSE`` clear, or
-  a nonzero reserved field (instr 127, ext 127:122);
+  a nonzero reserved field (ext 127:122);
 * CONV: ``WFIRST`` nonzero with ``WRING`` 0;
 * CONV with ``WSYNC``: ``WRING`` below 4, ``DECONV`` set, or
   ``K^2 CW 32 > 3 Q``;
+* CONV: ``WCOLD`` set without ``WSYNC``;
 * CONV with ``DECONV``: ``STRIDE2`` clear, or ``KSIZE`` other than 2, 3 or 4;
 * GEMM: bit 127 set;
 * attention GEMM: ``XUSE`` clear, a nonzero reserved slot field, or a

@@ -87,8 +87,9 @@ module bw_mx_chk (
 
   // WEIGHT RING
   // The checker keeps its own view of each slot: the unit gives it up with a release and owns it
-  // again once the slot has been reported not full and then full. A weight read inside a slot
-  // that the unit does not own would see a load in progress.
+  // again once the slot has been reported not full and then full. A cold ring CONV empties the
+  // slots without a release. A weight read inside a slot that the unit does not own would see a
+  // load in progress.
   logic [3:0] ring_owned;
   logic [3:0] ring_low_seen;
   logic [13:0] ring_offset;
@@ -113,6 +114,9 @@ module bw_mx_chk (
           ring_low_seen[q] <= 1'b1;
         end else if (!ring_owned[q] && ring_low_seen[q] && wring_full[q]) begin
           ring_owned[q] <= 1'b1;
+        end else if (ring_owned[q] && !wring_full[q]) begin
+          ring_owned[q] <= 1'b0;
+          ring_low_seen[q] <= 1'b1;
         end
       end
     end

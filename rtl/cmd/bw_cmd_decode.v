@@ -267,7 +267,7 @@ module bw_cmd_decode (
   reg ring_set;
   reg [12:0] ring_base;
   reg [3:0] ring_wring;
-  reg [BW_CMD_AHEAD_W-1:0] ring_ahead;  // chunks decoded minus ring loads decoded
+  reg [BW_CMD_AHEAD_W-1:0] ring_ahead;  // chunks owed by ring loads not yet decoded, plus four
   reg [1:0] chunks_mod;
   reg [1:0] loads_mod;
   wire [3:0] s2_wring = s1_instr[BW_I_CONV_WRING+:4];
@@ -278,9 +278,13 @@ module bw_cmd_decode (
   wire [15:0] slot_lo = {3'd0, ring_base} + {14'd0, loads_mod} * {2'd0, slot_words};
   wire [15:0] slot_hi = slot_lo + {2'd0, slot_words};
   wire s2_ring_conv = s1_ring_conv & (s2_opcode == BW_OPC_CONV);
+  // A cold CONV opens its segment with every slot empty, so ring loads bring chunks 0 to 3 as
+  // well and may run four chunks further ahead.
+  wire s2_ring_cold = s2_ring_conv & s1_instr[BW_I_WCOLD];
+  wire [12:0] conv_owed = conv_chunks + (s2_ring_cold ? 13'd4 : 13'd0);
   wire s2_ring_load = s1_ring_load & s2_load;
   wire ring_conv_bad = s2_ring_conv & ((ring_set & ((rb_start != ring_base) |
-      (s2_wring != ring_wring))) | (s1_ext[BW_X_CONV_WFIRST+:2] != chunks_mod) | (pmask != 3'd0) |
+      (s2_wring != ring_wring) | s2_ring_cold)) | (s1_ext[BW_X_CONV_WFIRST+:2] != chunks_mod) | (pmask != 3'd0) |
       (s2_wring < 4'd4) | (s2_wring > 4'd8));
   wire ring_load_bad = s2_ring_load & ((ring_ahead == {BW_CMD_AHEAD_W{1'b0}}) |
       s1_instr[BW_I_DMA_TABLE] | ({3'd0, w_start} < slot_lo) | ({2'd0, s1_w_end} > slot_hi));
@@ -308,7 +312,7 @@ module bw_cmd_decode (
       ring_set   <= 1'b1;
       ring_base  <= rb_start;
       ring_wring <= s2_wring;
-      ring_ahead <= ring_ahead + conv_chunks;
+      ring_ahead <= ring_ahead + conv_owed;
       chunks_mod <= chunks_mod + conv_chunks[1:0];
     end else if (s2_push && s2_ring_load) begin
       ring_ahead <= ring_ahead - 1'b1;

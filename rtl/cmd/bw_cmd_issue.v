@@ -490,7 +490,10 @@ module bw_cmd_issue (
 
   // RING SLOT UPDATE
   // A ring load makes its slot loading at issue and full at retire, and a release from the
-  // MAC array frees it. Every slot counts as full outside a ring segment.
+  // MAC array frees it. Every slot counts as full outside a ring segment, and a cold ring CONV
+  // frees all four when it issues. Nothing else touches the slots then, because it is the first
+  // ring operation since the last FENCE or START.
+  wire cold_issue = head_issue & head_res[BW_RES_RING_CONV] & head_instr[BW_I_WCOLD];
   reg [BW_CMD_RSLOTS-1:0] ring_loaded;
   reg [BW_RES_W-1:0] ret_res;
   integer li;
@@ -509,6 +512,7 @@ module bw_cmd_issue (
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) wstate[rs] <= WS_FULL;
         else if (clear || head_fence) wstate[rs] <= WS_FULL;
+        else if (cold_issue) wstate[rs] <= WS_FREE;
         else if (head_issue && head_res[BW_RES_RING_LD] && (head_rslot == rs))
           wstate[rs] <= WS_LOADING;
         else if (ring_loaded[rs]) wstate[rs] <= WS_FULL;

@@ -100,9 +100,12 @@ module bw_dma_ld (
       .count()
   );
 
+  // Runs wait here from their first read burst to their last word, so the depth bounds the
+  // reads in flight. Eight rows of 1 KB cover 200 cycles of latency at a beat a cycle, and
+  // four left a load of such rows at two thirds of that.
   bw_fifo #(
       .W(BW_RUN_W),
-      .DEPTH(4)
+      .DEPTH(8)
   ) u_data_runs (
       .clk(clk),
       .rst_n(rst_n),

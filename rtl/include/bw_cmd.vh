@@ -5,6 +5,7 @@
 // CLASS-SPECIFIC BITS SEEN BY THE SCOREBOARD
 localparam BW_I_DMA_TABLE = 102;  // DMA load into the hyperplane table
 localparam BW_I_WSYNC = 126;  // weight ring handshake, CONV and DMA load
+localparam BW_I_WCOLD = 127;  // CONV: the ring segment starts with every slot empty
 localparam BW_I_CONV_KSIZE = 104;  // 3 bits
 localparam BW_I_CONV_CINW = 110;  // 3 bits
 localparam BW_I_CONV_COUTW = 113;  // 3 bits

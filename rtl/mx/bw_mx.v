@@ -137,7 +137,8 @@ module bw_mx #(
   wire [9:0] c_pitch_max = 10'd3 << (c_wring - 4'd4);
   wire wsync_bad = d[BW_MX_C_WSYNC] && ((c_wring < BW_MX_WSYNC_MIN[3:0]) || c_mode[1] ||
       (c_pitch > c_pitch_max));
-  wire conv_bad = deconv_bad || (c_ksize == 3'd0) || !d[BW_I_XUSE] || d[BW_MX_C_RSVD] ||
+  wire wcold_bad = d[BW_MX_C_WCOLD] && !d[BW_MX_C_WSYNC];
+  wire conv_bad = deconv_bad || (c_ksize == 3'd0) || !d[BW_I_XUSE] || wcold_bad ||
       (d[BW_MX_X_RSVD+:6] != 6'd0) || (d[BW_MX_C_RING+:4] > 4'd9) || (c_wring > 4'd8) ||
       ((c_wring == 4'd0) && (d[BW_MX_X_WFIRST+:2] != 2'd0)) || wsync_bad;
   wire att_bad = !d[BW_I_XUSE] || (d[BW_MX_A_RSVD+:79] != 79'd0) ||

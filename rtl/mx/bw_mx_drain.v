@@ -40,7 +40,8 @@ module bw_mx_drain #(
   localparam integer LAST_POP = ENTRIES - 1;
   localparam MADD_LAT = BW_FP32_MADD_LAT;
   localparam MUL_LAT = BW_FP32_MUL_LAT;
-  localparam LINE_LAT = MUL_LAT + MADD_LAT;
+  localparam OUT_LAT = 2;  // ReLU result, FP16 result
+  localparam LINE_LAT = MUL_LAT + MADD_LAT + OUT_LAT;
   localparam QDEPTH = 2;
   localparam integer DIM_LOW = DIM % 32;  // lane of part 1; the full array has one part
   localparam QW = DIM + 2 + BW_SPM_AW + DIM * 16;
@@ -73,7 +74,7 @@ module bw_mx_drain #(
   output wire [BW_SPM_AW-1:0] wq_addr;
   output wire [BW_SPM_DW-1:0] wq_data;
   output wire [BW_SPM_SW-1:0] wq_strb;
-  output reg shadow_busy;
+  output wire shadow_busy;
   output reg fault;
   output wire busy;
 
@@ -96,14 +97,37 @@ module bw_mx_drain #(
   reg [11:0] drain_b;
   reg [EW-1:0] pop_count;
   reg [2:0] sb_seen;
-  reg [4:0] inflight;  // popped and not yet out of the scale stage
+  reg [4:0] inflight;  // popped and not yet at the write queue
   wire advance;  // every drain stage moves
   reg [2047:0] scale_bias;  // 32 scales then 32 biases of the output word
   wire pop = (state == ST_POP) && advance && !flush;
   wire pop_last = (pop_count == LAST_POP[EW-1:0]);
+  wire front_busy;  // popped entries not yet past the scale and bias registers
 
   assign shift = pop;
   assign sb_g  = drain_g;
+
+  // NEXT PASS
+  // The last group of a pass may start while the pass before it is still popped. Its place is
+  // kept here, and the issue holds its last quad until the drain takes it, so the capture never
+  // meets a shadow that is still shifting.
+  reg pend;
+  reg [3:0] pend_g;
+  reg [1:0] pend_h;
+  reg [11:0] pend_b;
+  reg sb_wait;  // scale and bias reads wait for the previous pass to pass the scale registers
+  wire take_new = (state == ST_IDLE) || (pop && pop_last);
+  wire take_pend = pend && pop && pop_last;
+
+  assign shadow_busy = pend;
+
+  always @(posedge clk) begin
+    if (reserve && !take_new) begin
+      pend_g <= pass_g;
+      pend_h <= pass_h;
+      pend_b <= pass_b;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -114,32 +138,39 @@ module bw_mx_drain #(
       pop_count <= {EW{1'b0}};
       sb_seen <= 3'd0;
       sb_start <= 1'b0;
-      shadow_busy <= 1'b0;
+      sb_wait <= 1'b0;
+      pend <= 1'b0;
     end else if (start || flush) begin
       state <= ST_IDLE;
       sb_start <= 1'b0;
-      shadow_busy <= 1'b0;
+      sb_wait <= 1'b0;
+      pend <= 1'b0;
     end else begin
       sb_start <= 1'b0;
+      if (reserve && !take_new) pend <= 1'b1;
+      else if (take_pend) pend <= 1'b0;
       case (state)
         ST_IDLE: begin
           if (reserve) begin
-            state <= ST_CAPTURE;
+            state   <= ST_CAPTURE;
             drain_g <= pass_g;
             drain_h <= pass_h;
             drain_b <= pass_b;
-            shadow_busy <= 1'b1;
           end
         end
         ST_CAPTURE: begin
           if (cap_valid && (cap_slot == 2'd3)) begin
             state <= sb ? ST_SCALE : ST_POP;
-            sb_start <= sb;
+            sb_wait <= sb;
             sb_seen <= 3'd0;
             pop_count <= {EW{1'b0}};
           end
         end
         ST_SCALE: begin
+          if (sb_wait && !front_busy) begin
+            sb_start <= 1'b1;
+            sb_wait  <= 1'b0;
+          end
           if (sb_valid) sb_seen <= sb_seen + 3'd1;
           if (sb_seen == 3'd4) state <= ST_POP;
         end
@@ -147,8 +178,19 @@ module bw_mx_drain #(
           if (pop) begin
             pop_count <= pop_count + 1'b1;
             if (pop_last) begin
-              state <= ST_IDLE;
-              shadow_busy <= 1'b0;
+              if (take_pend) begin
+                state   <= ST_CAPTURE;
+                drain_g <= pend_g;
+                drain_h <= pend_h;
+                drain_b <= pend_b;
+              end else if (reserve) begin
+                state   <= ST_CAPTURE;
+                drain_g <= pass_g;
+                drain_h <= pass_h;
+                drain_b <= pass_b;
+              end else begin
+                state <= ST_IDLE;
+              end
             end
           end
         end
@@ -231,6 +273,8 @@ module bw_mx_drain #(
       );
     end
   endgenerate
+
+  assign front_busy = p1_valid || (cv_valid != {CV_LAT{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -405,32 +449,56 @@ module bw_mx_drain #(
   end
 
   // RELU AND FP16
-  wire [DIM*16-1:0] out_half;
+  // The ReLU result and the FP16 result are registered, because the narrowing alone takes
+  // most of a cycle and the write queue loads behind it.
+  reg [DIM*32-1:0] relu_y;
+  reg [DIM*16-1:0] out_half;
+  reg relu_valid;
+  reg out_valid;
+  wire [DIM*32-1:0] relu_in;
+  wire [DIM*16-1:0] narrow_y;
 
   generate
     for (j = 0; j < DIM; j = j + 1) begin : g_out
       wire [31:0] v = madd_y[j*32+:32];
       wire is_nan = (v[30:23] == 8'hFF) && (v[22:0] != 23'd0);
-      wire [31:0] r = (relu && v[31] && !is_nan) ? 32'd0 : v;
+      assign relu_in[j*32+:32] = (relu && v[31] && !is_nan) ? 32'd0 : v;
       bw_fp32_to_fp16 u_narrow (
-          .a(r),
-          .y(out_half[j*16+:16])
+          .a(relu_y[j*32+:32]),
+          .y(narrow_y[j*16+:16])
       );
     end
   endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      relu_valid <= 1'b0;
+      out_valid  <= 1'b0;
+    end else if (advance) begin
+      relu_valid <= madd_valid;
+      out_valid  <= relu_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (advance) begin
+      relu_y   <= relu_in;
+      out_half <= narrow_y;
+    end
+  end
 
   // WRITE QUEUE
   wire q_valid;
   wire q_in_ready;
   wire [QW-1:0] q_data;
-  wire out_last = madd_valid && write_line[LINE_LAT-1];
+  wire out_last = out_valid && write_line[LINE_LAT-1];
   wire out_push = out_last && q_in_ready;
 
   assign advance = !out_last || q_in_ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) inflight <= 5'd0;
-    else inflight <= inflight + {4'd0, pop} - {4'd0, madd_valid && advance};
+    else inflight <= inflight + {4'd0, pop} - {4'd0, out_valid && advance};
   end
 
   bw_fifo #(

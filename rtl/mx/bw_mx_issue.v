@@ -53,7 +53,7 @@ module bw_mx_issue #(
   input wire b_wr_half;
   input wire [4:0] b_wr_addr;
   input wire [DIM*16-1:0] b_wr_data;
-  input wire shadow_busy;  // the drain still holds the previous pass
+  input wire shadow_busy;  // the drain still holds the pass before the current one
   input wire shift;
   output wire issue_done;
   output wire cap_busy;
@@ -80,10 +80,17 @@ module bw_mx_issue #(
   wire iw_last;
   wire iw_done;
   wire group_go = running && (phase == 2'd0) && !in_group && !iw_done &&
-      (group_m < a_filled) && (group_m < b_filled) && !(iw_last && shadow_busy);
-  wire step = group_go || in_group;
+      (group_m < a_filled) && (group_m < b_filled);
+
+  // The sums of a pass reach the shadow registers four cycles after its last quad, so that
+  // quad waits while the drain still shifts out the pass before. It waits in whole quads, so
+  // every slot takes the same bubbles, which add -0 and leave the sums as they are.
+  reg hold_q;
+  wire hold_now = in_group && iw_last && (quad == 5'd31) && shadow_busy;
+  wire hold = (phase == 2'd0) ? hold_now : hold_q;
+  wire step = group_go || (in_group && !hold);
   wire [4:0] step_c = group_go ? 5'd0 : quad;
-  wire group_end = in_group && (phase == 2'd3) && (quad == 5'd31);
+  wire group_end = in_group && step && (phase == 2'd3) && (quad == 5'd31);
 
   assign issue_done = iw_done && !in_group;
   assign reserve = group_go && iw_last;
@@ -119,8 +126,10 @@ module bw_mx_issue #(
       quad <= 5'd0;
       group_m <= 24'd0;
       rel_count <= 24'd0;
+      hold_q <= 1'b0;
     end else begin
-      phase <= phase + 2'd1;
+      phase  <= phase + 2'd1;
+      hold_q <= hold;
       if (start || flush) begin
         in_group <= 1'b0;
         quad <= 5'd0;

@@ -179,12 +179,12 @@ module tb_cmd;
   bit [1:0] path_now;
 
   // Bit 126 is WSYNC in a CONV and a DMA load, so there the testbench fault field leaves out
-  // its bit 3.
+  // its bit 3. A ring CONV has no fault field, because WRING, WSYNC and WCOLD fill it.
   function automatic bit is_ring_op(bit [127:0] i);
     return i[126] && (i[5:0] == BW_OPC_CONV || i[5:0] == BW_OPC_DMA_LOAD);
   endfunction
   function automatic bit [4:0] tb_fault_of(bit [127:0] i);
-    if (i[126] && i[5:0] == BW_OPC_CONV) return {i[127], 4'd0};  // WRING and WSYNC
+    if (i[126] && i[5:0] == BW_OPC_CONV) return 5'd0;
     return is_ring_op(i) ? (i[TB_FAULT+:5] & 5'b10111) : i[TB_FAULT+:5];
   endfunction
   // chunks of a ring CONV, from the MAC array section
@@ -409,7 +409,7 @@ module tb_cmd;
         if (chunks - loads > 4 && !r_load) illegal = 1;
         if (r_conv && (in[125:122] < 4 || in[125:122] > 8 || x[121:120] != 2'(chunks % 4) ||
                        in[8:6] != 0 || (ring_set && (int'(in[54:42]) != ring_rb ||
-                                                     int'(in[125:122]) != ring_wr))))
+                                                     int'(in[125:122]) != ring_wr || in[127]))))
           illegal = 1;
         if (r_load && (loads >= chunks || in[102] || int'(in[80:68]) < lo ||
                        int'(in[80:68]) + int'(in[93:81]) > lo + q))
@@ -418,7 +418,8 @@ module tb_cmd;
           ring_set = 1;
           ring_rb = in[54:42];
           ring_wr = in[125:122];
-          chunks += ring_chunks_of(in);
+          // a cold CONV owes four more loads, the chunks no DMA load brought before it
+          chunks += ring_chunks_of(in) + (in[127] ? 4 : 0);
         end
         if (!illegal && r_load) begin
           exp_rslot[exp_ops.size()] = loads % 4;
@@ -589,6 +590,10 @@ module tb_cmd;
               tb_loaded = 4'hF;
               tb_free = 0;
               last_issue_fence = e.fence_before;
+            end
+            if (e.desc[5:0] == BW_OPC_CONV && e.desc[126] && e.desc[127]) begin
+              tb_loaded = 0;
+              tb_free = 4'hF;
             end
             if (exp_rslot.exists(issued)) begin
               automatic int q = exp_rslot[issued];
@@ -1005,6 +1010,11 @@ module tb_cmd;
     i[126] = 1;
     return with_slot(i, xslot);
   endfunction
+  function automatic bit [127:0] ring_cold(int rb, int wring, int k, int cw, int ow, int xslot);
+    bit [127:0] i = ring_conv(rb, wring, k, cw, ow, xslot);
+    i[127] = 1;
+    return i;
+  endfunction
   function automatic bit [127:0] ring_load(int w_base, int w_len);
     bit [127:0] i = with_slot(op(BW_OPC_DMA_LOAD, 0, 0, 0, 0, w_base, w_len), 1);
     i[126] = 1;
@@ -1199,6 +1209,39 @@ module tb_cmd;
     prog.push_back(ring_conv(2048, 5, 1, 1, 2, 4));
     prog.push_back(fence(1));
     run_job("ring_wfirst", 64, 0);
+    // cold starts: every chunk comes by a ring load, the first four with the slots empty, and a
+    // second cold segment after a FENCE
+    ring_slots();
+    prog.push_back(ring_cold(1024, 4, 1, 2, 4, 4));
+    for (int j = 0; j < 8; j++) prog.push_back(ring_load(1024 + 32 * (j % 4), 32));
+    prog.push_back(ring_conv(1024, 4, 1, 2, 4, 4));
+    for (int j = 8; j < 16; j++) prog.push_back(ring_load(1024 + 32 * (j % 4), 32));
+    prog.push_back(fence(0, 0));
+    prog.push_back(ring_cold(1024, 4, 1, 2, 2, 4));
+    for (int j = 0; j < 4; j++) prog.push_back(ring_load(1024 + 32 * (j % 4), 32));
+    prog.push_back(fence(1));
+    run_job("ring_cold", 64, 0);
+    checks++;
+    if (ring_reads != 20 || ring_load_overlap == 0)
+      fail($sformatf("ring_cold: %0d chunk reads, %0d ring loads beside a ring CONV",
+                     ring_reads, ring_load_overlap));
+    // loads may run four chunks past a cold CONV, one more is illegal
+    ring_slots();
+    prog.push_back(ring_cold(1024, 4, 1, 2, 2, 4));
+    for (int j = 0; j < 9; j++) prog.push_back(ring_load(1024 + 32 * (j % 4), 32));
+    prog.push_back(fence(1));
+    run_job("ring_cold_ahead_illegal", 64, 0);
+    ring_slots();
+    prog.push_back(ring_cold(1024, 4, 1, 2, 4, 4));
+    for (int j = 0; j < 7; j++) prog.push_back(ring_load(1024 + 32 * (j % 4), 32));
+    prog.push_back(fence(1));
+    run_job("ring_cold_owed_illegal", 64, 0);
+    ring_slots();
+    prog.push_back(ring_conv(1024, 4, 1, 2, 4, 4));
+    for (int j = 0; j < 4; j++) prog.push_back(ring_load(1024 + 32 * j, 32));
+    prog.push_back(ring_cold(1024, 4, 1, 2, 4, 4));
+    prog.push_back(fence(1));
+    run_job("ring_cold_late_illegal", 64, 0);
     ring_slots();
     prog.push_back(ring_load(1024, 32));
     prog.push_back(fence(1));

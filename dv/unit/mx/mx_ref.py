@@ -43,7 +43,7 @@ def conv_desc(p, ra, rb, w):
     d = put(d, 118, 4, p["ring"])
     d = put(d, 122, 4, p.get("wring", 0))
     d = put(d, 126, 1, p.get("wsync", 0))
-    d = put(d, 127, 1, p.get("rsvd", 0))
+    d = put(d, 127, 1, p.get("wcold", 0))
     d = put(d, 128 + 72, 8, p["iw"] - 1)
     d = put(d, 128 + 80, 8, p["ih"] - 1)
     d = put(d, 128 + 88, 8, p["ox0"])
@@ -422,10 +422,11 @@ def place(alloc, length):
     return base
 
 
-def ring_case(rng, mem, dim, n_ops):
+def ring_case(rng, mem, dim, n_ops, cold=False):
     """CONVs with the weight ring handshake over one shared ring, after one CONV that reads a
-    resident ring from a nonzero WFIRST. Returns the operations, the ring (base, slot words) and
-    the chunks from 4 on, which the testbench loads as slots are released."""
+    resident ring from a nonzero WFIRST. Returns the operations, the ring (base, slot words,
+    chunks loaded before the first ring CONV) and the chunks that the testbench loads as slots
+    are released: from 4 on, or every chunk when the first ring CONV starts the ring cold."""
     alloc = [0]
     ops = []
     # resident ring read from a later quarter
@@ -450,7 +451,8 @@ def ring_case(rng, mem, dim, n_ops):
         iw, ih = tw + k, th + k
         p = dict(mode=int(rng.integers(0, 2)), k=k, s2=0, pad=int(rng.integers(0, k)), cw=cw, ow=ow,
                  sb=int(rng.integers(0, 2)), relu=int(rng.integers(0, 2)), ring=0, wring=wring,
-                 wsync=1, wfirst=chunks % 4, iw=iw, ih=ih, ox0=0, oy0=0, tw=tw, th=th)
+                 wsync=1, wcold=int(cold and i == 0), wfirst=chunks % 4, iw=iw, ih=ih, ox0=0, oy0=0,
+                 tw=tw, th=th)
         ra_len, w_len = ih * iw * cw, tw * th * ow
         op = dict(cls="conv", p=p, ra=(place(alloc, ra_len), ra_len), rb=(ring[0], 4 * q + 4 * ow),
                   w=(place(alloc, w_len), w_len), skip=False, tag=(i + 1) % 8, base=chunks)
@@ -468,10 +470,14 @@ def ring_case(rng, mem, dim, n_ops):
             fill(rng, mem, op["rb"][0], op["rb"][1], "int8" if is_int else "f16")
             if op["p"]["sb"]:
                 fill(rng, mem, op["rb"][0] + op["rb"][1] - 4 * op["p"]["ow"], 4 * op["p"]["ow"], "f32")
-    for n in range(min(4, chunks)):
+    preload = 0 if cold else 4
+    if cold:
+        # a slot read before its ring load lands would see NaN weights
+        mem[ring[0]:ring[0] + 4 * q] = np.frombuffer(bytes([0x01, 0x7E]) * 32, np.uint8)
+    for n in range(min(preload, chunks)):
         mem[ring[0] + n * q:ring[0] + (n + 1) * q] = stream[n * q:(n + 1) * q]
     fill(rng, mem, ring[0] + 4 * q, 16, "f32")
-    return ops, (ring[0], q), stream[4 * q:]
+    return ops, (ring[0], q, preload), stream[preload * q:]
 
 
 def make_case(seed, dim, kind, n_ops):
@@ -479,8 +485,8 @@ def make_case(seed, dim, kind, n_ops):
     mem = np.zeros((MEM_WORDS, 64), np.uint8)
     ops = []
     alloc = [0]
-    if kind == "ring":
-        ops, ring, feed = ring_case(rng, mem, dim, n_ops)
+    if kind in ("ring", "cold"):
+        ops, ring, feed = ring_case(rng, mem, dim, n_ops, kind == "cold")
         return mem, ops, ring, feed
     if kind == "gemm1":
         # plain FP16 GEMMs of one K word, so every pass is one group and the drain sets the pace
@@ -559,7 +565,7 @@ def make_case(seed, dim, kind, n_ops):
             else:
                 op["illegal"] = True
                 if cls == "conv":
-                    p["rsvd"] = 1
+                    p["wcold"] = 1  # without WSYNC
                 else:
                     p["rsvd"] = 1
         ops.append(op)
@@ -600,7 +606,7 @@ def cmd_gen(args):
         # the ring's words after the run depend on where the releases fell, so they are not compared
         write_hex(os.path.join(args.out, "ring_feed.hex"), feed)
         with open(ring_file, "w") as f:
-            f.write("%d %d %d\n" % (ring[0], ring[1], len(feed) // ring[1]))
+            f.write("%d %d %d %d\n" % (ring[0], ring[1], len(feed) // ring[1], ring[2]))
     exp = mem.copy()
     faults = []
     for op in ops:
@@ -640,7 +646,7 @@ def cmd_check(args):
         skip_rows = set(range(wb, wb + wl))
     ring_file = os.path.join(args.out, "ring.txt")
     if os.path.exists(ring_file):
-        base, q, _ = map(int, open(ring_file).read().split())
+        base, q = map(int, open(ring_file).read().split()[:2])
         skip_rows |= set(range(base, base + 4 * q))
     bad = [r for r in np.nonzero((exp[:WORDS] != got[:WORDS]).any(axis=1))[0] if r not in skip_rows]
     if bad:

@@ -125,7 +125,8 @@ module tb_mx;
   // RING FEEDER
   // Stands in for the command processor and the ring loads. A released slot is overwritten with
   // NaN words at once, so a read after the release shows in the outputs, and the next chunk is
-  // written after a random delay and only then reported loaded.
+  // written after a random delay and only then reported loaded. In a cold ring every slot starts
+  // empty and the first chunk comes a few hundred cycles in, so the first ring CONV waits for it.
   localparam int FEED_WORDS = 16384;
   logic [511:0] ring_feed[0:FEED_WORDS-1];
   int ring_base;
@@ -135,6 +136,7 @@ module tb_mx;
   int ring_wait;
   int ring_delay;
   int ring_releases;
+  int ring_preload;  // chunks in the ring before the first ring CONV
   logic ring_on;
   logic [3:0] ring_free;
   int ring_drop[4];  // cycles until a released slot reads as not full
@@ -143,13 +145,14 @@ module tb_mx;
     int fd;
     string dir;
     ring_on = 1'b0;
+    ring_preload = 4;
     ring_delay = 10;
     if ($value$plusargs("seed=%d", ring_delay)) ring_delay = 10 + (ring_delay % 5) * 60;
     void'($value$plusargs("ring_delay=%d", ring_delay));
     if ($value$plusargs("case=%s", dir)) begin
       fd = $fopen({dir, "/ring.txt"}, "r");
       if (fd != 0) begin
-        void'($fscanf(fd, "%d %d %d", ring_base, ring_q, ring_chunks));
+        void'($fscanf(fd, "%d %d %d %d", ring_base, ring_q, ring_chunks, ring_preload));
         $fclose(fd);
         if (ring_chunks * ring_q > FEED_WORDS) $fatal(1, "ring feed too long");
         if (ring_chunks > 0) $readmemh({dir, "/ring_feed.hex"}, ring_feed);
@@ -160,10 +163,10 @@ module tb_mx;
 
   always @(negedge clk) begin
     if (!rst_n) begin
-      wring_full <= 4'hF;
-      ring_free <= 4'h0;
-      ring_next = 4;
-      ring_wait = 0;
+      wring_full <= (ring_preload == 0) ? 4'h0 : 4'hF;
+      ring_free <= (ring_preload == 0) ? 4'hF : 4'h0;
+      ring_next = ring_preload;
+      ring_wait = (ring_preload == 0) ? 300 + $urandom_range(200) : 0;
       ring_releases = 0;
       for (int q = 0; q < 4; q++) ring_drop[q] = -1;
     end else begin
@@ -186,12 +189,13 @@ module tb_mx;
           ring_drop[q]--;
         end
       end
-      if (ring_on && ring_next < 4 + ring_chunks && ring_free[ring_next%4]) begin
+      if (ring_on && ring_next < ring_preload + ring_chunks && ring_free[ring_next%4]) begin
         if (ring_wait > 0) begin
           ring_wait--;
         end else begin
           for (int i = 0; i < ring_q; i++)
-          u_spm.poke(ring_base + (ring_next % 4) * ring_q + i, ring_feed[(ring_next-4)*ring_q+i]);
+          u_spm.poke(ring_base + (ring_next % 4) * ring_q + i,
+                     ring_feed[(ring_next-ring_preload)*ring_q+i]);
           wring_full[ring_next%4] <= 1'b1;
           ring_free[ring_next%4]  <= 1'b0;
           ring_next++;
@@ -280,11 +284,12 @@ module tb_mx;
       errors++;
     end
     $fclose(rfile);
-    if (ring_on && ring_next != 4 + ring_chunks) begin
-      $display("ERROR: %0d of %0d ring chunks loaded", ring_next - 4, ring_chunks);
+    if (ring_on && ring_next != ring_preload + ring_chunks) begin
+      $display("ERROR: %0d of %0d ring chunks loaded", ring_next - ring_preload, ring_chunks);
       errors++;
     end
-    if (ring_on) $display("ring: %0d chunks loaded, %0d releases", ring_next - 4, ring_releases);
+    if (ring_on)
+      $display("ring: %0d chunks loaded, %0d releases", ring_next - ring_preload, ring_releases);
     u_spm.dump({case_dir, "/mem_out.hex"});
     $display("active %0d cycles %0d", active, last_retire - first_issue);
     $display("tb_mx: %0d errors", errors);

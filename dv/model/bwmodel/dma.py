@@ -71,6 +71,10 @@ def _runs(op):
                 yield address, 64 * s.dy, words
 
 
+def _beats(machine, name, address, length):
+    machine.counters[name] += (address + length + 31) // 32 - address // 32
+
+
 def axi_errors(machine, op, address, length, direction):
     first = address & ~31
     last = (address + length + 31) & ~31
@@ -86,6 +90,7 @@ def _load(machine, op):
     limit = _limit(op)
     if f.table:
         count = (op.slot.xcnt + 1) // 32
+        _beats(machine, "axi_read_beats", op.slot.dram_base, 32 * count)
         for word in range(count):
             address = op.slot.dram_base + 32 * word
             data = _read_checked(machine, op, address, 32, limit)
@@ -96,6 +101,7 @@ def _load(machine, op):
         return
     w_base, w_len = f.w_base, f.w_len
     for address, length, words in _runs(op):
+        _beats(machine, "axi_read_beats", address, length)
         data = _read_checked(machine, op, address, length, limit)
         for offset, word in words:
             if word is None:
@@ -126,6 +132,7 @@ def _store(machine, op):
     limit = _limit(op)
     ra_base, ra_len = f.ra_base, f.ra_len
     for address, length, words in _runs(op):
+        _beats(machine, "axi_write_beats", address, length)
         data = np.zeros(length, dtype=np.uint8)
         for offset, word in words:
             if word is None:
@@ -147,6 +154,7 @@ def _run(machine, op):
     # A skipped transfer is taken to make no access at all, as the compute
     # classes state for themselves.
     if op.skip:
+        machine.beats_exact = False
         return
     if op.opc == isa.DMA_LOAD:
         _load(machine, op)

@@ -46,6 +46,25 @@ def rnd32_bits(value):
     return int(np.array(_round_ieee(value, 23, -149, np.float32)).view(np.uint32))
 
 
+def rnd32_odd_bits(value):
+    """FP32 by rounding to odd: the significand is cut to 24 bits and its last bit set when a
+    bit cut off is one. Only for values in the normal range."""
+    number, exponent = value
+    if number == 0:
+        return 0
+    magnitude = abs(number)
+    shift = magnitude.bit_length() - 24
+    if shift > 0:
+        kept = magnitude >> shift
+        if magnitude & ((1 << shift) - 1):
+            kept |= 1
+        magnitude, exponent = kept, exponent + shift
+    lead = exponent + magnitude.bit_length() - 1
+    assert -126 <= lead <= 127, "rounding to odd outside the FP32 normal range"
+    result = np.float32(math.ldexp(magnitude, exponent))
+    return int(np.array(-result if number < 0 else result).view(np.uint32))
+
+
 def rnd16_bits(value):
     if isinstance(value, Fraction):
         value = _from_fraction(value)
@@ -316,10 +335,19 @@ def wigner(r):
 
 def rotate_sh(sh_bits, r, degree):
     """sh_bits: 48 FP16 patterns. Returns the 48 record coefficients."""
+    return rotate_sh_both(sh_bits, r, degree)[0]
+
+
+def rotate_sh_both(sh_bits, r, degree):
+    """The 48 FP16 record coefficients, and the 48 FP32 values handed to the tile scheduler
+    for an L0 or L1 mix: each rotated sum rounded to odd at 24 bits, band 0 widened."""
     out = [0] * 48
     out[0:3] = sh_bits[0:3]
+    wide = [0] * 48
+    for j in range(3):
+        wide[j] = int(fp.f32_bits(fp.to_f32(fp.f16_from_bits(sh_bits[j]))))
     if degree == 0:
-        return out
+        return out, wide
     bands = wigner(r)
     for l in range(1, degree + 1):
         d = bands[l]
@@ -329,6 +357,7 @@ def rotate_sh(sh_bits, r, degree):
             for m in range(-l, l + 1):
                 if not finite:
                     out[index[m]] = F16_NAN
+                    wide[index[m]] = F32_NAN
                     continue
                 total = 0
                 for n in range(-l, l + 1):
@@ -336,7 +365,8 @@ def rotate_sh(sh_bits, r, degree):
                     term = d[(m, n)] * (number << (exponent + 24))
                     total += -term if (m + n) % 2 else term
                 out[index[m]] = rnd16_bits((total, -24 - BAND_FRACTION[l]))
-    return out
+                wide[index[m]] = rnd32_odd_bits((total, -24 - BAND_FRACTION[l]))
+    return out, wide
 
 
 # ONE GAUSSIAN
@@ -359,8 +389,8 @@ def convert(x, y, depth_bits, raw_words, job):
     cov = covariance(r, raw_words[4:7])
     logit = fp.to_f32(fp.f16_from_bits(raw_words[7]))
     opacity = int(fp.f32_bits(fp.sigmoid(logit)))
-    sh = rotate_sh(list(raw_words[8:56]), r, job.sh_degree)
-    return {"position": pos, "covariance": cov, "opacity": opacity, "sh": sh, "r": r}, degenerate
+    sh, sh32 = rotate_sh_both(list(raw_words[8:56]), r, job.sh_degree)
+    return {"position": pos, "covariance": cov, "opacity": opacity, "sh": sh, "sh32": sh32, "r": r}, degenerate
 
 
 def record_bytes(record, lines):

@@ -114,6 +114,8 @@ class Machine:
         # MAC array cycles depend on the array size, so both sizes are counted
         self.counters.update(mx_active_dim8=0, mx_active_dim32=0)
         self.max_ops = 1 << 22
+        # AXI beats are counted only where the specification fixes them (see count_beats)
+        self.beats_exact = True
 
     def commit(self, seq, depth):
         if "dcache" in self.units:
@@ -123,7 +125,11 @@ class Machine:
         f = op.f
         if op.opc not in self.handlers:
             return False
-        if f.rsvd or f.npix > 64:
+        if f.rsvd:
+            return False
+        if op.opc == isa.FENCE:
+            return True
+        if f.npix > 64:
             return False
         for base, length in op.ranges().values():
             if base + length > isa.SPM_WORDS:
@@ -132,7 +138,7 @@ class Machine:
 
     def reads_own_write(self, op):
         declared = op.ranges()
-        if "w" not in declared:
+        if op.opc == isa.FENCE or "w" not in declared:
             return False
         return any(name in declared and overlaps(declared[name], declared["w"]) for name in ("ra", "rb"))
 
@@ -162,6 +168,7 @@ class Machine:
         base = r.ring_base()
         index = head
         decoded = 0
+        self.fetched = set()
         while True:
             if index == tail:
                 raise JobHang(f"ring empty at index {index} before FENCE END")
@@ -170,6 +177,7 @@ class Machine:
                 raise JobHang("too many instructions")
             entry_address = base + 16 * index
             beat = entry_address & ~31
+            self.fetched.add(beat)
             codes = self.memory.error_for(beat, 32, "R")
             word = isa.from_bytes(self.memory.read(entry_address, 16))
             following = (index + 1) % size
@@ -177,6 +185,7 @@ class Machine:
                 return self.finish(*self.ring_flush((index, min(codes))), following)
             outcome = self.issue(index, word)
             if outcome == "end":
+                self.count_beats(following == tail)
                 return self.finish(None, None, following)
             if isinstance(outcome, tuple):
                 return self.finish(outcome[0], outcome[1], following)
@@ -184,12 +193,21 @@ class Machine:
                 return self.finish(index, outcome, following)
             index = following
 
+    def count_beats(self, fetch_exact):
+        """Read and write beats of a clean job. The fetch reads every beat that holds an entry
+        between the head and the tail once, and a DMA run moves every beat it touches once. Tap
+        cache fills and record bursts depend on timing, so a job with a BILINEAR or an EMIT, or
+        with entries past its END, has no exact count."""
+        self.beats_exact = self.beats_exact and fetch_exact
+        self.counters["axi_read_beats"] += len(self.fetched)
+
     # WEIGHT RING
 
     def ring_reset(self):
         self.ring = None  # (RB_BASE, WRING) of the first ring CONV
         self.ring_chunk_count = 0
         self.ring_loads = 0
+        self.ring_preload = 4  # chunks in the ring before the first ring load, 0 after WCOLD
         self.ring_initial = None
         self.ring_loaded = []  # slot contents after each ring load
         self.ring_pending = []  # ring CONVs waiting for chunks of later ring loads
@@ -203,10 +221,10 @@ class Machine:
         return out
 
     def ring_chunk(self, chunk):
-        if chunk < 4:
+        if chunk < self.ring_preload:
             return self.ring_initial[chunk]
-        if chunk - 4 < len(self.ring_loaded):
-            return self.ring_loaded[chunk - 4]
+        if chunk - self.ring_preload < len(self.ring_loaded):
+            return self.ring_loaded[chunk - self.ring_preload]
         # a chunk that an aborted job never loaded, whose data is unspecified
         return np.zeros((1 << (self.ring[1] + 1)) * WORD, dtype=np.uint8)
 
@@ -216,11 +234,14 @@ class Machine:
         f = op.f
         ring_conv = op.opc == isa.CONV and f.wsync
         ring_load = op.opc == isa.DMA_LOAD and f.wsync
-        if self.ring_loads + 4 < self.ring_chunk_count and not ring_load:
+        if self.ring_loads + self.ring_preload < self.ring_chunk_count and not ring_load:
             return False
         if ring_conv:
+            if f.wcold and self.ring is not None:
+                return False
             if self.ring is None:
                 self.ring = (f.rb_base, f.wring)
+                self.ring_preload = 0 if f.wcold else 4
                 self.ring_initial = [self.ring_slot(slot) for slot in range(4)]
             if (f.rb_base, f.wring) != self.ring or op.slot.wfirst != self.ring_chunk_count % 4 or f.pmask:
                 return False
@@ -228,7 +249,7 @@ class Machine:
             op.ring_source = self.ring_chunk
             self.ring_chunk_count += ring_chunks_of(op, 1 << (f.wring + 1))
         elif ring_load:
-            if self.ring_loads >= self.ring_chunk_count or f.table:
+            if self.ring_loads + self.ring_preload >= self.ring_chunk_count + 4 or f.table:
                 return False
             quarter = 1 << (self.ring[1] + 1)
             low = self.ring[0] + (self.ring_loads % 4) * quarter
@@ -253,7 +274,7 @@ class Machine:
         while self.ring_pending:
             op = self.ring_pending[0]
             last = op.ring_first + ring_chunks_of(op, quarter) - 1
-            if last >= 4 and last - 4 >= len(self.ring_loaded):
+            if last >= self.ring_preload and last - self.ring_preload >= len(self.ring_loaded):
                 return None
             self.ring_pending.pop(0)
             fault = self.ring_run(op)
@@ -285,6 +306,8 @@ class Machine:
             self.counters["retired"] += 1
             return None
         op = Operation(index, word, self.slots)
+        if op.opc in (isa.BILINEAR, isa.PATH_EMIT):
+            self.beats_exact = False
         if not self.check_common(op):
             self.trace.append((index, "illegal"))
             return self.ring_flush((index, FAULT_ILLEGAL))
@@ -304,7 +327,7 @@ class Machine:
         elif op.f.seqf and op.opc == isa.REDUCE:
             op.seq = self.seq_commit
             self.seq_commit += op.f.npix
-        if op.f.pmask:
+        if op.f.pmask and op.opc != isa.FENCE:
             # before the first PATH.BEGIN the path is taken as Full
             path = 2 if self.path is None else self.path
             op.skip = not (op.f.pmask >> path) & 1
@@ -360,12 +383,8 @@ def handler(opc):
 # FENCE
 
 def _fence_check(machine, op):
-    f = op.f
-    # FENCE declares nothing, so a range, a pixel count or a slot is taken
-    # as illegal.
-    if f.ra_len or f.rb_len or f.w_len or f.npix or f.seqf or f.xuse or f.pmask:
-        return False
-    return isa.get_bits(op.word, 104, 24) == 0
+    # Every field but OPC, the reserved bits, END and FRAME is ignored.
+    return True
 
 
 def _fence_run(machine, op):

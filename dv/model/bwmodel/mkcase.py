@@ -80,6 +80,9 @@ def _write_perf(setup, machine, outdir):
             value = machine.counters.get(f"mx_active_dim{dim}")
             if value is not None:
                 lines.append(f"{regs.PERF['mx_active']:03x} dim {dim} {value:08x}")
+        if machine.beats_exact:
+            for name in ("axi_read_beats", "axi_write_beats"):
+                lines.append(f"{regs.PERF[name]:03x} eq {machine.counters[name]:08x}")
         if setup.stall_exact is not None:
             lines.append(f"{regs.PERF['stalls']:03x} eq {setup.stall_exact:08x}")
         if setup.stall_min is not None:
@@ -152,6 +155,8 @@ def write_case(case, outdir, source=None):
         for key in ("width", "height", "channels", "views", "hyps", "tile", "sh_degree"):
             if key in case:
                 out.write(f"{key}={case[key]}\n")
+        if "cycles" in case:
+            out.write(f"cycles={int(case['cycles'])}\n")
         base, size, head, count = setup.ring
         out.write(f"ring_layout=base {base:010x} size {size} head {head} entries {count}\n")
         if machine.fault is None:

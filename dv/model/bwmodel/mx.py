@@ -7,7 +7,7 @@ from .spm import Reader, Writer
 isa.CLASS_FIELDS[isa.CONV] = [
     ("int8", 102, 1), ("deconv", 103, 1), ("ksize", 104, 3), ("stride2", 107, 1), ("pad", 108, 2),
     ("cinw", 110, 3), ("coutw", 113, 3), ("sb", 116, 1), ("relu", 117, 1),
-    ("ring", 118, 4), ("wring", 122, 4), ("wsync", 126, 1), ("conv_rsvd", 127, 1),
+    ("ring", 118, 4), ("wring", 122, 4), ("wsync", 126, 1), ("wcold", 127, 1),
 ]
 isa.SLOT_FIELDS[isa.CONV] = [
     ("inw", 72, 8), ("inh", 80, 8), ("ox0", 88, 8), ("oy0", 96, 8),
@@ -91,7 +91,7 @@ def _write_rows(op, out, base, words, count=None):
 
 def _conv_check(machine, op):
     f, s = op.f, op.slot
-    if s is None or f.ksize == 0 or f.ring > 9 or f.wring > 8 or f.conv_rsvd or s.conv_xrsvd:
+    if s is None or f.ksize == 0 or f.ring > 9 or f.wring > 8 or (f.wcold and not f.wsync) or s.conv_xrsvd:
         return False
     if f.deconv and (not f.stride2 or not 2 <= f.ksize <= 4):
         return False

@@ -141,7 +141,9 @@ def _ring_load(setup, slot_base, words, address, label):
 def _conv_streamed(setup, case, space, image, weights, ra, ra_len):
     """CONVs with the weight ring handshake: chunks 0 to 3 are loaded first,
     every later chunk by a ring load while the CONVs run. The tile rows are
-    split over case["convs"] CONVs, each reading the whole weight stream."""
+    split over case["convs"] CONVs, each reading the whole weight stream. With
+    case["wcold"] the first CONV starts the ring empty and ring load j brings
+    chunk j."""
     from . import progs
 
     rng, p = setup.rng, setup.program
@@ -160,8 +162,11 @@ def _conv_streamed(setup, case, space, image, weights, ra, ra_len):
     source = progs.DATA_BASE + 0x80_0000
     setup.memory.write(source, padded.tobytes(), track=False)
     setup.region(source, padded.nbytes, "weight stream")
-    first = min(4, chunks) * quarter
-    progs.load(p, rb, first, source, 64 * first, 1024, first // 16, dy=16, sx=1, sy=16)
+    cold = case.get("wcold", 0)
+    preload = 0 if cold else 4
+    first = min(preload, chunks) * quarter
+    if first:
+        progs.load(p, rb, first, source, 64 * first, 1024, first // 16, dy=16, sx=1, sy=16)
     if sb:
         values = _scale_bias(rng, 32 * ow, case.get("scale"))
         tail = np.zeros((4 * ow, 16), dtype=np.float32)
@@ -182,10 +187,11 @@ def _conv_streamed(setup, case, space, image, weights, ra, ra_len):
         slot = dict(inw=iw - 1, inh=ih - 1, ox0=0, oy0=oy0, otw=iw - 1, oth=th - 1, wfirst=(part * chunks) % 4)
         p.op(isa.CONV, slot=slot, ra_base=ra, ra_len=ra_len, rb_base=rb, rb_len=rb_len,
              w_base=w + oy0 * iw * ow, w_len=th * iw * ow, int8=int8, ksize=k, pad=pad, cinw=cw - 1,
-             coutw=ow - 1, sb=sb, relu=relu, wring=wring, wsync=1, note=f"CONV ring part {part}")
-        # ring load j brings chunk j + 4 of the stream, which restarts at every CONV
-        while loads + 4 < (part + 1) * chunks:
-            chunk = (loads + 4) % chunks
+             coutw=ow - 1, sb=sb, relu=relu, wring=wring, wsync=1, wcold=int(cold and part == 0),
+             note=f"CONV ring part {part}")
+        # ring load j brings chunk j + 4 of the stream (j when cold), which restarts at every CONV
+        while loads + preload < (part + 1) * chunks:
+            chunk = (loads + preload) % chunks
             words = min(quarter, len(stream) - chunk * quarter)
             _ring_load(setup, rb + (loads % 4) * quarter, words, source + 64 * quarter * chunk,
                        f"DMA_LOAD ring {loads}")

@@ -206,6 +206,7 @@ def _convert(machine, op, x, y, depth, raw):
         op.faults.add(FAULT_QUAT)
     if not machine.build.sh23:
         record["sh"][12:] = [0] * 36
+        record["sh32"][12:] = [0] * 36
     machine.counters["gaussians"] += 1
     return record
 

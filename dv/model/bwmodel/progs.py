@@ -1,6 +1,6 @@
 import numpy as np
 
-from . import isa, mxcases, regs, scene, shdirected, sparsecases
+from . import isa, mxcases, regs, scene, shdirected, sparsecases, stallfree
 from .mem import Memory
 from .path import Tile
 
@@ -436,7 +436,8 @@ def _tile_phase(setup, layout, case, tiles):
     frame_every = case.get("frame_every", 0)
     for number, (tx, ty) in enumerate(tiles):
         if frame_every and number and number % frame_every == 0:
-            p.fence(frame=1)
+            for _ in range(case.get("frame_fences", 1)):
+                p.fence(frame=1)
         tile = Tile(layout.width, layout.height, layout.side, tx, ty)
         p.op(isa.PATH_BEGIN, tx=tx, ty=ty, note=f"PATH.BEGIN tile {tile.index}")
         band_rows = min(tile.h, 1024 // (tile.w * s))
@@ -992,6 +993,7 @@ DIRECTED["sparse_tile"] = sparsecases.sparse_tile
 DIRECTED["mx_conv"] = mxcases.mx_conv
 DIRECTED["mx_gemm"] = mxcases.mx_gemm
 DIRECTED["mx_attention"] = mxcases.mx_attention
+DIRECTED["stall_free"] = stallfree.stall_free
 
 
 def _case_errors(setup, case):
@@ -1102,11 +1104,15 @@ def mx_stream_ring(setup, case):
     out = OUTPUT_BASE
     setup.region(out, side * row_bytes, "output map")
 
+    # A chunk goes as two rows of 16 KB, the longest a row can be, so that few rows are in
+    # flight for a load engine to track.
     def weight_load(slot, chunk, wsync, stream=0):
-        rows = quarter // 16
-        dram = dma_slot(WEIGHT_BASE + 64 * quarter * chunk, 64 * quarter, 1023, rows - 1, 16)
+        row_words = 256
+        rows = quarter // row_words
+        dram = dma_slot(WEIGHT_BASE + 64 * quarter * chunk, 64 * quarter, 64 * row_words - 1, rows - 1,
+                        row_words)
         p.op(isa.DMA_LOAD, slot=dram, w_base=weight_ring + slot * quarter, w_len=quarter, sx=1,
-             sy=16, stream=stream, wsync=wsync, note=f"weight chunk {chunk} to slot {slot}")
+             sy=row_words, stream=stream, wsync=wsync, note=f"weight chunk {chunk} to slot {slot}")
 
     def load_band(number):
         ring = rings[number % 2]
@@ -1127,12 +1133,11 @@ def mx_stream_ring(setup, case):
         store(p, buffer, band * row_words, out + band * number * row_bytes, band * row_bytes,
               row_bytes, band, dy=row_words, sx=1, sy=row_words, stream=1)
 
-    # Ring load j brings chunk j + 4 of the segment into slot j mod 4, and the stream restarts
-    # at every band. A band's CONV waits for its first chunk only, and the loads of its other
-    # chunks follow it directly, as the decode rules ask.
+    # The first CONV starts the ring cold, so ring load j brings chunk j of the segment into slot
+    # j mod 4 and the array starts once chunk 0 is in. The stream restarts at every band. Each
+    # band's loads follow its CONV directly, as the decode rules ask, and reach one chunk into
+    # the next band, so that a band never starts on a chunk still in flight.
     bands = side // band
-    for slot in range(4):
-        weight_load(slot, slot, 0)
     load_band(0)
     loads = 0
     for number in range(bands):
@@ -1141,9 +1146,10 @@ def mx_stream_ring(setup, case):
                     wfirst=(number * chunks) % 4)
         p.op(isa.CONV, slot=slot, ra_base=ring, ra_len=ring_rows * row_words, rb_base=weight_ring,
              rb_len=4 * quarter, w_base=buffer, w_len=band * row_words, ksize=3, pad=1,
-             cinw=slices - 1, coutw=slices - 1, ring=4, wring=wring, wsync=1, note=f"CONV band {number}")
-        while loads + 4 < (number + 1) * chunks + (1 if number + 1 < bands else 0):
-            weight_load(loads % 4, (loads + 4) % chunks, 1)
+             cinw=slices - 1, coutw=slices - 1, ring=4, wring=wring, wsync=1, wcold=int(number == 0),
+             note=f"CONV band {number}")
+        while loads < (number + 1) * chunks + (1 if number + 1 < bands else 0):
+            weight_load(loads % 4, loads % chunks, 1)
             loads += 1
         if number > 0:
             store_band(number - 1)
@@ -1249,16 +1255,18 @@ def smp_stream(setup, case):
     slot = dict(dram_base=MAP_BASE, dram_bytes=512 * vstr * views, vstr=vstr)
     blocks = case.get("blocks", [[8, 8], [16, 8], [8, 16], [16, 16]])
     out_words = 64 * hyps // 16
+    cache_base, cache_words = case.get("cache", [0xC00, 1024])
+    out_base = case.get("out_base", 0x1000)
     for number, (x0, y0) in enumerate(blocks):
         block = np.ascontiguousarray(reference[y0:y0 + 8, x0:x0 + 8]).reshape(-1)
         _load_words(setup, p, 0x100 * number, 64 * slices, DATA_BASE + 0x10_0000 * number,
                     f"reference block {number}", block)
     for number, (x0, y0) in enumerate(blocks):
-        p.op(isa.BILINEAR, slot=slot, ra_base=0x100 * number, ra_len=64 * slices, rb_base=0xC00, rb_len=1024,
-             w_base=0x1000 + out_words * number, w_len=out_words, npix=64, mode=1, x0=x0, y0=y0, rw=7,
-             note=f"BILINEAR block {number}")
+        p.op(isa.BILINEAR, slot=slot, ra_base=0x100 * number, ra_len=64 * slices, rb_base=cache_base,
+             rb_len=cache_words, w_base=out_base + out_words * number, w_len=out_words, npix=64, mode=1, x0=x0,
+             y0=y0, rw=7, note=f"BILINEAR block {number}")
     for number in range(len(blocks)):
-        _store_words(setup, p, 0x1000 + out_words * number, out_words, OUTPUT_BASE + 0x10_0000 * number,
+        _store_words(setup, p, out_base + out_words * number, out_words, OUTPUT_BASE + 0x10_0000 * number,
                      f"cost volume {number}")
     p.fence(end=1)
     setup.place()

@@ -177,10 +177,10 @@ class SparseTile:
             opacity = ZERO
         sh = []
         for j in range(48):
-            values = [f32(np.uint16(other.record["sh"][j]).view(np.float16)) for other in self.probes]
+            values = [f32(fp.f32_from_bits(np.uint32(other.record["sh32"][j]))) for other in self.probes]
             sh.append(int(fp.f16_bits(fp.to_f16(average(values)))))
         return {"position": position, "covariance": covariance, "opacity": value_bits(opacity), "sh": sh}
 
 
 def zero_record():
-    return {"position": [0] * 3, "covariance": [0] * 6, "opacity": 0, "sh": [0] * 48}
+    return {"position": [0] * 3, "covariance": [0] * 6, "opacity": 0, "sh": [0] * 48, "sh32": [0] * 48}

@@ -62,3 +62,36 @@ def test_mac_array_cycles():
     # the weight ring changes no array cycle
     ring = dict(program="mx_conv", ksize=3, pad=1, iw=8, ih=8, cw=4, ow=4, wring=8)
     assert counts(dict(ring, wsync=1)) == counts(ring) == (4 * 4 * 2 * 36 * 128, 4 * 36 * 128)
+
+
+def test_axi_beats_where_the_specification_fixes_them():
+    fence = _machine("fence_only")
+    assert fence.beats_exact
+    assert (fence.counters["axi_read_beats"], fence.counters["axi_write_beats"]) == (1, 0)
+
+    # 13 ring entries from entry 0 are 7 beats, and four aligned runs of 2,560 bytes 80 beats each
+    setup, initial, machine, touched, checked = _run("store_then_load")
+    assert machine.beats_exact and setup.ring[3] == 13
+    assert (machine.counters["axi_read_beats"], machine.counters["axi_write_beats"]) == (7 + 2 * 80, 2 * 80)
+
+    # a run that starts 3 bytes into a beat and is 150 bytes long touches 5 beats
+    from bwmodel import dma
+    from bwmodel.machine import Machine
+    probe = Machine()
+    dma._beats(probe, "axi_read_beats", 0x1003, 150)
+    assert probe.counters["axi_read_beats"] == 5
+
+    # tap-cache fills and record bursts depend on timing
+    assert not _machine("gaussian_directed").beats_exact
+    assert not _machine("bilinear_sample").beats_exact
+
+
+def test_stall_free_case_shares_no_resource():
+    from bwmodel import progs, scoreboard
+    setup, initial, machine, touched, checked = _run("stall_free")
+    assert machine.fault is None and setup.stall_exact == 0
+    assert scoreboard.conflicts(setup.program.words) == []
+    # the checker sees the read-after-write chain of store_then_load
+    with open(os.path.join(CASES, "store_then_load.json")) as handle:
+        chain = progs.build(json.load(handle))
+    assert len(scoreboard.conflicts(chain.program.words)) == 3

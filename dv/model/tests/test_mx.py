@@ -167,7 +167,7 @@ def test_reserved_fields_and_illegal_combinations():
     conv = dict(inw=3, inh=3, ox0=0, oy0=0, otw=3, oth=3)
     good = dict(ranges, ksize=3, pad=1)
     assert _decode_fault(isa.CONV, slot=conv, **good) is None
-    for change in (dict(ksize=0), dict(ring=10), dict(wring=9), dict(conv_rsvd=1), dict(deconv=1, stride2=0),
+    for change in (dict(ksize=0), dict(ring=10), dict(wring=9), dict(wcold=1), dict(deconv=1, stride2=0),
                    dict(deconv=1, stride2=1, ksize=5), dict(deconv=1, stride2=1, ksize=1)):
         assert _decode_fault(isa.CONV, slot=conv, **dict(good, **change)) == 0, change
     assert _decode_fault(isa.CONV, slot=dict(conv, conv_xrsvd=1), **good) == 0
@@ -305,3 +305,43 @@ def test_weight_ring_faults_in_program_order():
 
     fault, at, setup = _ring_job(edit=short_and_illegal)
     assert (fault, at) == (1, "CONV ring part 0")
+
+
+
+def test_cold_ring_equals_resident_weights():
+    plain, _, read_plain = _run(dict(RING_CASE, wring=0, wsync=0))
+    for extra in (dict(), dict(convs=2), dict(wring=7, cw=2)):
+        reference = read_plain if "cw" not in extra else _run(dict(RING_CASE, wring=0, wsync=0, cw=2))[2]
+        machine, _, read = _run(dict(RING_CASE, wcold=1, **extra))
+        assert machine.fault is None, extra
+        assert read("output tile") == reference("output tile"), extra
+
+
+def test_cold_ring_decode_rules():
+    from bwmodel import isa
+
+    cold = dict(wcold=1)
+    fence = isa.encode(isa.FENCE)
+    cases = [
+        (cold, None, None),
+        # WCOLD on a later ring CONV of the segment
+        (dict(cold, convs=2), lambda s, w, n: _change(w, n, "CONV ring part 1", wcold=1), "CONV ring part 1"),
+        # a FENCE while the cold CONV still waits for its first chunk
+        (cold, lambda s, w, n: (w.insert(n.index("CONV ring part 0") + 1, fence),
+                                n.insert(n.index("CONV ring part 0") + 1, "FENCE")), "FENCE"),
+        # WCOLD without WSYNC
+        (None, lambda s, w, n: _change(w, n, "CONV ring part 0", wsync=0, wcold=1), "CONV ring part 0"),
+    ]
+    for case, edit, where in cases:
+        fault, at, setup = _ring_job(case, edit)
+        assert (fault, at) == ((None, None) if where is None else (0, where)), (where, fault, at)
+
+    # only the first CONV is cold, and every load of the ring region is a ring load
+    fault, at, setup = _ring_job(dict(cold, convs=2))
+    words, notes = setup.program.words, setup.program.notes
+    convs = [i for i, note in enumerate(notes) if note.startswith("CONV ring")]
+    assert [isa.get_bits(words[i], 127, 1) for i in convs] == [1, 0]
+    ring_base = isa.get_bits(words[convs[0]], 42, 13)
+    for i, note in enumerate(notes):
+        if note.startswith("DMA_LOAD") and isa.get_bits(words[i], 68, 13) in range(ring_base, ring_base + 2048):
+            assert isa.get_bits(words[i], 126, 1), note

@@ -109,3 +109,22 @@ def test_camera_rotation_path():
     rows = shdirected.directed_rows(35, held, count=8)
     for label, band, magnitude, reference, error in shdirected.compare(rows, camera, 3):
         assert error <= accuracy.sh_bound_ulp(band, magnitude, reference), (label, band, reference, error)
+
+
+def test_rounding_to_odd_then_fp16_is_one_rounding():
+    import random
+
+    rng = random.Random(5)
+    for _ in range(20000):
+        bits = rng.randint(1, 90)
+        number = rng.getrandbits(bits) * rng.choice([-1, 1])
+        exponent = rng.randint(-62 - bits, 16 - bits)
+        value = (number, exponent)
+        wide = gaussian.rnd32_odd_bits(value)
+        once = gaussian.rnd16_bits(value)
+        twice = gaussian.rnd16_bits(gaussian.f32_dyadic(wide))
+        assert once == twice, (value, hex(wide), hex(once), hex(twice))
+    # exact values pass unchanged, and a cut value keeps its last bit set
+    assert gaussian.rnd32_odd_bits((3, -2)) == 0x3F400000
+    assert gaussian.rnd32_odd_bits(((1 << 30) + 1, -30)) == 0x3F800001
+    assert gaussian.rnd32_odd_bits((-(1 << 30), -30)) == 0xBF800000

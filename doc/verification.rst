@@ -1,0 +1,223 @@
+Top-level error, reset and counter tests
+========================================
+
+The top-level testbench replays each case of ``dv/tests/cases`` against the
+files that the reference model writes for it. A case that ends in a fault is
+checked in four steps:
+
+* The interrupt arrives, BUSY is clear and no AXI burst is left open.
+* ``STATUS``, ``IRQ_STATUS`` and ``FAULT_INDEX`` equal the model's values.
+* The interrupt is still high, and the three registers read the same 20
+  cycles later.
+* ``STATUS`` is cleared, the job registers return to their reset values and
+  ``dma_roundtrip`` runs as a new job without a reset, with its memory and
+  counters checked.
+
+Memory written by an aborted job is not compared, because the specification
+leaves it unspecified. Every case below runs at 60 cycles of memory latency
+with backpressure seed 2 and at 400 cycles with seed 3 (the short runs of
+``make test-top-cases``), so a reported status or index that depended on
+latency would fail one of the two runs.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Cases
+   * - SLVERR and DECERR on an instruction fetch
+     - ``fetch_slverr_decoded``, ``fetch_error_decoded``, and
+       ``fetch_error_after_end`` (an error on entries that are never decoded
+       is not reported)
+   * - SLVERR and DECERR on a DMA load and store
+     - ``dma_read_slverr``, ``dma_read_decerr``, ``dma_write_slverr``,
+       ``dma_write_decerr``, ``mx_wsync_load_decerr`` (a ring load)
+   * - SLVERR and DECERR on a tap-cache fill
+     - ``fill_slverr``, ``fill_decerr``
+   * - SLVERR and DECERR on a record write
+     - ``emit_write_error``, ``emit_write_decerr``
+   * - Illegal instruction of each class
+     - ``illegal_conv``, ``illegal_gemm``, ``illegal_norm``,
+       ``illegal_activation``, ``illegal_reduce``, ``illegal_bilinear``,
+       ``illegal_dma_load``, ``illegal_dma_store``, ``illegal_path_begin``,
+       ``illegal_path_gather``, ``illegal_path_decide``,
+       ``illegal_path_emit``, ``illegal_fence``, ``illegal_opcode``
+   * - Illegal instruction by a common decode rule
+     - ``illegal_npix``, ``illegal_range_end``, ``lag_violation``
+   * - Illegal job parameters at START
+     - ``bad_params``, ``bad_params_lag``, ``minimal_rejects_sh2``,
+       ``minimal_rejects_sh3``
+   * - Range violation in each unit
+     - ``dma_range_fault`` and ``dma_spm_range_fault`` (DMA),
+       ``gemm_range`` (MAC array), ``activation_range`` (vector unit),
+       ``bilinear_range`` (sampler), ``gather_range`` and
+       ``gather_batch_range`` (tile scheduler), ``emit_range`` (Gaussian
+       unit, raw rows)
+   * - Degenerate quaternion
+     - ``quat_zero``, ``quat_zero_thresh0``, ``quat_nan``, ``quat_inf``,
+       ``quat_neg_inf``
+   * - Two faults in one operation
+     - ``two_faults_one_op`` (SLVERR and DECERR on one load),
+       ``two_faults_one_store``, ``two_faults_range_axi``,
+       ``emit_quat_slverr`` (a zero quaternion and an SLVERR in one EMIT),
+       ``emit_range_decerr`` (a short raw range and a DECERR on the pixel
+       table)
+   * - Faults in two adjacent operations
+     - ``faults_adjacent_ops``, ``faults_adjacent_range_first``,
+       ``faults_adjacent_bilinear_first``, ``faults_store_then_load``
+
+The FENCE fields that the specification ignores are exercised by
+``fence_fields_ignored``, which sets every one of them and must complete.
+Two FRAME fences in a row are run by ``frame_twice``, an encoder program
+with the depth cache whose frames start with two FRAME fences. Its records
+and counters must equal the model's, and the model itself checks that the
+same program with one FRAME fence per frame writes the same records
+(``make test-model``). In ``frame_twice_lag`` a REDUCE commits 32 depths, two
+FRAME fences follow, and a BILINEAR then asks for 32 lookups with ``LAG`` at
+16. Counted from zero after the fences, its last lookup needs a commit that
+no operation makes, so it must fault as an illegal instruction. Without the
+FRAME bits the same program is legal, which the model checks.
+
+The depth cache has no address of its own, so it has no range violation.
+Its table is loaded by the DMA, whose faults are listed above.
+
+Resets
+------
+
+``make test-top-reset`` asserts ``rst_n`` between clock edges at a point
+chosen by watching the AXI ports, releases it 3 to 12 cycles later, and
+drives the setup phase of an APB read of ``STATUS`` in the first cycle with
+``rst_n`` high. That read must complete without ``pslverr`` and return zero.
+While ``rst_n`` is low the testbench checks every cycle that ``pready``,
+``rready``, ``bready``, every valid and ``irq`` are low. The memory model
+completes write bursts cut by the reset and drops responses to requests made
+before it. After the reset the whole case runs again and must pass.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reset point
+     - Case and latency
+   * - Instruction fetch with reads outstanding
+     - a 64-entry ring of FENCEs at 400 cycles
+   * - A write burst cut with reads outstanding
+     - ``dma_roundtrip``, reads at 200 and writes at 400 cycles
+   * - A DMA load in flight
+     - ``dma_roundtrip`` at 200 cycles
+   * - A record burst cut
+     - ``gaussian_directed`` at 60 cycles
+   * - Gaussian pipelines busy (a few cycles after the first record address)
+     - ``gaussian_directed`` at 60 cycles
+
+Counters
+--------
+
+The testbench reads every counter after each clean job. The model counts the
+events of every counter that the program alone decides, and ``mkcase``
+writes them to ``expect_regs.txt`` or ``expect_perf.txt``. The last column
+names short-list cases in which the expected count is not zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Checked against
+     - Cases with a nonzero count
+   * - instructions retired
+     - the model, exactly, on every clean case
+     - every clean case of the short list
+   * - MAC array active cycles
+     - the model's count for the array side of the build, exactly, on
+       every clean case
+     - ``compute_mix``, ``hazard_mix_1``, ``e2e_small``, every ``mx_*``
+       case and the encoder grid cases
+   * - sampler 32-channel slices
+     - the model, exactly, on every clean case
+     - ``e2e_small``, ``grid_small_k24``, ``frame_twice`` and the
+       ``grid_minimal_*`` cases
+   * - Gaussians converted, records written
+     - the model, exactly, on every clean case
+     - ``gaussian_directed``, ``e2e_small``, ``frame_twice``, the
+       ``sh_near_zero*`` and ``sparse_*`` cases and the grid cases
+   * - depth-cache lookups
+     - the model, exactly, on every clean case
+     - ``e2e_small``, ``grid_small_k24``, ``frame_twice`` and the
+       ``grid_minimal_*`` cases
+   * - depth-cache hits
+     - the model, exactly, on every clean case
+     - ``e2e_small``, ``frame_twice``
+   * - tiles decided L0
+     - the model, exactly, on every clean case
+     - ``decide_paths``, ``e2e_small``, ``sparse_l0``, ``frame_twice``
+   * - tiles decided L1
+     - the model, exactly, on every clean case
+     - ``decide_paths``, ``e2e_small``, ``sparse_l1``
+   * - tiles decided Full
+     - the model, exactly, on every clean case
+     - ``decide_paths``, ``e2e_small``, ``frame_twice``
+   * - AXI read and write beats
+     - the beats seen on the AXI ports on every case, and the model's count
+       on every clean case without a BILINEAR or an EMIT
+     - 25 short-list cases against the model, among them ``fence_only``,
+       ``dma_roundtrip``, ``store_then_load``, ``stall_free`` and every
+       ``mx_*`` case (``fence_only`` writes nothing)
+   * - issue stall cycles
+     - zero where no two operations between FENCEs share a resource, and a
+       lower bound set by unavoidable waits
+     - zero on ``fence_only`` and ``stall_free``, at least one wait on
+       ``dma_roundtrip``, ``ring_wrap`` and ``store_then_load``
+   * - busy cycles
+     - the cycles from the START write to the check, less at most 48
+     - every case
+
+The model counts the fetch as one beat for every ring beat that holds an
+entry between the head and the tail, and a DMA run as every beat it touches.
+Tap-cache fills and record bursts depend on timing, so jobs with them are
+checked against the ports only. The busy and stall counts depend on timing
+in general, so the model gives a stall count only where the program fixes
+it, and the busy count only through the bound above.
+
+Results
+-------
+
+The cases above ran with the settings of the short runs of ``make
+test-top-cases`` (60 cycles with seed 2 and 400 cycles with seed 3), and the
+reset runs are those of ``make test-top-reset`` plus the records, Gaussian and
+load points again at the other latency. The counts are those of the run
+summary, in which a clean case passes once more when the memory it wrote is
+the same at both latencies.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Runs
+     - Result
+   * - Every case of the Errors table except those of the next row, with
+       ``fence_only``
+     - 47 fault cases at both latencies, each followed by a clean job, and
+       2 clean cases
+     - 100 passed, 0 failed
+   * - ``quat_inf``, ``quat_neg_inf``, ``gather_range``,
+       ``gather_batch_range``, ``illegal_fence``, ``illegal_npix``,
+       ``illegal_range_end``, ``frame_twice``
+     - 8 cases at both latencies
+     - 17 passed, 0 failed
+   * - Reset points
+     - 8 runs
+     - 8 passed, 0 failed
+   * - Cases with a model count of AXI beats or stall cycles (``fence_only``,
+       ``ring_wrap``, ``dma_roundtrip``, ``store_then_load``,
+       ``compute_mix``, ``hazard_mix_1``, ``hazard_mix_2``,
+       ``stall_free``, ``fence_fields_ignored``, ``mx_weight_ring``,
+       ``frame_twice``)
+     - 11 cases at both latencies
+     - 33 passed, 0 failed
+   * - ``mx_*`` cases of the short list with a model count of AXI beats
+     - 15 cases at both latencies
+     - 30 runs passed, 0 failed
+   * - ``frame_twice_lag``, and ``mx_wsync_cold`` with ``mx_weight_ring``
+     - 3 cases at both latencies
+     - 6 runs passed, 0 failed

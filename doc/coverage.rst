@@ -53,12 +53,27 @@ A failing test does not stop the flow. Its closing line appears in the table,
 and the test itself is reported by ``make test``. The simulator runs inside
 the test targets are repeated as well but write no coverage data.
 
+The top level runs ``test-top-regs``, ``test-top-jobs``, ``test-top-reset``
+and ``test-top-cases`` in Verilator. At the layout size Verilator simulates a
+few hundred cycles a second, so ``test-top-cases`` runs the cases of
+``COV_TOP_CASES`` (``dv/cov/cov.mk``) once each, at 60 cycles of latency and
+backpressure pattern 2 (``COV_TOP_RUNS``). The list holds the error and
+fault cases, the short directed cases and ``e2e_small``, which takes about
+816,000 cycles.
+
+Note that a run writes its data file only when the simulation ends. A run
+stopped by a time-out or by hand leaves no coverage behind.
+
 Results
 -------
 
-The table gives the merged figures of ``make coverage`` for each unit. The
-last two columns give the unit's own tests alone. Every measured unit test
-passed under coverage.
+The figures below were measured in this release with ``make
+coverage-<unit>`` for each unit. The overall row merges the data files of
+these units with ``verilator_coverage`` and counts them with
+``dv/cov/report.py``, as ``make coverage-report`` does. Every measured unit
+test passed under coverage, apart from the read-streaming rate of ``make
+test-dma`` at 400 cycles of latency, which is a known issue of that target
+(a rate, not a wrong result).
 
 .. list-table::
    :header-rows: 1
@@ -67,133 +82,117 @@ passed under coverage.
      - Lines
      - Branches
      - Result
-     - Own tests, lines
-     - Own tests, branches
+     - Tests under coverage
    * - bw_cmd
-     - 98.0% (199/203)
-     - 99.3% (150/151)
+     - 99.2% (249/251)
+     - 98.8% (159/161)
      - pass
-     - 98.0%
-     - 99.3%
+     - 10 passed, 0 failed
    * - common
-     - 100.0% (1040/1040)
-     - 100.0% (1094/1094)
+     - 100.0% (1057/1057)
+     - 100.0% (1170/1170)
      - pass
-     - 100.0%
-     - 100.0%
+     - 10 passed, 0 failed
    * - bw_dcache
-     - 99.3% (136/137)
+     - 99.3% (140/141)
      - 94.8% (91/96)
      - pass
-     - 99.3%
-     - 94.8%
+     - 5 passed, 0 failed
    * - bw_dma
-     - 100.0% (243/243)
-     - 100.0% (209/209)
+     - 100.0% (273/273)
+     - 100.0% (224/224)
      - pass
-     - 100.0%
-     - 100.0%
+     - 40 passed, 0 failed, 2 known issues
+   * - bw_ggu
+     - 99.7% (727/729)
+     - 96.4% (377/391)
+     - pass
+     - 17,641 passed, 0 failed
    * - bw_mx
-     - 100.0% (245/245)
-     - 98.4% (184/187)
+     - 93.8% (364/388)
+     - 91.2% (291/319)
      - pass
-     - 100.0%
-     - 98.4%
+     - 22 passed, 0 failed
    * - bw_reg
-     - 100.0% (88/88)
-     - 98.6% (71/72)
+     - 100.0% (92/92)
+     - 98.7% (75/76)
      - pass
-     - 100.0%
-     - 98.6%
+     - 4 passed, 0 failed
    * - bw_smp
-     - 98.7% (232/235)
-     - 96.5% (246/255)
+     - 99.0% (285/288)
+     - 94.8% (273/288)
      - pass
-     - 98.7%
-     - 96.5%
+     - 4 passed, 0 failed
    * - bw_spm
      - 100.0% (33/33)
      - 100.0% (24/24)
      - pass
-     - 100.0%
-     - 100.0%
+     - 4 passed, 0 failed
    * - bw_tile
-     - 96.4% (185/192)
-     - 96.5% (195/202)
+     - 97.9% (613/626)
+     - 96.1% (585/609)
      - pass
-     - 96.4%
-     - 96.5%
-   * - bw_vec
-     - 91.2% (2501/2741)
-     - 61.7% (403/653)
-     - below 90%
-     - 91.2%
-     - 61.7%
+     - 49,140 passed, 0 failed
    * - bw_wr
      - 100.0% (103/103)
      - 98.7% (77/78)
      - pass
-     - 100.0%
-     - 98.7%
+     - 22 passed, 0 failed
    * - Overall
-     - 95.2% (5005/5260)
-     - 90.8% (2744/3021)
+     - 98.9% (3936/3981)
+     - 97.4% (3346/3436)
      -
      -
-     -
 
-The overall figure covers the eleven units above only. Two were not
-measured:
+The overall figure covers the units above only. ``rtl/ggu/bw_ggu_queue.v``
+and ``rtl/mx/bw_mx_array.v`` have no coverage point in their unit tests.
+Two parts were not measured in this release:
 
-* bw_ggu, whose coverage build was not started in the time available.
-* The top level (``rtl/top/``), whose default and minimal coverage builds
-  had not finished, so no top-level test has run with coverage yet. The
-  figures above therefore come from the unit tests alone.
+* bw_vec, whose coverage run was queued behind the others and did not
+  finish in the time available.
+* The top level (``rtl/top/``). Its Verilator builds at the layout size did
+  not finish in the time available (one was lost to the full disk), so no
+  top-level test has added to the figures yet.
 
-``bw_mx_array`` and ``bw_vec_alu`` have no coverage point because they
-contain only instances and continuous assignments.
+The figures were taken before the last changes of this release to common,
+bw_cmd, bw_dma, bw_ggu, bw_mx, bw_smp and bw_tile, so those units must be
+measured again.
 
-Units below 90%
----------------
+Verilator and the case runner
+-----------------------------
 
-bw_vec is the only measured unit below the target, at 61.7% of branches.
-Nearly all of the misses are in the reciprocal table.
+The case runner of the top-level testbench used to abort in Verilator with
+``free(): invalid pointer`` when the first case of a batch returned. The task
+that runs a case was called with a ``?:`` of two strings as its argument.
+Verilator makes each task that waits a C++ coroutine, and gcc 12 destroys the
+string of the branch that was not taken when such a call returns. The
+argument is now assigned to a variable first. Every batch run was affected,
+so no top-level case had run to its end in Verilator before.
 
-* ``rtl/vec/bw_vec_inv_rom.v`` holds 1/n for n from 1 to 256, one ``case``
-  arm per entry. The tests reach only 21 of the 257 arms, so 236 lines and
-  236 branches are uncovered. Without this table the unit would stand at
-  99.8% of lines and 96.5% of branches. A directed test that reaches every
-  entry through the operations that scale by 1/n closes the gap.
-* ``rtl/vec/bw_vec.v`` has 13 uncovered branches: the null commits of an
-  operation that commits without computing (``ST_NULLS``), a read outside
-  the buffer range into the P register, the ``ZNONE`` clear, masked lanes of the reduction tree, the retire and abort states
-  waiting for a pending commit, and a NaN operand of the max function.
-* ``rtl/vec/bw_vec_prog.v`` misses only the ``default`` arm of its
-  microcode table.
+The abort was reproduced on the earlier build with ``dma_roundtrip`` alone,
+and a small testbench with the same call aborts with the ``?:`` and runs to
+the end with the variable. The generated code of the new build no longer
+holds the ``?:``, but no top-level case has yet run in a Verilator build with
+the change.
 
 Remaining misses
 ----------------
 
-The other measured units pass, and their remaining misses are small. We list
-them for the designers who want to close them.
+The measured units pass, and their remaining misses are small. We list them
+for the designers who want to close them.
 
 .. list-table::
    :header-rows: 1
 
    * - File
      - Uncovered code
-   * - ``rtl/tile/bw_tile.v``
-     - The ``default`` arm of the operation decode (an illegal path
-       operation), GATHER with the batch bit set, with a pixel beyond the map
-       and with a destination out of range, COORD past the end of the write
-       region, DECIDE with a zero-length read region, and the ``default``
-       arm of the state register.
-   * - ``rtl/cmd/bw_cmd_fetch.v``
-     - A discard or stop while the request state machine holds no request.
    * - ``rtl/cmd/bw_cmd_decode.v``
      - A DECERR response to an instruction fetch.
    * - ``rtl/cmd/bw_cmd_issue.v``
      - The ``default`` arm of the path-select decode.
+   * - ``rtl/cmd/bw_cmd.v``
+     - A fence that ends exactly at the end of the ring, so the head wraps
+       to zero.
    * - ``rtl/dcache/bw_dcache_cam.v``
      - A lookup that waits for its lagged commit for more than one cycle,
        and the ``default`` arm of the state register.
@@ -201,18 +200,44 @@ them for the designers who want to close them.
      - A stall (``en`` low) in the product and valid pipelines.
    * - ``rtl/dcache/bw_dcache_floor.v``
      - Saturation of a negative value too large for the floor conversion.
+   * - ``rtl/ggu/bw_ggu.v``
+     - The second lane of the two-wide input (``gin_take[1]``) and the
+       second word of a two-word queue entry, which the top level ties off.
+   * - ``rtl/ggu/bw_ggu_f32_fix.v``, ``rtl/ggu/bw_ggu_align.v``
+     - Shifts wider than the output in the fixed-point conversion and the
+       alignment.
+   * - ``rtl/ggu/bw_ggu_pipe.v``
+     - The early-sigmoid arms, which the default parameters never select.
+   * - ``rtl/ggu/bw_ggu_shrot.v``
+     - The ``n < 7`` arm at line 73.
+   * - ``rtl/mx/bw_mx_drain.v``
+     - Most arms of the sigma table (``d`` = 160, 224, 288 and 800 among
+       them), because the tests use few head dimensions.
+   * - ``rtl/mx/bw_mx.v``, ``rtl/mx/bw_mx_bfetch.v``
+     - An opcode that is neither CONV nor GEMM reaching the decode, the
+       abort state waiting for a busy fetch or drain, and a fault on the
+       weight fetch.
+   * - ``rtl/reg/bw_reg.v``
+     - Saturation of a performance counter at ``32'hFFFF_FFFF``.
    * - ``rtl/smp/bw_smp_ctl.v``
-     - SLVERR and DECERR responses to a fill, and the ``default`` arm of
-       the state register.
-   * - ``rtl/smp/bw_smp_dot.v``
-     - A stall (``en`` low) in the product and valid pipelines.
+     - SLVERR and range faults of a fill, and the ``default`` arms of the two
+       state registers.
    * - ``rtl/smp/bw_smp_gen.v``
-     - A pixel whose tap mask is empty, the wait for a marker at the end of
-       a cost-mode group of 16 hypotheses, and the ``default`` arm of the
-       state register.
-   * - ``rtl/mx/bw_mx.v``
-     - An opcode that is neither CONV nor GEMM reaching the decode, and the
-       abort state waiting for a busy fetch or drain.
+     - A pixel whose tap mask is empty, and the wait for a marker at the end
+       of a cost-mode group of 16 hypotheses.
+   * - ``rtl/smp/bw_smp.v``, ``rtl/smp/bw_smp_dot.v``
+     - A stalled entry stage (``entry_ready`` low), and a stall (``en``
+       low) in the product and valid pipelines.
+   * - ``rtl/tile/bw_tile.v``
+     - The ``default`` arms of the operation decode and the state register,
+       the batch bit on GATHER, COORD and DECIDE, COORD past the end of the
+       write region, a zero probe count, and the wait for an idle SAES.
+   * - ``rtl/tile/bw_tile_lane.v``
+     - The lane source selects ``BW_TL_SRC_B0``, ``BW_TL_SRC_ONE`` and
+       ``BW_TL_SRC_OWN``.
+   * - ``rtl/wr/bw_wr.v``
+     - The ``2'b00`` arm of the response accumulator load (line 248), taken
+       when no write response is valid at that moment.
 
 The ``default`` arms of state registers can only be reached from an unused
 encoding. They are left in the count rather than excluded.

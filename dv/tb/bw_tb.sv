@@ -156,7 +156,10 @@ module bw_tb #(
   always @(posedge clk) begin
     if (env != null) begin
       env.cycle++;
-      if (heartbeat > 0 && env.cycle % heartbeat == 0) $display("[%0d] still running", env.cycle);
+      if (heartbeat > 0 && env.cycle % heartbeat == 0) begin
+        $display("[%0d] still running", env.cycle);
+        $fflush();
+      end
       if (env.cycle > max_cycles && !env.finished) begin
         env.fail($sformatf("watchdog: run exceeded %0d cycles", max_cycles));
         env.finish_run();

@@ -83,6 +83,7 @@ task load_case(string dir, output bit ok);
   regions.delete();
   case_regs.delete();
   case_meta.delete();
+  case_cycles = 0;
 
   read_lines({dir, "/mem.hex"}, 1, lines, found);
   ok &= found;
@@ -136,6 +137,7 @@ task load_case(string dir, output bit ok);
     key = strip(text.substr(0, eq - 1));
     text = (eq + 1 < text.len()) ? strip(text.substr(eq + 1, text.len() - 1)) : "";
     case_meta[key] = text;
+    if (key == "cycles") void'($sscanf(text, "%d", case_cycles));
     if (is_hex_pair(text) && $sscanf(text, "%h %h", addr, last) == 2) begin
       region_t r;
       r.name  = key;
@@ -385,6 +387,7 @@ task test_cases();
     end
     if (i > 0) reset_assert();
     $display("[%0d] case %s begins", cycle, dir);
+    $fflush();
     reset_release(4, 1);
     case_dir = dir;
     dump_path = {stem, ".dump"};
@@ -393,7 +396,10 @@ task test_cases();
     protocol_before = mem.protocol_errors;
     job_lost = 0;
     after_fault = 0;
-    run_one_case(0, after_dir == "-" ? "" : after_dir);
+    // The folder goes through a variable because gcc 12 destroys the untaken string of a ?:
+    // passed straight to a task that waits, which aborts the Verilator build in free().
+    if (after_dir == "-") after_dir = "";
+    run_one_case(0, after_dir);
     check(mem.protocol_errors == protocol_before,
           $sformatf("%0d AXI protocol errors", mem.protocol_errors - protocol_before));
     fd = $fopen({stem, ".result"}, "w");
@@ -401,6 +407,7 @@ task test_cases();
     $fclose(fd);
     $display("[%0d] case %s ends, %0d failed checks", cycle, dir,
              failures + apb.failures - failures_before);
+    $fflush();
   end
   in_batch = 0;
 endtask

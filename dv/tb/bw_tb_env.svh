@@ -10,6 +10,7 @@ class bw_tb_env;
   string mismatch_path = "";
   int unsigned seed = 1;
   int job_timeout = 5_000_000;
+  int case_cycles = 0;  // budget of the loaded case, from its meta.txt
   int scribble = 0;
   realtime half_period;
   logic [31:0] build_value;
@@ -48,6 +49,7 @@ class bw_tb_env;
   function void fail(string message);
     failures++;
     $display("[%0d] FAIL %s", cycle, message);
+    $fflush();
   endfunction
 
   function void check(bit ok, string message);

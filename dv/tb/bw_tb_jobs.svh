@@ -34,7 +34,7 @@ endfunction
 // JOB END
 // Waits for the interrupt and checks that the block is idle with nothing left on AXI.
 task finish_job(string what);
-  wait_irq(job_timeout);
+  wait_irq(case_cycles > job_timeout ? case_cycles : job_timeout);
   checks++;
   if (mem.reads_open() != 0 || mem.writes_outstanding() != 0)
     fail($sformatf(

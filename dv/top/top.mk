@@ -25,18 +25,19 @@ TOP_ERROR_CASES := illegal_conv illegal_gemm illegal_norm illegal_activation ill
   illegal_path_decide illegal_path_emit gemm_range activation_range emit_range two_faults_one_op \
   faults_adjacent_ops faults_adjacent_range_first fetch_slverr_decoded fill_slverr fill_decerr \
   minimal_rejects_sh3 two_faults_range_axi two_faults_one_store faults_store_then_load \
-  faults_adjacent_bilinear_first mx_wsync_load_decerr
+  faults_adjacent_bilinear_first mx_wsync_load_decerr quat_inf quat_neg_inf gather_range \
+  gather_batch_range illegal_fence illegal_npix illegal_range_end emit_quat_slverr emit_range_decerr
 TOP_MODE_CASES := sh_near_zero sh_near_zero_camera sh_near_zero_d1 sh_near_zero_d2 sparse_l0 sparse_l1 \
   sparse_l1_border sparse_l0_t32 mx_deconv_k2 mx_deconv_k3 mx_deconv_k4 mx_deconv_int8 mx_weight_ring \
   mx_int8_gemm_layouts mx_scores_h1 mx_scores_h3 mx_scores_h8 mx_context_h3 mx_context_h8 mx_context_int8 \
-  mx_int8_conv_edge mx_int8_conv_edge_sb mx_wsync_128 mx_wsync_parts
+  mx_int8_conv_edge mx_int8_conv_edge_sb mx_wsync_128 mx_wsync_parts mx_wsync_cold
 TOP_SHORT_CASES := fence_only ring_wrap dma_roundtrip store_then_load illegal_opcode bad_params \
   bad_params_lag lag_violation fetch_error_decoded fetch_error_after_end dma_read_decerr \
   dma_read_slverr dma_write_decerr dma_write_slverr dma_range_fault dma_spm_range_fault \
   bilinear_range quat_zero quat_zero_thresh0 quat_nan emit_write_error hazard_mix_1 compute_mix \
   decide_paths decide_paths_minimal gaussian_directed minimal_rejects_sh2 e2e_small \
   $(TOP_ERROR_CASES) $(TOP_MODE_CASES) emit_write_decerr grid_small_k24 grid_minimal_sh0 \
-  grid_minimal_t16 grid_minimal_t32
+  grid_minimal_t16 grid_minimal_t32 frame_twice frame_twice_lag stall_free fence_fields_ignored
 TOP_SHORT_RUNS := 60:2 400:3
 # The measurement cases run in their own targets.
 TOP_SWEEP_CASES = $(filter-out perf_%,$(CASE_NAMES))
@@ -127,8 +128,10 @@ test-top-reset: $(TOP_DEFAULT) cases
 
 TOP_RUN_FLAGS ?=
 TOP_COV_DIR ?=
+# Simulations at once, about 1 GB each
+TOP_JOBS ?= 2
 TOP_CASE_RUN = EXPLAIN="$(TOP_EXPLAIN)" RUN_FLAGS="$(VL_RUN_FLAGS) $(TOP_RUN_FLAGS)" KNOWN=$(TOP_KNOWN) \
-  COV_DIR="$(TOP_COV_DIR)" dv/tb/run_cases.sh
+  COV_DIR="$(TOP_COV_DIR)" JOBS=$(TOP_JOBS) dv/tb/run_cases.sh
 
 test-top-cases: $(TOP_DEFAULT) $(TOP_MINIMAL) cases
 	@$(TOP_CASE_RUN) test-top-cases $(TOP_DEFAULT) $(TOP_MINIMAL) $(BUILD)/cases \

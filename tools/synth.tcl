@@ -1,7 +1,8 @@
 # ARGUMENTS
 array set opt {
   params {} defines {} sdc {} lefs {} dont_use {} tie_low {} tie_high {}
-  threads 1 effort medium stages {} paths 40 mem_max_bits 4096 keep {} include {}
+  threads 1 effort medium stages {} paths 40 mem_max_bits 4096 keep {} include {} blackbox {}
+  endpoints 100000
 }
 foreach word $argv {
   set split [string first = $word]
@@ -73,6 +74,9 @@ foreach define $opt(defines) {
 foreach param $opt(params) {
   lappend read_args -parameter $param
 }
+foreach box $opt(blackbox) {
+  lappend read_args -blackbox $box
+}
 
 # Registers keep their polarity so that equivalence checking can pair them.
 set_design_rules -same_polarity
@@ -143,7 +147,9 @@ close $summary
 report_checks -format end -path_count $opt(paths) > $opt(out)/paths_end.rpt
 
 # FAILING ENDPOINTS BY UNIT
-report_checks -format end -slack_max 0 -path_count 100000 > $opt(out)/failing_end.rpt
+# The listing of a part with a million registers outgrows the memory of a shared machine, so
+# endpoints= can cut it short, and failing_by_unit.rpt then counts only the worst.
+report_checks -format end -slack_max 0 -path_count $opt(endpoints) > $opt(out)/failing_end.rpt
 array set unit_worst {}
 array set unit_count {}
 set channel [open $opt(out)/failing_end.rpt r]

@@ -47,6 +47,16 @@ synth_run = mkdir -p $(4) && $(SYN_BIN) tools/synth.tcl top=$(2) "flist=$(1)" ou
 SYN_TOP_KEEP := bw_mx_pe bw_ggu_pipe
 synth_top = $(call synth_run,$(1),bw_top,$(2),$(3),$(4),"keep=$(SYN_TOP_KEEP)" effort=low $(5))
 
+# $(call synth_part,MODULE,PARAMS,OUTDIR,SDC,KEEP[,EXTRA]): one unit of the default build at the
+# parameters that bw_top gives it, with the repeated processing elements in KEEP built once
+synth_part = $(call synth_run,rtl/bw_default.f,$(1),$(2),$(3),$(4),"keep=$(5)" $(6))
+
+# $(call synth_glue,PARAMS,OUTDIR,SDC,MODULES): bw_top with the units in MODULES left as black boxes
+synth_glue = $(call synth_run,rtl/bw_default.f,bw_top,$(1),$(2),$(3),"blackbox=$(4)")
+
+# $(call synth_sum,ROOT,PARTS): one table of cells, area and slack from the reports under ROOT
+synth_sum = python3 tools/synth_sum.py $(1) $(2) | tee $(1)/summary.rpt; test $${PIPESTATUS[0]} -eq 0
+
 # $(call synth_unit,UNIT,OUTDIR,SDC): one unit at its default size, with the common library
 synth_unit = $(call synth_run,rtl/common/common.f rtl/$(1)/$(1).f,bw_$(1),,$(2),$(3),include=rtl/include)
 

@@ -41,16 +41,56 @@ elab-%:
 	$(call elab_run,rtl/bw_$*.f,bw_top)
 	@echo "elab-$*: 1 passed, 0 failed"
 
-# MUTANTS: deliberate one-line faults, each run against the test that must catch it
-mutants-ci: venv
-	python3 dv/mutants/run.py --units dv/mutants/ci_units.txt --timeout 1800
-mutants: venv
-	python3 dv/mutants/run.py --all
+# MUTANTS: deliberate one-line faults, each run against the test that must catch it. A survivor
+# listed in dv/mutants/proofs.txt counts as resolved once its eqy job has proved it equivalent.
+MUTANT_PROVED := $(BUILD)/eqy/proved.txt
+EQY_JOBS ?= 2
+MUTANT_PROOF_DEPS := dv/mutants/proofs.txt dv/mutants/mutants.tsv dv/mutants/eqy_jobs.py \
+  $(wildcard dv/mutants/eqy/*.eqy rtl/*/*.v rtl/*/*.f rtl/include/*.vh)
+.PHONY: mutants-proof mutants-ci mutants
+mutants-proof: $(MUTANT_PROVED)
+$(MUTANT_PROVED): $(MUTANT_PROOF_DEPS)
+	@mkdir -p $(@D)
+	python3 dv/mutants/eqy_jobs.py run --work $(@D) --jobs $(EQY_JOBS) --record $@.part && mv $@.part $@
+mutants-ci: venv $(MUTANT_PROVED)
+	python3 dv/mutants/run.py --units dv/mutants/ci_units.txt --timeout 1800 --proved $(MUTANT_PROVED) --base $(BUILD)
+mutants: venv $(MUTANT_PROVED)
+	python3 dv/mutants/run.py --all --proved $(MUTANT_PROVED) --base $(BUILD)
 
 # SYNTHESIS AND LAYOUT (outside CI)
 .PHONY: synth pnr
-synth:
-	$(call synth_top,rtl/bw_default.f,MX_DIM=32 GGU_PIPES=32,$(BUILD)/syn,syn/bw_top.sdc)
+# Bottom-up at full size: every unit once at the parameters of bw_top, then the top with the units as
+# black boxes. The longest units come first, so that -j2 keeps both jobs busy.
+SYN_PARTS := ggu mx vec tile smp spm dma wr dcache cmd reg
+SYN_PARAMS_reg := MX_DIM=32 GGU_PIPES=32
+SYN_PARAMS_mx := DIM=32
+SYN_PARAMS_ggu := PIPES=32
+SYN_KEEP_mx := bw_mx_pe
+SYN_KEEP_ggu := bw_ggu_pipe
+SYN_PARAMS_spm := LANES=$(shell sed -n 's/^localparam BW_SPM_LANES = \([0-9]*\);.*/\1/p' rtl/include/bw_defs.vh)
+SYN_UNIT_DIRS_tile := ggu
+SYN_EXTRA_ggu := endpoints=2000
+
+# A part that has finished leaves a stamp, so that a run stopped by a lack of memory goes on with
+# the parts that are missing or whose sources have changed since.
+SYN_TOP := $(BUILD)/syn/top
+SYN_FLOW := syn/bw_top.sdc tools/synth.tcl tools/tools.mk rtl/bw_default.f $(wildcard rtl/include/*.vh rtl/common/*.v)
+.PHONY: synth-glue
+synth: $(foreach part,$(SYN_PARTS) glue,$(SYN_TOP)/$(part)/done)
+	$(call synth_sum,$(SYN_TOP),$(SYN_PARTS) glue)
+synth-part-%:
+	$(call synth_part,bw_$*,$(SYN_PARAMS_$*),$(SYN_TOP)/$*,syn/bw_top.sdc,$(SYN_KEEP_$*),$(SYN_EXTRA_$*))
+synth-glue:
+	$(call synth_glue,MX_DIM=32 GGU_PIPES=32,$(SYN_TOP)/glue,syn/bw_top.sdc,$(addprefix bw_,$(SYN_PARTS)))
+.SECONDEXPANSION:
+$(SYN_TOP)/%/done: $(SYN_FLOW) $$(wildcard $$(foreach dir,$$* $$(SYN_UNIT_DIRS_$$*),rtl/$$(dir)/*.v rtl/$$(dir)/*.f))
+	rm -rf $(@D)
+	$(MAKE) --no-print-directory synth-part-$*
+	touch $@
+$(SYN_TOP)/glue/done: $(SYN_FLOW) rtl/top/bw_top.v
+	rm -rf $(@D)
+	$(MAKE) --no-print-directory synth-glue
+	touch $@
 pnr:
 	$(call pnr_run,rtl/bw_default.f,bw_top,MX_DIM=8 GGU_PIPES=8,$(BUILD)/pnr,syn/bw_top.sdc,syn/config.mk)
 synth-%:

@@ -4,12 +4,24 @@ import argparse
 import concurrent.futures
 import os
 import pathlib
+import queue
+import re
 import shutil
 import signal
 import subprocess
 import sys
+import threading
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
+
+# A run of a unit test that fails prints "<run> failed, see <log>" (runs listed as known issues carry
+# the word "known"), or a summary of its own with failed checks. Either makes the whole test fail.
+FAILED_RUN = re.compile(r"\bfailed( in the simulator)?, see \S+")
+FAILED_SUMMARY = re.compile(r"^\S+: \d+ passed, [1-9]\d* failed")
+
+# Units whose tests ran longest in earlier runs go first, so that they do not finish last.
+SLOW_FIRST = ("dma", "tile", "ggu", "smp", "dcache", "wr", "cmd", "mx", "vec")
 
 
 def load(table):
@@ -18,7 +30,7 @@ def load(table):
     return [dict(zip(keys, line.split("\t"))) for line in lines[1:] if line.strip()]
 
 
-def copy_tree(dest):
+def copy_tree(dest, base, unit):
     if dest.exists():
         shutil.rmtree(dest)
     files = subprocess.run(
@@ -35,6 +47,11 @@ def copy_tree(dest):
         (dest / "build").mkdir(exist_ok=True)
         os.symlink(venv, dest / "build" / "venv")
 
+    # The unit's folder from the regression keeps its times, so make rebuilds only what depends on
+    # the mutated file, which is written after it. Reference vectors and unchanged objects stay.
+    if base is not None and (base / unit).is_dir():
+        shutil.copytree(base / unit, dest / "build" / unit, symlinks=True)
+
 
 def locate(lines, number, old, reach=40):
     """The drawn line, or the nearest line holding the same text after edits moved it."""
@@ -45,14 +62,60 @@ def locate(lines, number, old, reach=40):
     return None
 
 
-def run_one(row, work, timeout):
+def first_failure(line):
+    if "known" in line:
+        return False
+    return bool(FAILED_RUN.search(line) or FAILED_SUMMARY.search(line))
+
+
+def run_test(command, cwd, timeout, stop_early):
+    """Run the test in its own process group. Returns (status, tail of the output)."""
+    test = subprocess.Popen(command, cwd=cwd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                            start_new_session=True)
+    lines = queue.Queue()
+
+    def reader():
+        for line in test.stdout:
+            lines.put(line.rstrip("\n"))
+        lines.put(None)
+
+    threading.Thread(target=reader, daemon=True).start()
+    deadline = time.monotonic() + timeout
+    output = []
+    status = None
+    while status is None:
+        try:
+            line = lines.get(timeout=max(0.0, deadline - time.monotonic()))
+        except queue.Empty:
+            status = "timeout"
+            break
+        if line is None:
+            break
+        output.append(line)
+        if stop_early and first_failure(line):
+            status = "killed"
+
+    if status:
+        # the whole group goes, so no simulator outlives a stopped test
+        try:
+            os.killpg(test.pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+        test.wait()
+        return status, ("" if status == "timeout" else output[-1])
+    test.wait()
+    return ("killed" if test.returncode != 0 else "survived"), "\n".join(output)[-300:]
+
+
+def run_one(row, work, timeout, base, stop_early):
+    started = time.monotonic()
     dest = (work / row["id"]).resolve()
-    copy_tree(dest)
+    copy_tree(dest, base, row["test"].removeprefix("test-"))
     path = dest / row["file"]
     lines = path.read_text().splitlines()
     number = locate(lines, int(row["line"]), row["old"])
     if number is None:
-        return row, "line-gone", ""
+        return row, "line-gone", "", time.monotonic() - started
     lines[number - 1] = lines[number - 1].replace(row["old"], row["new"], 1)
     path.write_text("\n".join(lines) + "\n")
     lists = ["-f", "rtl/common/common.f"]
@@ -63,18 +126,20 @@ def run_one(row, work, timeout):
         cwd=dest, capture_output=True, text=True,
     )
     if lint.returncode != 0:
-        return row, "no-build", (lint.stdout + lint.stderr)[-400:]
-    # the test runs in its own process group, so a time-out stops every simulator it started
-    test = subprocess.Popen(["make", row["test"]], cwd=dest, stdout=subprocess.PIPE,
-                            stderr=subprocess.STDOUT, text=True, start_new_session=True)
-    try:
-        output, _ = test.communicate(timeout=timeout)
-    except subprocess.TimeoutExpired:
-        os.killpg(test.pid, signal.SIGKILL)
-        test.communicate()
-        return row, "timeout", ""
-    status = "killed" if test.returncode != 0 else "survived"
-    return row, status, output[-300:]
+        return row, "no-build", (lint.stdout + lint.stderr)[-400:], time.monotonic() - started
+    status, tail = run_test(["make", row["test"]], dest, timeout, stop_early)
+    return row, status, tail, time.monotonic() - started
+
+
+def read_ids(path):
+    """First words of the non-comment lines of a file, with the rest of each line."""
+    entries = {}
+    if path and pathlib.Path(path).exists():
+        for line in pathlib.Path(path).read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                words = line.split(None, 1)
+                entries[words[0]] = words[1] if len(words) > 1 else ""
+    return entries
 
 
 def main():
@@ -85,36 +150,51 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=600)
     parser.add_argument("--all", action="store_true")
+    parser.add_argument("--proved", help="list of rows proved equivalent by make mutants-proof")
+    parser.add_argument("--base", default=str(ROOT / "build"),
+                        help="build folder of the regression, whose unit folders each copy starts from")
+    parser.add_argument("--full", action="store_true", help="run every test to its end, not to its first failure")
+    parser.add_argument("ids", nargs="*", help="only these rows")
     args = parser.parse_args()
 
     units = set(pathlib.Path(args.units).read_text().split())
     rows = [r for r in load(args.table) if args.all or r["unit"] in units]
-    work = pathlib.Path(args.work)
-    work.mkdir(parents=True, exist_ok=True)
-    results = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, status, tail in pool.map(lambda r: run_one(r, work, args.timeout), rows):
-            results.append((row, status))
-            print(f"{row['id']}\t{row['unit']}\t{row['test']}\t{status}", flush=True)
-            if status in ("survived", "no-build", "line-gone", "timeout") and tail:
-                print("    " + tail.replace("\n", "\n    "))
-    waivers = {}
-    waiver_file = pathlib.Path(args.table).with_name("waivers.txt")
-    if waiver_file.exists():
-        for line in waiver_file.read_text().splitlines():
-            if line.strip() and not line.startswith("#"):
-                ident, reason = line.split(None, 1)
-                waivers[ident] = reason
+    if args.ids:
+        rows = [r for r in rows if r["id"] in args.ids]
+    proved = read_ids(args.proved)
+    waivers = read_ids(pathlib.Path(args.table).with_name("waivers.txt"))
     if len(waivers) > 2:
         print(f"mutants: {len(waivers)} waivers, at most 2 are allowed")
         sys.exit(1)
+    base = pathlib.Path(args.base).resolve() if args.base else None
+    work = pathlib.Path(args.work)
+    work.mkdir(parents=True, exist_ok=True)
+
+    results = []
+    for row in rows:
+        if row["id"] in proved:
+            results.append((row, "proved"))
+            print(f"{row['id']}\t{row['unit']}\t{row['test']}\tproved equivalent", flush=True)
+    pending = [r for r in rows if r["id"] not in proved]
+    order = {unit: rank for rank, unit in enumerate(SLOW_FIRST)}
+    pending.sort(key=lambda r: order.get(r["unit"], len(order)))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_one, r, work, args.timeout, base, not args.full) for r in pending]
+        for future in concurrent.futures.as_completed(futures):
+            row, status, tail, seconds = future.result()
+            results.append((row, status))
+            print(f"{row['id']}\t{row['unit']}\t{row['test']}\t{status}\t{seconds:.0f} s", flush=True)
+            if status in ("survived", "no-build", "line-gone", "killed") and tail:
+                print("    " + tail.replace("\n", "\n    "))
+
     killed = sum(1 for _, s in results if s == "killed")
+    shown = sum(1 for _, s in results if s == "proved")
     waived = [r["id"] for r, s in results if s == "survived" and r["id"] in waivers]
     for ident in waived:
         print(f"{ident} survived, waived: {waivers[ident]}")
-    failed = len(results) - killed - len(waived)
-    print(f"mutants waived: {len(waived)}")
-    print(f"mutants: {killed} passed, {failed} failed")
+    failed = len(results) - killed - shown - len(waived)
+    print(f"mutants killed: {killed}, proved equivalent: {shown}, waived: {len(waived)}")
+    print(f"mutants: {killed + shown} passed, {failed} failed")
     sys.exit(1 if failed else 0)
 
 

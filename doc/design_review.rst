@@ -37,7 +37,7 @@ run that covers each case, or says plainly that none does yet.
      - high
      - Every per-pixel operation runs on batches of at most 64 pixels, and the
        tile scheduler keeps its state across a tile's batches.
-     - case ``t32_c256_d256`` in ``make test-top-sweep`` (written, not run in this release); ``make test-tile`` covers batches of T = 32 on the Full, L0 and L1 paths at 32 channels, an L0 tile of T = 32 at 64 channels and an L1 tile of T = 16 at 128 channels, whose batches the engine streams back to back
+     - case ``t32_c256_d256`` in ``make test-top-sweep`` (started at 60 cycles of latency, not run to completion in this release); ``make test-tile`` covers batches of T = 32 on the Full, L0 and L1 paths at 32 channels, an L0 tile of T = 32 at 64 channels and an L1 tile of T = 16 at 128 channels, whose batches the engine streams back to back
    * - 4
      - A camera 2.5 m from the origin and a surface 5 cm from it: unfused
        FP32 back-projection misses 2^-18 relative error on about 4% of points.
@@ -52,7 +52,7 @@ run that covers each case, or says plainly that none does yet.
      - R and the Wigner-D entries are held in fixed point (39, 38 and 37
        fraction bits after finding 19), FP16 products are exact and summed
        wide, and the sum is rounded once.
-     - this quaternion and coefficient set as a directed case in ``make test-ggu``; ``make accuracy`` runs the model on a directed set of near-zero outputs at degrees 1 to 3 (this quaternion with coefficients near 1.7, a 22.5-degree z-rotation with coefficients up to 2^8, rotations that map a band onto one coefficient, random rotations up to the FP16 maximum) and reports every record of the top-level cases, the representatives of L0 and L1 tiles included; the same rows run on the hardware as the cases ``sh_near_zero*``. The representatives miss 4 ulp (a known issue), because their SH mix the FP16-rounded probe SH
+     - this quaternion and coefficient set as a directed case in ``make test-ggu``; ``make accuracy`` runs the model on a directed set of near-zero outputs at degrees 1 to 3 (this quaternion with coefficients near 1.7, a 22.5-degree z-rotation with coefficients up to 2^8, rotations that map a band onto one coefficient, random rotations up to the FP16 maximum) and reports every record of the top-level cases, the representatives of L0 and L1 tiles included; the same rows run on the hardware as the cases ``sh_near_zero*``. The representatives mix the probe SH in FP32, rounded to odd from the exact sums, and round once to FP16 (0.63 ulp largest over their 21,300 outputs)
    * - 6
      - With 8-bit saturating ages, entries idle for 300 and 2,000 events tie,
        and the tie evicts an entry that is not the least recently used.
@@ -71,14 +71,14 @@ run that covers each case, or says plainly that none does yet.
        reported fault and index change with memory latency.
      - high
      - Faults are precise in program order and only the oldest is reported.
-     - two faulting operations retiring in either order in ``make test-cmd``; cases ``faults_adjacent_ops`` and ``faults_adjacent_range_first`` in ``make test-top-cases`` at 60 and 400 cycles of latency, same status and index
+     - two faulting operations retiring in either order in ``make test-cmd``; cases ``faults_adjacent_ops``, ``faults_adjacent_range_first``, ``faults_adjacent_bilinear_first`` and ``faults_store_then_load`` in ``make test-top-cases`` at 60 and 400 cycles of latency, same status and index
    * - 9
      - Threshold 0 and q = (0, 0, 0, 0): a squared norm of 0 is not below 0,
        so NaN records are written with no error.
      - medium
      - Degenerate when the squared norm is at or below the threshold or a
        component is not finite, and the threshold resets to a positive value.
-     - zero, NaN and infinite quaternions at thresholds 2^-24 and 0 in ``make test-ggu``, and cases ``quat_zero``, ``quat_zero_thresh0`` and ``quat_nan`` in ``make test-top-cases``
+     - zero, NaN and infinite quaternions at thresholds 2^-24 and 0 in ``make test-ggu``, and cases ``quat_zero``, ``quat_zero_thresh0``, ``quat_nan``, ``quat_inf`` and ``quat_neg_inf`` in ``make test-top-cases``
    * - 10
      - Eight writes of 512 B cover 32 B per cycle only up to about 110 cycles
        of latency, and one-line record bursts give 1.3 B per cycle.
@@ -121,7 +121,7 @@ run that covers each case, or says plainly that none does yet.
      - medium
      - An operation collects every fault of its own before it retires, and
        the lowest fault code is reported.
-     - one EMIT with a range violation and an SLVERR in ``make test-tile``; case ``two_faults_one_op`` in ``make test-top-cases`` at 60 and 400 cycles of latency
+     - one EMIT with a range violation and an SLVERR in ``make test-tile``; cases ``two_faults_one_op``, ``emit_quat_slverr`` (a zero quaternion and an SLVERR in one EMIT) and ``emit_range_decerr`` in ``make test-top-cases`` at 60 and 400 cycles of latency
    * - 16
      - 3x3 FP16 convolution, 128 to 128 channels, 32x32 outputs: a single
        single-port activation buffer must take about one write for every word
@@ -131,7 +131,7 @@ run that covers each case, or says plainly that none does yet.
      - Two buffer banks alternate between fill and read, the fill stage
        transposes pixel words and produces the shifted words, and weights and
        activations come on separate lanes.
-     - ``make perf-mx-top`` (0.912 at full size with DMA streaming at 200 cycles of latency; 0.885 for the weight-ring program in ``make perf-mx-ring-top``) and ``make perf-mx`` at unit level
+     - ``make perf-mx-top`` (0.912 at full size with DMA streaming at 200 cycles of latency; 0.915 for the weight-ring program with a cold ring start in ``make perf-mx-ring-top``) and ``make perf-mx`` at unit level
    * - 17
      - A degree-3 Gaussian needs about 116 bytes of attributes and the
        Gaussian unit has one 64-byte lane, so it cannot pass 0.55 Gaussians
@@ -147,7 +147,7 @@ run that covers each case, or says plainly that none does yet.
      - medium
      - Each recurrence term once, position, Sigma and the sigmoid on one
        operator set, and a budget of 150,000 cells.
-     - ``make synth-ggu-pipe`` gives 400,648 cells, so the budget is not met (a known issue), and meets the clock by the layout estimate with up to 330 ps left at ideal clocks; ``make perf-ggu`` for the interval of 16 cycles
+     - ``make synth-ggu-pipe`` gives 353,766 cells with the recurrence products shared, so the budget is not met (a known issue), and misses the clock by 381 ps at ideal clocks and by 203 ps on the layout estimate (a known issue); ``make perf-ggu`` for the interval of 16 cycles
    * - 19
      - A 22.5-degree z-rotation at band 3: errors carried from R and D2 give
        about 3.3 x 2^-f per D3 entry, so f = 34 reaches about 6 ulp for
@@ -163,4 +163,4 @@ run that covers each case, or says plainly that none does yet.
      - low
      - The hash of the next operation overlaps the current search, and the
        specification states the rate outside K <= (D/R)(V-1)/0.9.
-     - ``make perf-smp`` rows ``hashed`` (target point, 0.736 against 0.9, a known issue) and ``hashed_v2`` (0.503 against the stated 0.5)
+     - ``make perf-smp`` rows ``hashed`` (target point, 0.776 against 0.9, a known issue bound by the fill stream) and ``hashed_v2`` (0.499 against the stated 0.5, held to 0.45)

@@ -16,9 +16,13 @@ Flow
 ----
 
 * ``make synth`` synthesizes the default build at full size (``MX_DIM=32``,
-  ``GGU_PIPES=32``). The repeated processing elements (``bw_mx_pe`` and
-  ``bw_ggu_pipe``) are kept as modules and built once, and the rest of the
-  design is flattened.
+  ``GGU_PIPES=32``) bottom up. Each unit is synthesized once, at the
+  parameters that ``bw_top`` gives it and at medium effort, and the repeated
+  processing elements (``bw_mx_pe`` and ``bw_ggu_pipe``) are kept as modules
+  that are built once for all their places. ``bw_top`` is then synthesized
+  with every unit as a black box, and the reports are added up. A flat run of
+  the whole block needs more memory and time than a shared 24 GB machine
+  gives it.
 * ``make pnr`` synthesizes the layout size (``MX_DIM=8``, ``GGU_PIPES=8``)
   with the synthesis stages kept for the equivalence check, runs the stock
   OpenROAD-flow-scripts with ``syn/config.mk`` on that netlist at the WC and
@@ -32,9 +36,8 @@ banks of 1,024 bits for each operand. The result queue of ``bw_ggu`` (``bw_ggu_p
 ``bw_ram_1r1w`` as four banks of 2,212 bits, one per entry modulo four, which stay
 in flops because each is under 4,096 bits.
 
-The memory limit of synthesis is still raised to 131,072 bits. Neither unit
-needs it any more, but it stays until a run of the whole design shows that no
-other array goes over 4,096 bits.
+Synthesis refuses any flop array over 4,096 bits. Every unit of the default
+build passes that limit at full size in ``make synth``.
 
 Results
 -------
@@ -47,11 +50,148 @@ margin. Port paths of a unit run alone carry the budget of the top-level
 ports (40 percent of the cycle), which is pessimistic for ports that another
 unit drives from a register.
 
-The full-size run of ``bw_top`` has not finished (see below), so the figures
-are per unit at full size. Each unit was synthesized on its own, together
+Whole block
+~~~~~~~~~~~
+
+``make synth`` gives the figures of the whole block at full size. Each unit
+is a part of its own, and the glue is ``bw_top`` with the units as black
+boxes. The total adds up the cells and area of the parts and takes the worst
+slack of any part. The ``bw_ggu`` and ``bw_mx`` rows count every place of
+their kept elements (32 pipelines and 1,024 elements).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Cells
+     - Registers
+     - Area (um2)
+     - Worst register to register (ps)
+     - Worst from an input (ps)
+     - Estimate (ps)
+   * - ``bw_ggu`` (32 pipelines)
+     - 11,759,065
+     - 1,541,514
+     - 1,649,450
+     - -1,137
+     - -522
+     - -114
+   * - ``bw_mx`` (1,024 elements)
+     - 3,300,683
+     - 602,369
+     - 485,463
+     - -364
+     - +677
+     - -310
+   * - ``bw_vec``
+     - 1,080,118
+     - 214,703
+     - 204,289
+     - -313
+     - +90
+     - -7
+   * - ``bw_tile``
+     - 906,864
+     - 139,505
+     - 148,682
+     - -425
+     - +106
+     - -389
+   * - ``bw_smp``
+     - 689,012
+     - 147,862
+     - 186,777
+     - -234
+     - -351
+     - +74
+   * - ``bw_spm``
+     - 353,029
+     - 39,019
+     - 204,371
+     - +625
+     - -174
+     - -66
+   * - ``bw_dma``
+     - 152,123
+     - 35,817
+     - 43,772
+     - +242
+     - -6
+     - +15
+   * - ``bw_wr``
+     - 127,688
+     - 35,451
+     - 19,127
+     - +110
+     - -155
+     - +9
+   * - ``bw_dcache``
+     - 99,839
+     - 18,900
+     - 33,189
+     - -202
+     - -297
+     - +4
+   * - ``bw_cmd``
+     - 59,705
+     - 16,269
+     - 9,059
+     - +173
+     - +434
+     - +61
+   * - ``bw_reg``
+     - 20,940
+     - 5,726
+     - 3,485
+     - +787
+     - -98
+     - +40
+   * - ``bw_top`` glue
+     - 15
+     - 0
+     - 0
+     - none
+     - none
+     - +169
+   * - Whole block
+     - 18,549,081
+     - 2,797,135
+     - 2,987,664
+     - -1,137
+     - -522
+     - -389
+
+The worst register-to-register path of the block (-1,137 ps) starts at the
+phase counter of the Gaussian unit (``u_core.phase``) and ends in the first
+stage of a pipeline's extended multiply-add
+(``u_core.g_pipe[10].u_pipe/u_backproj.u_fma.s1_high``). One register drives
+the phase port of all 32 pipelines, and a pipeline built once for all its
+places cannot buffer that net for each of them. A copy of the phase register
+for each pipeline, or for each group of a few, would remove the fan-out. The
+pipeline alone misses by 330 ps. The next worst parts are ``bw_tile``
+(-425 ps, with a layout estimate of -389 ps) and ``bw_mx`` (-364 ps,
+estimate -310 ps), and every other part lies within 360 ps. The paths from
+inputs carry the budget of the top-level ports, so the -522 ps of
+``bw_ggu`` (``job_cfg`` into ``u_core.view``) is pessimistic.
+
+The glue has no registers. With the units as black boxes none of its paths
+is timed, and its estimate only counts the nets between the units.
+
+The parts were last synthesized over about an hour and a half, and the
+sources of the common library and of some units changed in between, so the
+rows are not one snapshot of the tree. ``bw_ggu`` takes about 4 GB in synthesis. Its listing of failing
+endpoints is cut to the worst 2,000 (``endpoints=2000``), because the full
+listing took it past 6 GB and the kernel stopped it. The columns of CPU time
+and peak memory are in ``summary.rpt``.
+
+Units
+~~~~~
+
+The rows below come from each unit's own target, taken before the whole
+block could be synthesized. Each unit was synthesized on its own, together
 with the common library, by ``synth_unit`` (``bw_mx_pe`` and ``bw_ggu_pipe``
 by ``synth_run`` on ``mx.f`` and ``ggu.f``), with the same script and
-constraints as ``make synth`` and at low effort:
+constraints as ``make synth``:
 
 .. list-table::
    :header-rows: 1
@@ -64,19 +204,19 @@ constraints as ``make synth`` and at low effort:
      - Worst from an input (ps)
      - Estimate (ps)
    * - ``bw_cmd``
-     - 59,911
+     - 59,705
      - 16,269
      - 9,059
-     - +140
-     - +446
-     - +122
+     - +173
+     - +434
+     - +61
    * - ``bw_dma``
-     - 152,123
-     - 35,817
-     - 43,772
-     - +242
-     - -6
-     - +4
+     - 160,082
+     - 38,149
+     - 45,002
+     - +119
+     - -28
+     - -7
    * - ``bw_spm``
      - 333,722
      - 37,901
@@ -99,26 +239,26 @@ constraints as ``make synth`` and at low effort:
      - -165
      - +17
    * - ``bw_vec``
-     - 1,082,518
-     - 204,405
-     - 202,851
-     - -391
-     - +225
-     - +84
+     - 1,080,118
+     - 214,703
+     - 204,289
+     - -313
+     - +90
+     - -7
    * - ``bw_dcache``
-     - 103,463
-     - 18,872
-     - 33,380
-     - -251
-     - -338
-     - +13
+     - 99,839
+     - 18,900
+     - 33,189
+     - -202
+     - -297
+     - +4
    * - ``bw_tile``
-     - 846,137
-     - 121,778
-     - 138,367
-     - -557
-     - +130
-     - -459
+     - 906,463
+     - 139,849
+     - 148,733
+     - -493
+     - -80
+     - -380
    * - ``bw_wr``
      - 128,001
      - 35,451
@@ -127,26 +267,33 @@ constraints as ``make synth`` and at low effort:
      - -280
      - +36
    * - ``bw_smp``
-     - 680,349
-     - 145,290
-     - 174,040
-     - -307
-     - -478
-     - +2
+     - 689,012
+     - 147,862
+     - 186,777
+     - -234
+     - -351
+     - +74
    * - ``bw_ggu_pipe`` (one of 32)
-     - 400,648
-     - 48,442
-     - 55,265
-     - -330
-     - -492
-     - +15
+     - 353,766
+     - 46,694
+     - 49,780
+     - -381
+     - -494
+     - -203
    * - ``bw_mx`` at ``DIM=8``
-     - 352,154
-     - 69,600
-     - 55,537
-     - -335
-     - +859
-     - +1
+     - 358,747
+     - 70,182
+     - 56,383
+     - -257
+     - +831
+     - +37
+   * - ``bw_mx`` at ``DIM=32``
+     - 3,300,683
+     - 602,369
+     - 485,463
+     - -364
+     - +677
+     - -310
    * - ``bw_mx_pe`` (one of 1,024)
      - 2,683
      - 480
@@ -155,25 +302,36 @@ constraints as ``make synth`` and at low effort:
      - +766
      - +104
 
-The ``bw_mx`` row is the layout size, from ``make synth-mx-dim8`` at medium
-effort and with the memory limit at the default 4,096 bits, which it passes.
-Its area includes two macros (the activation banks), because the weight
-banks of 4,096 bits stay in flops at this size. The row was taken after the
-FP library was retimed (two-stage ``bw_int32_to_fp32``, three-stage
-``bw_fp32_mul``). Every failing register-to-register path lies inside the
-shared FP blocks: the first stage of ``bw_fp32_mul`` in the drain (-335 ps,
-a whole 24x24 product behind an enabled register) and the second stage of
-``bw_fp16_mac`` in the elements (-294 ps). The operand registers of every
-element are kept apart in synthesis, because joining the equal registers of
-a row had made one register drive the whole row. The ``bw_mx_pe`` row is the
-element alone, from ``make synth-mx-pe``.
+The ``bw_mx`` row at ``DIM=8`` is the layout size, from ``make
+synth-mx-dim8`` at medium effort and with the memory limit at the default
+4,096 bits, which it passes. Its area includes two macros (the activation
+banks), because the weight banks of 4,096 bits stay in flops at this size.
+Every failing register-to-register path lies inside a shared FP block: the
+second stage of ``bw_fp16_mac`` in the elements (-257 ps, a shift decode of
+high fan-out ahead of a 25-bit add) and the first stage of ``bw_fp32_mul`` in
+the drain (-226 ps, the whole 24x24 product in one stage). The drain now
+registers its ReLU result and its FP16 result, because the narrowing and the
+write queue behind the scale and bias stage had failed by 382 ps at full size.
+The operand registers of every element are kept apart in synthesis, because
+joining the equal registers of a row had made one register drive the whole
+row.
+
+The row at ``DIM=32`` is ``make synth-mx`` with ``SYN_KEEP=bw_mx_pe``, so that
+the element is built once for its 1,024 places. Its worst paths are the first
+stage of ``bw_fp32_mul`` inside the scale and bias multiply-add of the drain
+(-364 ps) and the second stage of ``bw_fp16_mac`` in the elements (-286 ps).
+It needed 2 GB and about six minutes of processor time, where the flat runs
+did not finish (see below). The
+``bw_mx_pe`` row is the element alone, from ``make synth-mx-pe``.
 
 The rows of ``bw_cmd``, ``bw_dma`` and ``bw_tile`` come from ``make
 synth-cmd``, ``make synth-dma`` and ``make synth-tile`` at the default medium
 effort. The worst input path of
-``bw_dma`` (-6 ps) runs from ``fill_req_valid`` through the read arbitration
-into the head register of a client's burst order, under the unit-alone port
-budget.
+``bw_dma`` (-28 ps) runs from ``fill_req_valid`` through the read arbitration
+into the head register of a client's burst order, and its estimate (-7 ps) is
+the path from ``fill_req_valid`` to ``fetch_req_ready``, both under the
+unit-alone port budget. The ``bw_dma`` row was taken after each load engine's
+queue of runs in flight grew from four to eight entries.
 
 The area of ``bw_spm`` includes its 56 macros (156,408 um2), and that of
 ``bw_dma`` its 8 macros (22,015 um2). ``bw_dma`` has four load engines, one per
@@ -204,25 +362,35 @@ Most of ``bw_tile`` is the soft-assignment engine of the L0 and L1 paths
 (``bw_tile_saes``). Absorbed pixels stream through it in stages, and a new
 pixel enters every frame of F cycles, where
 
-  F = max(S max(\|P\|, L_add), \|P\| + 6, floor((\|P\| - 1) L_add / 4) + 1, L_front, L_add + L_mul + 7)
+  F = max(S max(\|P\|, L_add), \|P\| + 2, ceil((\|P\| - 1) L_add / 4) + 1, ceil(L_chain / 2), max(9, L_madd + 3))
 
-with S = C/32, L_add and L_mul the latencies of the shared FP32 adder and
-multiplier, and L_front the back-projection half of the position chain plus
-two cycles. The stages are the 32-lane distance datapath (``bw_tile_dist``),
-the kernel, the scan for the minimum of z, the shifted exponential, the
-serial sum of k and its reciprocal, the weights with the scan for the
-winner, the serial sum of the interpolated depth, the position chain
-(``bw_tile_position``) and the moments. Each of the ten probe lanes
+with S = C/32, L_add and L_madd the latencies of the shared FP32 adder and
+multiply-add, and L_chain the back-projection half of the position chain
+plus two cycles. The stages are the 32-lane distance datapath
+(``bw_tile_dist``), the kernel, the scan for the minimum of z, the shifted
+exponential, the serial sum of k and its reciprocal, the weights with the
+scan for the winner, the serial sum of the interpolated depth, the position
+chains (``bw_tile_position``) and the moments. Each of the ten probe lanes
 (``bw_tile_lane``) has its own multiplier and adder for the kernel, an adder
 and the exponential for the shifted kernel and a multiplier for the weights.
-The moments and the mixing products run on the lane's adder, multiplier and
-multiply-add, which also run the tile-level program (probe offsets and
-representatives). Every lane operator takes its operands from a register of
-its own. Each serial sum has four engines (``bw_tile_fold``) that take the
-pixels in turn, and the position chain back-projects one pixel while the
-extrinsics of the one before run on a copy of its results. The pixel
-features are double-buffered, so the next pixel's slices arrive while the
-current one is fed to the distance datapath.
+The moments run on the lane's adder, multiplier and multiply-add, which also
+run the tile-level program (probe offsets and representatives), and the
+mixing products have a multiply-add of their own. The first moments are
+added on the multiply-add as t times one, which gives the same bits as the
+add of the specification, so the adder only takes the offsets and the
+weight sum and the nine moment products of a pixel follow each other on the
+multiply-add. Every lane operator takes its operands from a register of its
+own. Each serial sum has four engines (``bw_tile_fold``) that take the
+pixels in turn. Two position chains take the pixels in turn, and each
+back-projects one pixel while the extrinsics of the one before run on a copy
+of its results. The pixel features are double-buffered, so the next pixel's
+slices arrive while the current one is fed to the distance datapath.
+
+Up to 31 pixels are in flight between their entry and their mixing
+products, and the per-pixel state (coordinates, weights, aliases) is held in
+rings of 16 and 32 entries indexed by the pixel's order of entry. A pixel's
+z is copied when its kernel ends, so the scans and the exponential read it
+while the next pixel's kernel finishes.
 
 Every operation keeps the order that the arithmetic specification fixes,
 so the results do not depend on F. ``make perf-tile`` measures the whole
@@ -236,64 +404,71 @@ batches of 64 pixels of the unit test with no backpressure:
      - Cycles per pixel
    * - Full, T = 16 and 32, C = 32
      - none
-     - 3.0
-   * - L0 and L1, T = 16 and 32, C = 32
-     - 17
-     - 19.7
+     - 3.1
+   * - L0, T = 16 and 32, C = 32
+     - 10 and 12
+     - 14.7
+   * - L1, T = 16 and 32, C = 32
+     - 10 and 12
+     - 14.2
    * - L0, T = 32, C = 64
      - 20
-     - 23.8
+     - 23.9
    * - L1, T = 16, C = 128
      - 32
      - 35.8
 
-With the present latencies (adder 4, multiplier 3, back-projection phases 0
-to 15) the lanes take a pixel every \|P\| S cycles whenever \|P\| S is at
-least 17, which is C = 64 and up at T = 32, C = 96 and up at T = 16 and 8,
-and C = 160 and up at T = 4. Below that the frame is the 17 cycles of the
-back-projection, followed closely by the mixing products (\|P\| + 6 on the
-multiply-add). A batch also ends with the latency from its last pixel's
-entry to that pixel's alias (170 to 240 cycles), because the batch's flush
-must follow its aliases, and this adds three to four cycles per pixel. An L0
-or L1 EMIT at 32 channels therefore takes about 6.6 times as long per pixel
-as a Full EMIT, and the record rate of a Full tile is not reached.
+With the present latencies (adder 4, multiply-add 7, back-projection phases
+0 to 15) the lanes take a pixel every \|P\| S cycles whenever \|P\| S is at
+least \|P\| + 2, which is C = 64 and up at every T. At C = 32 the frame is
+the two scans over the probes (\|P\| + 2, so 12 at T = 32), or the nine
+moment products and the chain of one multiply-add result into the next
+pixel's (10 at T = 16 and 8). A batch also ends with the latency from its
+last pixel's entry to that pixel's alias (about 200 cycles), because the
+batch's flush must follow its aliases, and this adds about three cycles per
+pixel. The serial sums in probe order are the largest part of it. An L0 or
+L1 EMIT at 32 channels therefore takes about 4.7 times as long per pixel as
+a Full EMIT, and the record rate of a Full tile is not reached.
 
-The worst register-to-register path of ``bw_tile`` (-557 ps) runs inside the
-extended multiply-add of the position chain (``u_position.u_backproj.u_fma``,
-from its second stage to its third), which is the Gaussian unit's own chain.
-The next are inside the library operators of the lanes, the seed stage of the
-reciprocal (-406 ps) and a stage of the exponential (-334 ps), whose operands
-come straight from registers. The worst path of the tile scheduler's own
-logic is the pixel-table slot of PATH.BEGIN (``slot_base``, -399 ps), which
-multiplies the tile origin by the map width and by the tile height in one
-cycle, followed by the probe-set build in ``bw_tile_queue`` (-278 ps). We
-plan to spread both over two cycles, since BEGIN waits ten cycles for the
-probe set anyway. The lane command, which missed by about 1,850 ps, now has
-a register on the decoded step and one on every operand and no longer
-fails. The job fields are taken through registers, so every path from an
-input meets the clock (+130 ps). The stage operators (four more FP32
-operators per lane and the eight adders of the serial sums) and the operand
-registers took the unit from 646,540 to 846,137 cells. By the synthesis
-tool's count the lane register files are still about half of its gates.
+The worst register-to-register path of ``bw_tile`` (-493 ps) runs into the
+first stage of the extended multiply-add of a position chain
+(``g_chain[0].u_position.u_backproj.u_fma``, from the phase counter through
+the operand select), which is the Gaussian unit's own chain. The next are
+inside the library operators of the lanes, a stage of the exponential
+(-418 ps) and the seed stage of the reciprocal (-381 ps), whose operands
+come straight from registers. The tile origin, slot and probe-set paths of
+PATH.BEGIN, which failed by 399 and 278 ps, now take two cycles (the slot
+from the registered origin, the subgrid cells from registered cell edges,
+and each probe candidate checked in the cycle after it is formed) and meet
+the clock. The worst paths of the scheduler's own logic are now the tile
+index of PATH.BEGIN (-172 ps, from the tile side through the tiles-per-row
+product) and the operand select of the scalar multiplier in
+``bw_tile_saes`` (-166 ps). The failing input path (-80 ps) and output path
+(``spm_req_addr`` from the queue position, -380 ps) are under the
+unit-alone port budget. The second position chain, the mixing multiply-adds
+and the larger pixel rings took the unit from 846,137 to 906,463 cells. By
+the synthesis tool's count the lane register files are still about half of
+its gates.
 
 The vector unit streams one beat a cycle through a chain of stages, each
 with 32 FP32 lanes: three adds, three multiplies, the exponential, and the
-reciprocal beside one root. The adds and multiplies are the shared blocks.
-The exponential, root (seven stages each) and reciprocal (eight) are still
-the unit's own pipelined copies, which give the same results bit for bit as
-the shared ones and are compared with them by ``make test-vec``. Every stage
-of the chain carries 1,024 bits, and a stage that a step does not use delays
-them in registers. The 32 accumulators of 1,024 bits are a RAM, and the
+reciprocal beside one root, all of them the shared blocks. Every stage of the
+chain carries 1,024 bits, and a stage that a step does not use delays them in
+registers. Beats that use no stage and accumulate nothing leave by a short
+path beside the chain. The 32 accumulators of 1,024 bits are a RAM, and the
 eight step sequencers, the result queue (64 entries of 1,103 bits, a RAM) and
 the commit queue (32 entries of 83 bits) come on top, so ``bw_vec`` holds
-about 204,000 register bits and 1.08 million cells (``make synth-vec``). The
-failing paths are inside the unit's reciprocal and exponential copies, in
-the selection of a beat among the eight sequencers (about -135 ps into the
-request register), in the operand selects in front of the chain's first
-multiplier and the exponential, and in the add stage of the shared adder.
-Between runs of the same flow on nearly the same RTL these figures moved by
-100 to 300 ps, so the table gives the last run only, which was taken at the
-default (medium) effort.
+about 215,000 register bits and 1.08 million cells (``make synth-vec``). The
+worst failing paths are inside the shared reciprocal, exponential, root and
+adder. Of the unit's own logic, the operand selects in front of the
+exponential and the first two multipliers end in the first product stage of
+those blocks (-237, -67 and -56 ps), and the selection of a beat among the
+sequencers misses by 49 ps. With registers right in front of the multipliers
+the bare product stage still missed by up to 299 ps, and the extra cycle of
+chain latency took LayerNorm below its throughput target, so the selects stay
+where they are. Between runs of the same flow on nearly the same RTL these
+figures moved by 100 to 300 ps, so the table gives the last run only, which
+was taken at the default (medium) effort.
 
 Failing paths
 -------------
@@ -316,8 +491,9 @@ We then split every wide step of the pipeline over the 16 phases:
   ``bw_ggu_align``, ``bw_ggu_pack``);
 * the quaternion products stay as magnitudes and signs, and the nine
   quadratic forms share one adder in ``bw_ggu_local``, one form a phase;
-* the sign of a recurrence term goes on its band 1 factor and the sign of an
-  SH term on its significand, so that no sum negates a product;
+* a recurrence term with a minus sign enters its group sum as the
+  complement of the shared product plus a carry, and the sign of an SH term
+  goes on its significand, so that no product is negated on its own;
 * the lane tables are read again at each step instead of carrying control
   down the pipeline;
 * band 3 runs 7 phases behind the stage shift and the SH rotation 14,
@@ -328,12 +504,29 @@ The schedule is in the Gaussian conversion specification. With the FP32 add
 latency of 4 the sigmoid ends in phase 0 of stage 2, where it is written
 directly.
 
-The pipeline now meets the clock by the estimate of the layout. At ideal
-clocks its register-to-register paths still miss by up to 330 ps, and the
-paths from ``phase``, which carry the budget of a top-level port, by up to
-492 ps (in ``u_extrinsic``). Synthesis aims at the estimate, so the misses
-move from run to run between the final adders of the split products. The largest
-parts of the SH chain, synthesized alone:
+Every product of a band-1 and a band l - 1 entry that the entries of a phase
+need is now formed once in that phase and shared by the lanes. The table
+generator places the entries by a seeded search, so that band 3 needs eleven
+multipliers of 41 by 41 bits for its 135 distinct products (seventeen before)
+and band 2 six (eight before), and the lanes keep eight and three constant
+slots (nine and four before). Each group sum only has adder inputs for the
+product slots it ever takes. Band 2 also forms the products R_ik R_jk of the
+covariance in phases 0 to 5, so ``bw_ggu_cov`` has no multipliers of R of its
+own in the default build. The minimal build, which has no band 2, keeps them.
+
+``make synth-ggu-pipe`` gave 356,488 cells after the shared products and
+344,065 after the covariance change. The FP32 SH that the unit hands the tile
+scheduler (a second alignment per colour and 2,880 more registers) then
+brought it to 353,766, which is 2.4 times the budget of 150,000.
+
+At ideal clocks the register-to-register paths miss by up to 381 ps (the
+partial products of ``u_cov.u_scaled``, whose squared scale drives every
+piece, then the SH rotation sums and the band 2 group sums), and the paths
+from ``phase``, which carry the budget of a top-level port, by up to 494 ps
+(in ``u_extrinsic``). The layout estimate misses by 203 ps on that port path.
+Synthesis aims at the estimate, so the misses move from run to run between
+the final adders of the split products. The largest parts of the SH chain,
+synthesized alone:
 
 .. list-table::
    :header-rows: 1
@@ -344,34 +537,32 @@ parts of the SH chain, synthesized alone:
      - Registers
      - Register to register (ps)
      - Estimate (ps)
-   * - band 3 (``bw_ggu_wigner``, four lanes)
+   * - band 3 (``bw_ggu_wigner``, eleven products, four lanes)
      - ``make synth-ggu-band3``
-     - 139,526
-     - 12,796
-     - -147
-     - -4
-   * - SH rotation (``bw_ggu_shrot``)
+     - 109,251
+     - 10,123
+     - -206
+     - +50
+   * - SH rotation (``bw_ggu_shrot``, with the FP32 copies)
      - ``make synth-ggu-shrot``
-     - 44,056
-     - 3,718
-     - -157
-     - +2
+     - 51,388
+     - 5,209
+     - -334
+     - -13
 
-The area has not come down with the split. The pipeline is 400,648 cells,
-2.7 times its budget of 150,000, and band 3 alone is close to the whole
-budget. These parts of the fold are not built:
+These parts of the fold are not built:
 
-* each unique recurrence term computed once (135 products for band 3
-  instead of 189);
 * the constants K applied by shifts and adds or folded into tables (they
-  are still 41-bit operands of general products, read from the lane tables);
+  are still 41-bit operands of general 41 by 48 products, eleven of them,
+  read from the lane tables, about a third of the recurrence);
 * position, Sigma and the sigmoid on one FP32-class operator set.
 
-Sharing a recurrence term needs the two entries that use it to issue in the
-same cycle, or a register file of 83-bit products. The constants can be
-folded into a table only if the specification moves the truncation of U, V'
-and W' behind the constant. Both change the schedule or the arithmetic, and
-we do not expect the budget to be met without them.
+The constants are irrational and differ from entry to entry, so shifts and
+adds do not help, and they can be folded into a table only if the
+specification moves the truncation of U, V' and W' behind the constant,
+which changes every D entry. Even then the 41 by 41 products of the
+recurrence alone (seventeen per pipeline) are about 70,000 cells, so we do
+not expect the budget to be met at these fraction widths.
 
 The worst register-to-register paths elsewhere, which do not depend on port
 budgets:
@@ -384,40 +575,40 @@ budgets:
      - Start point
      - End point
    * - ``bw_smp``
-     - -307
-     - ``u_homo.u_inv_delay``
+     - -234
+     - ``u_homo.g_row[*].u_b_delay``
      - ``u_homo.g_row[*].u_q.u_mul.s1_product`` (24 by 24 product, first stage of ``bw_fp32_mul``)
    * - ``bw_smp``
-     - -277
-     - ``u_exec.f00``
-     - ``u_exec.g_channel[*].u_mac00.s1_product`` (FP16 product, first stage of ``bw_fp16_mac``)
+     - -191
+     - ``u_exec.g_channel[*].u_mac11.s1_shift``
+     - ``u_exec.g_channel[*].u_mac11.s2_far_sum`` (FP16 multiply-add, alignment and add)
    * - ``bw_smp``
-     - -202
-     - ``u_exec.g_channel[*].u_rows.s1_shift``
-     - ``u_exec.g_channel[*].u_rows.s2_sum`` (FP32 alignment and add)
+     - -174
+     - ``u_homo.u_recip.s2_seed``
+     - ``u_homo.u_recip.s3_seed_error`` (reciprocal, T × R product alone)
    * - ``bw_vec``
-     - -391
-     - ``u_chain.g_recip[*].u_recip.s4_seed``
-     - ``u_chain.g_recip[*].u_recip.s4b_error_term`` (refinement product term)
+     - -313
+     - ``u_chain.g_recip[*].u_recip.s2_seed``
+     - ``u_chain.g_recip[*].u_recip.s3_seed_error`` (reciprocal, seed error product)
    * - ``bw_vec``
-     - -183
+     - -237
+     - ``u_chain.tag_pipe``
+     - ``u_chain.g_exp[*].u_exp.s1_scaled`` (operand select and the exponential's first product)
+   * - ``bw_vec``
+     - -218
      - ``u_chain.g_exp[*].u_exp.s3_fine``
-     - ``u_chain.g_exp[*].u_exp.s4_table`` (exponential table step)
-   * - ``bw_vec``
-     - -135
-     - ``g_context[*].u_seq.step``
-     - ``rq_tag`` (beat decode and selection among the sequencers)
+     - ``u_chain.g_exp[*].u_exp.s4_product`` (exponential table step)
    * - ``bw_dcache``
-     - -251
-     - ``g_cache.u_cam.u_recip.s4_seed``
-     - ``g_cache.u_cam.u_recip.s5_value`` (reciprocal, T × Q product and its add)
+     - -202
+     - ``g_cache.u_cam.u_recip.s1_seed``
+     - ``g_cache.u_cam.u_recip.s2_error`` (reciprocal, the error product alone)
    * - ``bw_dcache``
-     - -198
-     - ``g_cache.u_cam.u_recip.s3_seed``
-     - ``g_cache.u_cam.u_recip.s4_first`` (reciprocal, T × (2^32 + E))
+     - -191
+     - ``g_cache.u_cam.u_recip.s2_seed``
+     - ``g_cache.u_cam.u_recip.s3_seed_error`` (reciprocal, T × R product alone)
    * - ``bw_dcache``
-     - -180
-     - ``g_cache.u_hash.feature_q``
+     - -173
+     - ``g_cache.u_hash.table_q``
      - ``g_cache.u_hash.u_dot...u_mac.s1_product`` (FP16 product, first stage)
    * - ``bw_mx`` (``DIM=8``)
      - -335
@@ -433,24 +624,39 @@ Most of these lie in the shared FP32 units (``bw_fp32_add``,
 every unit.
 
 The ``bw_smp`` and ``bw_dcache`` rows were taken with ``make synth-smp`` and
-``make synth-dcache`` at the default effort, after the FP library took its
-deeper stages (adder four, multiplier three, multiply-add seven, converter
-two, FP16 multiply-add still three). Every failing register-to-register path of
-both units now lies inside ``bw_fp32_mul``, ``bw_fp16_mac``, ``bw_fp32_add`` or
-``bw_fp32_recip``. The tap-cache lookup no longer fails, and the failing paths
-of ``u_tag`` and ``u_lanes`` all start at ``job_cfg``, under the unit-alone
-port budget. The same stages pass alone with 150 ps or more to spare (see the
-arithmetic specification, section "Hardware notes"), but lose about 300 ps
-inside these units in this fan-out based report. The layout estimate meets the
-clock in both units, by 2 ps and 13 ps. Splitting the 24 by 24 product and the
-reciprocal's last product over two stages is the remaining work.
+``make synth-dcache`` at the default effort. Every failing register-to-register
+path of both units lies inside a shared FP operator (``bw_fp32_mul``,
+``bw_fp16_mac``, ``bw_fp32_add``, ``bw_fp32_recip``), apart from one LRU update
+in the tap-cache tags of ``bw_smp`` (-30 ps). The failing paths from inputs
+start at ``job_cfg``, the write notices or ``spm_req_ready``, under the
+unit-alone port budget.
+
+These misses come from the difference between the two timing models, not from
+the depth of the stages. Synthesis sizes each stage against its own layout
+estimate, which meets the clock in both units (by 74 ps and 4 ps), and builds carry chains as
+ripple adders wherever that estimate allows. The fan-out based report then
+times the same chains about 10 percent slower. Splitting a stage only moves
+the miss. After the reciprocal's last product and add were split, its worst
+path became the bare T × R product (-174 ps in ``bw_smp``), and a trial that
+moved the adder's alignment into its first stage made that stage the worst
+path of ``bw_dcache`` (-286 ps), so the trial was not kept. Alone, the three
+table-based functions report -88 ps (reciprocal), -89 ps (root) and -62 ps
+(exponential) on stages that hold one product each. A trial synthesis of
+``bw_dcache`` that aimed 12 percent inside the clock met every
+register-to-register path (+13 ps) for 0.25 percent more area. That setting
+would go into the synthesis script and has not been adopted.
 
 The sampler's reference store holds two banks of 512 slices (1,024 by 512
-bits), so that the next BILINEAR loads while the current one runs. The queue
-behind the homography holds 64 taps, because every slice takes a homography
-slot and the homography now takes about 45 cycles. With 32 slots ``make
-perf-smp`` fell to 0.64 slices per cycle. The queue is a ``bw_ram_1r1w`` of 64
-by 121 bits, so it takes two macros.
+bits), so that the next BILINEAR loads while the current one runs. The bank
+also travels with each tap as the operation's name, so the next operation's
+taps can follow the current one's into the pipeline. The queue behind the
+homography holds 64 taps, because every slice takes a homography slot and the
+homography takes about 45 cycles. With 32 slots ``make perf-smp`` fell to 0.64
+slices per cycle. It is a ``bw_ram_1r1w`` of 64 by 122 bits, so it takes two
+macros. The tap queue holds 1,024 entries of 137 bits in eight macros (two copies
+of four, as in every macro-backed ``bw_ram_1r1w``). With 512
+entries the sample row of ``make perf-smp`` ran at 0.889 slices per cycle,
+and with 1,024 at 0.962. The unit holds 32 macros in all.
 
 Layout
 ------
@@ -494,18 +700,20 @@ result is not recorded here.
 Not run
 -------
 
-* The full-size synthesis of ``bw_top`` did not finish. Two flat runs stopped
-  at the memory limit described above. A third flat run was still in
-  word-level optimization after 25 minutes with 6 GB in use, and a run with
-  ``bw_mx_pe`` and ``bw_ggu_pipe`` kept as modules was killed without a
-  message after about 15 minutes, most likely for lack of memory on a 24 GB
-  machine that other jobs shared.
-* ``bw_mx`` at full size was started twice with ``make synth-mx`` and
-  stopped after about 25 minutes each, still in synthesis, on a machine
-  shared with other runs. A third run with two threads, after the weight
-  ring handshake, ended after about nine minutes in synthesis with a
-  nonzero exit and no message and wrote no results. Only its layout size
-  has a row. ``bw_ggu``
+* ``make synth`` has not run from start to end in one call. Every part
+  finished, but the ``bw_ggu`` part ended early in four of its five runs, all
+  after its netlist was written: twice stopped by the kernel for lack of
+  memory (at 4 and 6 GB, on a 24 GB machine that other jobs shared), once by
+  a termination signal at 6.5 GB in the full listing of failing endpoints,
+  and once with no message. The table above adds up the last finished run of
+  each part, taken at different times while the sources changed, so a single
+  call on a quiet machine is still to be made. Earlier flat runs of
+  ``bw_top`` and of the full-size ``bw_mx`` did not finish either.
+* The flat runs of ``bw_mx`` at full size never finished. The last one
+  ended with no message and no results, and the kernel log of the machine
+  shows a synthesis process killed for lack of memory, with 6.9 GB in use,
+  within minutes of that run's last note. The row above comes from a run
+  with the element kept as a module. ``bw_ggu``
   as a whole was not synthesized alone, and ``bw_reg`` and the top-level
   glue have no figure at low effort.
 * ``make pnr`` on ``bw_top`` was not run, for the reason given above.

@@ -166,9 +166,10 @@ phase counter of the Gaussian unit (``u_core.phase``) and ends in the first
 stage of a pipeline's extended multiply-add
 (``u_core.g_pipe[10].u_pipe/u_backproj.u_fma.s1_high``). One register drives
 the phase port of all 32 pipelines, and a pipeline built once for all its
-places cannot buffer that net for each of them. A copy of the phase register
-for each pipeline, or for each group of a few, would remove the fan-out. The
-pipeline alone misses by 330 ps. The next worst parts are ``bw_tile``
+places cannot buffer that net for each of them. Every pipeline now keeps its
+own copy of the phase register, which removes the fan-out, but the ``bw_ggu``
+part and the sum have not been run again since. The pipeline alone misses by
+381 ps. The next worst parts are ``bw_tile``
 (-425 ps, with a layout estimate of -389 ps) and ``bw_mx`` (-364 ps,
 estimate -310 ps), and every other part lies within 360 ps. The paths from
 inputs carry the budget of the top-level ports, so the -522 ps of

@@ -208,8 +208,13 @@ with its reason. Failing top-level cases stay in the suite and are listed in
 - One-word GEMM passes at `MX_DIM=32` stall on the drain of the previous
   pass, because its 128 entries take about as long as the pass. A
   deconvolution runs one output row of one parity class at a time and uses
-  few rows of the array (there is no target for it). The next CONV's
-  activation fill does not start during the current drain.
+  few rows of the array (there is no target for it).
+- In the weight-ring program (`make perf-mx-ring-top`, 0.915) the array
+  still waits about 2,400 cycles at the start and about 900 cycles per band
+  on weights, activation fill and drain, because the next CONV's activation
+  fill does not start during the current drain and a weight chunk can land
+  after the group that needs it starts, so the array is not yet free of
+  waits on a weight switch.
 - `bw_tile` sends and takes one Gaussian a cycle, so lane 1 of the two-wide
   `bw_ggu` ports is tied off at the top. The 1.8 target is met at the
   unit's own ports.

@@ -70,12 +70,12 @@ their kept elements (32 pipelines and 1,024 elements).
      - Worst from an input (ps)
      - Estimate (ps)
    * - ``bw_ggu`` (32 pipelines)
-     - 11,759,065
-     - 1,541,514
-     - 1,649,450
-     - -1,137
-     - -522
-     - -114
+     - 11,743,657
+     - 1,541,539
+     - 1,648,057
+     - -599
+     - -546
+     - -48
    * - ``bw_mx`` (1,024 elements)
      - 3,300,683
      - 602,369
@@ -91,12 +91,12 @@ their kept elements (32 pipelines and 1,024 elements).
      - +90
      - -7
    * - ``bw_tile``
-     - 906,864
-     - 139,505
-     - 148,682
-     - -425
-     - +106
-     - -389
+     - 906,463
+     - 139,849
+     - 148,733
+     - -493
+     - -80
+     - -457
    * - ``bw_smp``
      - 689,012
      - 147,862
@@ -112,12 +112,12 @@ their kept elements (32 pipelines and 1,024 elements).
      - -174
      - -66
    * - ``bw_dma``
-     - 152,123
-     - 35,817
-     - 43,772
-     - +242
-     - -6
-     - +15
+     - 160,082
+     - 38,149
+     - 45,002
+     - +119
+     - -28
+     - -7
    * - ``bw_wr``
      - 127,688
      - 35,451
@@ -154,35 +154,34 @@ their kept elements (32 pipelines and 1,024 elements).
      - none
      - +169
    * - Whole block
-     - 18,549,081
-     - 2,797,135
-     - 2,987,664
-     - -1,137
-     - -522
-     - -389
+     - 18,541,231
+     - 2,799,836
+     - 2,987,551
+     - -599
+     - -546
+     - -457
 
-The worst register-to-register path of the block (-1,137 ps) starts at the
-phase counter of the Gaussian unit (``u_core.phase``) and ends in the first
-stage of a pipeline's extended multiply-add
-(``u_core.g_pipe[10].u_pipe/u_backproj.u_fma.s1_high``). One register drives
-the phase port of all 32 pipelines, and a pipeline built once for all its
-places cannot buffer that net for each of them. Every pipeline now keeps its
-own copy of the phase register, which removes the fan-out, but the ``bw_ggu``
-part and the sum have not been run again since. The pipeline alone misses by
-381 ps. The next worst parts are ``bw_tile``
-(-425 ps, with a layout estimate of -389 ps) and ``bw_mx`` (-364 ps,
-estimate -310 ps), and every other part lies within 360 ps. The paths from
-inputs carry the budget of the top-level ports, so the -522 ps of
-``bw_ggu`` (``job_cfg`` into ``u_core.view``) is pessimistic.
+The worst register-to-register path of the block (-599 ps) starts at the
+phase register of the Gaussian unit that the first two pipelines share with
+the dispatcher (``u_core.phase``) and ends in the first stage of a
+pipeline's extended multiply-add
+(``u_core.g_pipe[0].u_pipe/u_backproj.u_fma.s1_high``), so it is the phase
+decode inside one pipeline. Before every pipeline kept its own copy of the
+phase register, one register drove all 32 pipelines and the path missed by
+1,137 ps. The pipeline alone misses by 381 ps. The next worst parts are
+``bw_tile`` (-493 ps, with a layout estimate of -457 ps) and ``bw_mx``
+(-364 ps, estimate -310 ps). The paths from inputs carry the budget of the
+top-level ports, so the -546 ps of ``bw_ggu`` is pessimistic.
 
 The glue has no registers. With the units as black boxes none of its paths
 is timed, and its estimate only counts the nets between the units.
 
-The parts were last synthesized over about an hour and a half, and the
-sources of the common library and of some units changed in between, so the
-rows are not one snapshot of the tree. ``bw_ggu`` takes about 4 GB in synthesis. Its listing of failing
-endpoints is cut to the worst 2,000 (``endpoints=2000``), because the full
-listing took it past 6 GB and the kernel stopped it. The columns of CPU time
+``make synth`` ran from start to end in one call in 7 minutes on 8 cores,
+reusing the ``bw_vec`` and ``bw_smp`` parts, whose stamps were newer than
+every one of their sources. ``bw_ggu`` peaks at 4.3 GB in synthesis. Its
+listing of failing endpoints is cut to the worst 2,000 (``endpoints=2000``),
+because the full listing took it past 6 GB and the kernel stopped it on a
+shared machine. The columns of CPU time
 and peak memory are in ``summary.rpt``.
 
 Units
@@ -701,15 +700,8 @@ result is not recorded here.
 Not run
 -------
 
-* ``make synth`` has not run from start to end in one call. Every part
-  finished, but the ``bw_ggu`` part ended early in four of its five runs, all
-  after its netlist was written: twice stopped by the kernel for lack of
-  memory (at 4 and 6 GB, on a 24 GB machine that other jobs shared), once by
-  a termination signal at 6.5 GB in the full listing of failing endpoints,
-  and once with no message. The table above adds up the last finished run of
-  each part, taken at different times while the sources changed, so a single
-  call on a quiet machine is still to be made. Earlier flat runs of
-  ``bw_top`` and of the full-size ``bw_mx`` did not finish either.
+* A flat run of ``bw_top`` at full size never finished, and no stitched
+  full-size netlist is written, so the whole block is timed part by part.
 * The flat runs of ``bw_mx`` at full size never finished. The last one
   ended with no message and no results, and the kernel log of the machine
   shows a synthesis process killed for lack of memory, with 6.9 GB in use,

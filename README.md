@@ -147,7 +147,7 @@ measurements drive the unit alone, not the whole block.
 | Record write rate against min(32, 4096 / (latency + 16)) B per cycle | reported against the bound | 15.3, 11.5 and 6.65 B per cycle at 60, 200 and 400 cycles (48, 61 and 68 percent of the bound), on the RTL this release started from | `make perf-records-top` |
 | Scratchpad grant bound | stated bound | 23 cycles with fifteen lanes on one bank; proved at 4 lanes and 2 banks | `make test-spm`, `make formal-spm` |
 | RTL line and branch coverage | 90% | 98.9% of lines and 97.4% of branches merged over the unit tests of eleven units (lowest `bw_mx`, 93.8% and 91.2%), on the RTL this release started from; `bw_vec` and the top level not measured (see known issues) | `make coverage-<unit>`, merged as by `make coverage-report` |
-| Whole block at full size | no negative register-to-register slack at 384 MHz | 18.5 million cells, 2.99 mm2, worst register to register -1,137 ps; the sum of unit runs taken at different times (see known issues) | `make synth` |
+| Whole block at full size | no negative register-to-register slack at 384 MHz | 18.5 million cells, 2.99 mm2, worst register to register -599 ps (inside a Gaussian pipeline), layout estimate -457 ps (`bw_tile`), timed part by part | `make synth` |
 
 The accuracy figures are taken on the reference model's records. The RTL
 writes the same bytes wherever its top-level case passes (`make
@@ -181,13 +181,10 @@ with its reason. Failing top-level cases stay in the suite and are listed in
   same ripple chains about 10 percent slower. A trial with the synthesis
   target set 12 percent inside the clock met every path of `bw_dcache`
   (+13 ps) for 0.25 percent more area, and is not adopted yet.
-- `make synth` has not run end to end in one call. The `bw_ggu` part
-  needs 4 to 6.5 GB and was stopped several times on the shared machine, so
-  the whole-block table in `doc/implementation.rst` adds up unit runs taken
-  at different times while the sources changed. Its worst path (-1,137 ps)
-  ran from the Gaussian unit's phase counter into all 32 pipelines, which
-  now keep their own copies of the phase, and the sum was not re-run after
-  that change. No stitched full-size netlist is written.
+- `make synth` runs the block part by part at full size and misses 384 MHz
+  by 599 ps register to register, on the phase decode inside a Gaussian
+  pipeline (`doc/implementation.rst`). A flat run of the whole block does
+  not finish, so no stitched full-size netlist is written.
 - The FP32 multiply-add takes seven stages (multiply 3, add 4) against the
   four of the requirements, because a stage holds at most one 24x24 product
   or one 32-bit add at 384 MHz. The exponential takes 9 stages and the root

@@ -226,8 +226,9 @@ with its reason. Failing top-level cases stay in the suite and are listed in
   `e2e_medium` passed 1,500,000 cycles at 60 cycles of latency with no
   failed check before it was stopped, so neither case has a measured cycle
   budget. `big_map` is slow, not stuck (7,758,541 cycles at 60 cycles of
-  latency, past the budget of the short runs), and it and
-  `grid_v3_c128_d128` have not run at 200 and 400 cycles.
+  latency, past the budget of the short runs), and has not run at 200 and
+  400 cycles. `grid_v3_c128_d128` passes at 60, 200 and 400 cycles with
+  identical outputs (`make test-top-cases`, outside CI).
 - `make test-top-sweep` has run only at 200 cycles of latency with seeds 1
   and 2 (89 passing runs of 53 cases), on the RTL this release started
   from.

@@ -3,6 +3,7 @@ rtl/common/bw_fp32_round.v
 rtl/common/bw_fp32_add.v
 rtl/common/bw_fp32_mul.v
 rtl/common/bw_fp32_madd.v
+rtl/common/bw_fp32_fma.v
 rtl/common/bw_fp16_mac.v
 rtl/common/bw_fp32_recip_rom.v
 rtl/common/bw_fp32_recip.v

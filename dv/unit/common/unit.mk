@@ -5,12 +5,20 @@ COMMON_MACROS := rtl/common/macros_sim/fakeram7_256x256.v
 COMMON_BUILD := $(BUILD)/common
 COMMON_SEEDS := 1 2
 COMMON_VECTORS := 50000
+COMMON_FMA_VECTORS := $(COMMON_BUILD)/fma/fma.hex
+
+# One million FMA triples, made once per build folder
+$(COMMON_FMA_VECTORS): dv/unit/common/gen_fma_vectors.py $(PY)
+	@mkdir -p $(@D)
+	$(PY) dv/unit/common/gen_fma_vectors.py $@ > $(@D)/fma.log 2>&1 || (cat $(@D)/fma.log; exit 1)
 
 .PHONY: test-common
-test-common: $(PY)
+test-common: $(PY) $(COMMON_FMA_VECTORS)
 	@mkdir -p $(COMMON_BUILD)
 	verilator $(VL_FLAGS) -j 2 -Wno-lint -Wno-style --top-module tb_fp -Mdir $(COMMON_BUILD)/obj_fp \
 	  $(COMMON_RTL) dv/unit/common/tb_fp.sv -o tb_fp > $(COMMON_BUILD)/build_fp.log 2>&1 || (cat $(COMMON_BUILD)/build_fp.log; exit 1)
+	verilator $(VL_FLAGS) -j 2 -Wno-lint -Wno-style --top-module tb_fma -Mdir $(COMMON_BUILD)/obj_fma \
+	  $(COMMON_RTL) dv/unit/common/tb_fma.sv -o tb_fma > $(COMMON_BUILD)/build_fma.log 2>&1 || (cat $(COMMON_BUILD)/build_fma.log; exit 1)
 	verilator $(VL_FLAGS) -j 2 -Wno-lint -Wno-style --top-module tb_lib -Mdir $(COMMON_BUILD)/obj_lib \
 	  $(COMMON_RTL) dv/sva/bw_common_chk.sv dv/unit/common/tb_lib.sv -o tb_lib > $(COMMON_BUILD)/build_lib.log 2>&1 || (cat $(COMMON_BUILD)/build_lib.log; exit 1)
 	verilator $(VL_FLAGS) -j 2 -DBW_USE_MACROS -Wno-lint -Wno-style --top-module tb_lib -Mdir $(COMMON_BUILD)/obj_macro \
@@ -21,11 +29,14 @@ test-common: $(PY)
 	  grep -m8 -E "MISMATCH|FAIL|Error" $(COMMON_BUILD)/$$name.log; fi; }; \
 	run vectors $(PY) dv/unit/common/gen_vectors.py $(COMMON_BUILD)/vec $(COMMON_VECTORS); \
 	run sweep $(PY) dv/unit/common/fp_sweep.py; \
+	run fma_vectors cat $(COMMON_FMA_VECTORS:.hex=.log); \
 	for s in $(COMMON_SEEDS); do \
 	  run fp_seed$$s $(COMMON_BUILD)/obj_fp/tb_fp $(VL_RUN_FLAGS) +verilator+seed+$$s +vecdir=$(COMMON_BUILD)/vec; \
+	  run fma_seed$$s $(COMMON_BUILD)/obj_fma/tb_fma $(VL_RUN_FLAGS) +verilator+seed+$$s +vectors=$(COMMON_FMA_VECTORS); \
 	  run lib_seed$$s $(COMMON_BUILD)/obj_lib/tb_lib $(VL_RUN_FLAGS) +verilator+seed+$$s; \
 	  run macro_seed$$s $(COMMON_BUILD)/obj_macro/tb_lib $(VL_RUN_FLAGS) +verilator+seed+$$s; \
 	done; \
 	run fp_sim $(call sim_run,-Irtl/include $(COMMON_RTL) dv/unit/common/tb_fp.sv +vecdir=$(COMMON_BUILD)/vec,tb_fp,3); \
+	run fma_sim $(call sim_run,-Irtl/include $(COMMON_RTL) dv/unit/common/tb_fma.sv +vectors=$(COMMON_FMA_VECTORS),tb_fma,3); \
 	run lib_sim $(call sim_run_rand,-Irtl/include $(COMMON_RTL) dv/sva/bw_common_chk.sv dv/unit/common/tb_lib.sv,tb_lib,4,bw_fifo); \
 	echo "common: $$pass passed, $$fail failed"; test $$fail -eq 0

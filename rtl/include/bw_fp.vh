@@ -5,12 +5,12 @@
 localparam BW_FP32_ADD_LAT = 4;
 localparam BW_FP32_MUL_LAT = 3;
 localparam BW_FP32_MADD_LAT = 7;  // unfused a * b + c
-localparam BW_FP32_FMA_LAT = 4;  // fused a * b + c, one rounding
 localparam BW_FP16_MAC_LAT = 3;  // exact FP16 product plus FP32, one rounding
 localparam BW_INT32_TO_FP32_LAT = 2;
 localparam BW_FP32_RECIP_LAT = 6;
 localparam BW_FP32_RSQRT_LAT = 8;
 localparam BW_FP32_EXP_LAT = 9;
+localparam BW_FP32_FMA_LAT = 4;  // fused a * b + c, one rounding
 
 // CANONICAL VALUES
 localparam [31:0] BW_FP32_QNAN = 32'h7FC0_0000;

@@ -12,6 +12,11 @@ $(COMMON_FMA_VECTORS): dv/unit/common/gen_fma_vectors.py $(PY)
 	@mkdir -p $(@D)
 	$(PY) dv/unit/common/gen_fma_vectors.py $@ > $(@D)/fma.log 2>&1 || (cat $(@D)/fma.log; exit 1)
 
+# The fused multiply-add synthesized alone, against the block's constraints
+.PHONY: synth-fp32-fma
+synth-fp32-fma:
+	$(call synth_run,rtl/common/common.f,bw_fp32_fma,,$(BUILD)/syn/fp32_fma,syn/bw_top.sdc,include=rtl/include)
+
 .PHONY: test-common
 test-common: $(PY) $(COMMON_FMA_VECTORS)
 	@mkdir -p $(COMMON_BUILD)

@@ -24,14 +24,15 @@ module bw_fp32_fma (
   localparam SUM_W = WIN_W + 2;  // two's complement sum with a carry bit
   localparam MAG_W = WIN_W + 1;
   localparam PROD_LSB = 3;
-  localparam ALIGN_W = WIN_W + SIG_W;
   localparam [6:0] ALIGN_MAX = 7'd77;
   localparam signed [11:0] ALIGN_LIMIT = 12'sd77;
+  localparam [6:0] STICKY_BASE = 7'd52;  // addend bits under this shift step fall below bit 1
   localparam ROWS = SIG_W;
   localparam COMPRESSORS = ROWS - 2;
   localparam TREE_ROWS = ROWS + 2 * COMPRESSORS;
   localparam EXP_W = 12;
   localparam LZ_W = 7;
+  localparam PREFIX_LEVELS = 7;  // spans of 1 to 64 cover the 79-bit sum
   localparam NORM_W = 104;  // shifter output, magnitude bit 78 lands on bit NORM_TOP at no shift
   localparam NORM_TOP = 102;
   localparam [LZ_W-1:0] NORM_BASE = NORM_TOP - (SUM_W - 1);
@@ -111,8 +112,31 @@ module bw_fp32_fma (
   wire clamp = product_zero | ((distance <= 12'sd0) & !c_zero);
   wire [6:0] shift = (clamp || distance <= 12'sd0) ? 7'd0 :
                      (distance >= ALIGN_LIMIT) ? ALIGN_MAX : distance[6:0];
-  wire [ALIGN_W-1:0] addend_spread = {c_sig, {WIN_W{1'b0}}} >> shift;
-  wire [WIN_W-1:0] addend_aligned = {addend_spread[ALIGN_W-1:SIG_W+1], |addend_spread[SIG_W:0]};
+  wire [WIN_W-2:0] addend_high = {c_sig, {(WIN_W - 1 - SIG_W) {1'b0}}} >> shift;
+  wire [4:0] c_trailing;
+  wire [SIG_W-1:0] c_sig_reversed;
+
+  // The sticky bit is taken from the trailing zeros of the addend, beside the
+  // shifter rather than behind it. A subtracted addend is inverted here, which
+  // keeps the fan-out of the sign out of stage 2.
+  genvar bit_index;
+  generate
+    for (bit_index = 0; bit_index < SIG_W; bit_index = bit_index + 1) begin : g_reverse
+      assign c_sig_reversed[bit_index] = c_sig[SIG_W-1-bit_index];
+    end
+  endgenerate
+
+  bw_lzc #(
+      .W (SIG_W),
+      .CW(5)
+  ) u_trailing (
+      .in   (c_sig_reversed),
+      .count(c_trailing)
+  );
+
+  wire addend_sticky = !c_zero && ({2'b00, c_trailing} + STICKY_BASE < shift);
+  wire [WIN_W-1:0] addend_aligned = {addend_high, addend_sticky};
+  wire [SUM_W-1:0] addend_signed = {2'b00, addend_aligned} ^ {SUM_W{subtract}};
 
   // Biased exponent of magnitude bit 78 moved to the shifter's top bit.
   wire signed [EXP_W-1:0] top_exp = clamp ? c_exp_wide + 12'sd26 : a_exp_wide + b_exp_wide - 12'sd74;
@@ -120,7 +144,7 @@ module bw_fp32_fma (
   // STAGE 1 REGISTERS
   reg [PROD_W-1:0] s1_sum;
   reg [PROD_W-1:0] s1_carry;
-  reg [WIN_W-1:0] s1_addend;
+  reg [SUM_W-1:0] s1_addend;
   reg s1_subtract;
   reg s1_sign;
   reg signed [EXP_W-1:0] s1_top_exp;
@@ -133,7 +157,7 @@ module bw_fp32_fma (
     if (en) begin
       s1_sum <= tree[TREE_ROWS-2];
       s1_carry <= tree[TREE_ROWS-1];
-      s1_addend <= addend_aligned;
+      s1_addend <= addend_signed;
       s1_subtract <= subtract;
       s1_sign <= product_sign;
       s1_top_exp <= top_exp;
@@ -144,20 +168,45 @@ module bw_fp32_fma (
     end
   end
 
-  // MERGE AND ADD
-  // For a subtraction the addend enters inverted. With the carry-in the sum is
+  // MERGE
+  // For a subtraction the addend comes inverted. With the carry-in the sum is
   // the exact difference, and when that is negative its magnitude is the
   // complement of the sum without the carry-in.
   wire [SUM_W-1:0] merge_a = {{(SUM_W - PROD_W - PROD_LSB) {1'b0}}, s1_sum, {PROD_LSB{1'b0}}};
   wire [SUM_W-1:0] merge_b = {{(SUM_W - PROD_W - PROD_LSB) {1'b0}}, s1_carry, {PROD_LSB{1'b0}}};
-  wire [SUM_W-1:0] merge_c = {2'b00, s1_addend} ^ {SUM_W{s1_subtract}};
+  wire [SUM_W-1:0] merge_c = s1_addend;
   wire [SUM_W-1:0] merge_sum = merge_a ^ merge_b ^ merge_c;
   wire [SUM_W-2:0] merge_majority = (merge_a[SUM_W-2:0] & merge_b[SUM_W-2:0]) |
                                     (merge_a[SUM_W-2:0] & merge_c[SUM_W-2:0]) |
                                     (merge_b[SUM_W-2:0] & merge_c[SUM_W-2:0]);
   wire [SUM_W-1:0] merge_carry = {merge_majority, 1'b0};
-  wire [MAG_W-1:0] total = merge_sum[MAG_W-1:0] + merge_carry[MAG_W-1:0];
-  wire [SUM_W-1:0] total_plus_one = merge_sum + {merge_carry[SUM_W-1:1], 1'b1};
+
+  // CARRY-PROPAGATE ADD
+  // One parallel-prefix carry tree gives the sum with and without a carry-in.
+  // It is written out because synthesis, left to plan a plain sum here, chose
+  // a ripple carry that missed the clock by its own timing report.
+  wire [SUM_W-1:0] prefix_generate[0:PREFIX_LEVELS];
+  wire [SUM_W-1:0] prefix_transmit[0:PREFIX_LEVELS];
+  wire [SUM_W-1:0] half_sum = merge_sum ^ merge_carry;
+
+  assign prefix_generate[0] = merge_sum & merge_carry;
+  assign prefix_transmit[0] = merge_sum | merge_carry;
+
+  genvar level;
+  generate
+    for (level = 0; level < PREFIX_LEVELS; level = level + 1) begin : g_prefix
+      localparam SPAN = 1 << level;
+      assign prefix_generate[level+1] = prefix_generate[level] | (prefix_transmit[level] &
+          {prefix_generate[level][SUM_W-1-SPAN:0], {SPAN{1'b0}}});
+      assign prefix_transmit[level+1] = prefix_transmit[level] &
+          {prefix_transmit[level][SUM_W-1-SPAN:0], {SPAN{1'b1}}};
+    end
+  endgenerate
+
+  wire [SUM_W-2:0] carry_out = prefix_generate[PREFIX_LEVELS][SUM_W-2:0];
+  wire [SUM_W-2:0] carry_out_plus_one = carry_out | prefix_transmit[PREFIX_LEVELS][SUM_W-2:0];
+  wire [MAG_W-1:0] total = half_sum[MAG_W-1:0] ^ {carry_out[MAG_W-2:0], 1'b0};
+  wire [SUM_W-1:0] total_plus_one = half_sum ^ {carry_out_plus_one, 1'b1};
   wire negative = s1_subtract & total_plus_one[SUM_W-1];
   wire [MAG_W-1:0] magnitude = negative ? ~total : s1_subtract ? total_plus_one[MAG_W-1:0] : total;
 

@@ -301,6 +301,13 @@ constraints as ``make synth``:
      - +36
      - +766
      - +104
+   * - ``bw_fp32_fma``
+     - 5,070
+     - 366
+     - 616
+     - +133
+     - -193
+     - +0
 
 The ``bw_mx`` row at ``DIM=8`` is the layout size, from ``make
 synth-mx-dim8`` at medium effort and with the memory limit at the default
@@ -323,6 +330,42 @@ stage of ``bw_fp32_mul`` inside the scale and bias multiply-add of the drain
 It needed 2 GB and about six minutes of processor time, where the flat runs
 did not finish (see below). The
 ``bw_mx_pe`` row is the element alone, from ``make synth-mx-pe``.
+
+The FP32 fused multiply-add (``bw_fp32_fma``) rounds a * b + c once and
+gives its result four cycles after its operands (``BW_FP32_FMA_LAT``). The
+sum is formed in a 77-bit window with the product at bits 50 to 3 and the
+addend shifted right from bits 76 to 53, so an addend far above the product
+sees the product only as bits below its own last bit. The stages are:
+
+* the 24 by 24 partial products reduced by seven levels of 3:2 compressors
+  to a sum word and a carry word, beside the exponent difference and the
+  addend's alignment. The addend bits that fall below the window are folded
+  into a sticky bit, taken from the addend's trailing zeros, and a
+  subtracted addend is inverted before the register;
+* the 3:2 merge of the two product words with the addend and one 79-bit
+  carry-propagate add, beside a leading-zero anticipation on the merged
+  words. The add is a parallel-prefix carry tree that gives the sum with and
+  without the carry-in, so a negative difference is complemented without a
+  second add;
+* the normalizing left shift by the anticipated count, which stops where the
+  exponent reaches the subnormal range;
+* the one-bit correction of the anticipation, the rounding to nearest even,
+  and the special values (NaN, infinities and the sign of an exact zero).
+
+The row comes from ``make synth-fp32-fma`` at medium effort. The first
+version left the stage 2 add as a plain sum, and synthesis built it as a
+ripple carry sized to its own layout estimate. The report then missed by
+82 ps in stage 2, with an estimate of +9 ps. We tried two splits first.
+Moving the inversion of the addend and its sticky bit into stage 1 gave
+-80 ps (estimate +15 ps), and registering both sums and choosing between
+them in stage 3 gave -119 ps (estimate +11 ps), because synthesis slowed the
+adder further into the time it had freed. With the carry tree written out in
+the RTL the worst register-to-register path is the anticipation's
+leading-zero count in stage 2, at +133 ps in the report and +214 ps in the
+estimate. The worst input path (-193 ps) runs from the exponent of ``a``
+into the alignment shifter under the unit-alone port budget, and most of its
+loss is the unbuffered fan-out of the shift amount. The estimate of that
+path, which is also the worst path of the estimate, is +0 ps.
 
 The rows of ``bw_cmd``, ``bw_dma`` and ``bw_tile`` come from ``make
 synth-cmd``, ``make synth-dma`` and ``make synth-tile`` at the default medium

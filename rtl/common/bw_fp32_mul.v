@@ -1,4 +1,4 @@
-// FP32 multiplier in three stages, round to nearest even.
+// FP32 multiplier in four stages, round to nearest even.
 module bw_fp32_mul (
     input  wire        clk,
     input  wire        rst_n,
@@ -62,9 +62,23 @@ module bw_fp32_mul (
       .count(b_zeros)
   );
 
+  wire [47:0] product_sum;
+  wire [47:0] product_carry;
+
+  bw_mul_csa #(
+      .AW(24),
+      .BW(24)
+  ) u_product (
+      .a    (a_sig),
+      .b    (b_sig),
+      .sum  (product_sum),
+      .carry(product_carry)
+  );
+
   // STAGE 1 REGISTERS
   // top_exp is the biased exponent of product bit 47.
-  reg [47:0] s1_product;
+  reg [47:0] s1_product_sum;
+  reg [47:0] s1_product_carry;
   reg [5:0] s1_zeros;
   reg signed [11:0] s1_norm_exp;
   reg s1_fits_high;
@@ -79,7 +93,8 @@ module bw_fp32_mul (
 
   always @(posedge clk) begin
     if (en) begin
-      s1_product <= a_sig * b_sig;
+      s1_product_sum <= product_sum;
+      s1_product_carry <= product_carry;
       s1_zeros <= operand_zeros;
       s1_norm_exp <= top_exp - zeros_wide;
       s1_fits_high <= zeros_wide <= left_room;
@@ -94,20 +109,15 @@ module bw_fp32_mul (
     end
   end
 
-  // NORMALIZE
-  // A result below the normal range is shifted straight to exponent 1 here, left
-  // by less than the leading zeros or right with a sticky bit, so the rounder
-  // needs no subnormal shifter of its own.
-  wire [47:0] operand_shifted = s1_product << s1_zeros;
-  wire high = operand_shifted[47];
-  wire fits = high ? s1_fits_high : s1_fits_low;
-  wire [47:0] limit_shifted = s1_product << s1_left_limit;
-  wire [95:0] right_spread = {s1_product, 48'd0} >> s1_right;
-
-  // STAGE 2 REGISTERS
-  reg [47:0] s2_sig;
-  reg s2_sticky;
-  reg signed [11:0] s2_exp;
+  // STAGE 2: PRODUCT ADD
+  reg [47:0] s2_product;
+  reg [5:0] s2_zeros;
+  reg signed [11:0] s2_norm_exp;
+  reg s2_fits_high;
+  reg s2_fits_low;
+  reg [5:0] s2_right;
+  reg [5:0] s2_left_limit;
+  reg s2_tiny;
   reg s2_sign;
   reg s2_nan;
   reg s2_inf;
@@ -115,23 +125,59 @@ module bw_fp32_mul (
 
   always @(posedge clk) begin
     if (en) begin
-      if (s1_tiny) begin
-        s2_sig <= right_spread[95:48];
-        s2_sticky <= |right_spread[47:0];
-        s2_exp <= 12'sd1;
-      end else if (fits) begin
-        s2_sig <= high ? operand_shifted : {operand_shifted[46:0], 1'b0};
-        s2_sticky <= 1'b0;
-        s2_exp <= high ? s1_norm_exp : s1_norm_exp - 12'sd1;
-      end else begin
-        s2_sig <= limit_shifted;
-        s2_sticky <= 1'b0;
-        s2_exp <= 12'sd1;
-      end
+      s2_product <= s1_product_sum + s1_product_carry;
+      s2_zeros <= s1_zeros;
+      s2_norm_exp <= s1_norm_exp;
+      s2_fits_high <= s1_fits_high;
+      s2_fits_low <= s1_fits_low;
+      s2_right <= s1_right;
+      s2_left_limit <= s1_left_limit;
+      s2_tiny <= s1_tiny;
       s2_sign <= s1_sign;
-      s2_nan  <= s1_nan;
-      s2_inf  <= s1_inf;
+      s2_nan <= s1_nan;
+      s2_inf <= s1_inf;
       s2_zero <= s1_zero;
+    end
+  end
+
+  // NORMALIZE
+  // A result below the normal range is shifted straight to exponent 1 here, left
+  // by less than the leading zeros or right with a sticky bit, so the rounder
+  // needs no subnormal shifter of its own.
+  wire [47:0] operand_shifted = s2_product << s2_zeros;
+  wire high = operand_shifted[47];
+  wire fits = high ? s2_fits_high : s2_fits_low;
+  wire [47:0] limit_shifted = s2_product << s2_left_limit;
+  wire [95:0] right_spread = {s2_product, 48'd0} >> s2_right;
+
+  // STAGE 3 REGISTERS
+  reg [47:0] s3_sig;
+  reg s3_sticky;
+  reg signed [11:0] s3_exp;
+  reg s3_sign;
+  reg s3_nan;
+  reg s3_inf;
+  reg s3_zero;
+
+  always @(posedge clk) begin
+    if (en) begin
+      if (s2_tiny) begin
+        s3_sig <= right_spread[95:48];
+        s3_sticky <= |right_spread[47:0];
+        s3_exp <= 12'sd1;
+      end else if (fits) begin
+        s3_sig <= high ? operand_shifted : {operand_shifted[46:0], 1'b0};
+        s3_sticky <= 1'b0;
+        s3_exp <= high ? s2_norm_exp : s2_norm_exp - 12'sd1;
+      end else begin
+        s3_sig <= limit_shifted;
+        s3_sticky <= 1'b0;
+        s3_exp <= 12'sd1;
+      end
+      s3_sign <= s2_sign;
+      s3_nan  <= s2_nan;
+      s3_inf  <= s2_inf;
+      s3_zero <= s2_zero;
     end
   end
 
@@ -142,25 +188,25 @@ module bw_fp32_mul (
       .SW       (48),
       .SUBNORMAL(0)
   ) u_round (
-      .sign       (s2_sign),
-      .exponent   (s2_exp),
-      .significand(s2_sig),
-      .sticky     (s2_sticky),
+      .sign       (s3_sign),
+      .exponent   (s3_exp),
+      .significand(s3_sig),
+      .sticky     (s3_sticky),
       .y          (rounded)
   );
 
-  // STAGE 3 REGISTER
-  reg [31:0] s3_y;
+  // STAGE 4 REGISTER
+  reg [31:0] s4_y;
 
   always @(posedge clk) begin
     if (en) begin
-      if (s2_nan) s3_y <= BW_FP32_QNAN;
-      else if (s2_inf) s3_y <= {s2_sign, 8'hFF, 23'd0};
-      else if (s2_zero) s3_y <= {s2_sign, 31'd0};
-      else s3_y <= rounded;
+      if (s3_nan) s4_y <= BW_FP32_QNAN;
+      else if (s3_inf) s4_y <= {s3_sign, 8'hFF, 23'd0};
+      else if (s3_zero) s4_y <= {s3_sign, 31'd0};
+      else s4_y <= rounded;
     end
   end
 
-  assign y = s3_y;
+  assign y = s4_y;
 
 endmodule

@@ -43,7 +43,6 @@ module bw_fp32_rsqrt (
   wire signed [9:0] even_exp = exponent - $signed({9'd0, odd});
   /* verilator lint_on UNUSEDSIGNAL */
   wire [24:0] operand = odd ? {mantissa, 1'b0} : {1'b0, mantissa};
-  wire signed [25:0] negated = 26'sd0 - $signed({1'b0, operand});
   wire [15:0] seed;
   wire [31:0] seed_square;
   reg [1:0] special;
@@ -69,7 +68,7 @@ module bw_fp32_rsqrt (
     else special = SPECIAL_NONE;
   end
 
-  reg signed [25:0] s1_negated;
+  reg        [24:0] s1_operand;
   reg        [15:0] s1_seed;
   reg        [31:0] s1_square;
   reg signed [ 8:0] s1_half_exp;
@@ -78,7 +77,7 @@ module bw_fp32_rsqrt (
 
   always @(posedge clk) begin
     if (en) begin
-      s1_negated <= negated;
+      s1_operand <= operand;
       s1_seed <= seed;
       s1_square <= seed_square;
       s1_half_exp <= even_exp[9:1];
@@ -87,26 +86,34 @@ module bw_fp32_rsqrt (
     end
   end
 
-  // STAGE 2: PARTIAL PRODUCTS
-  // The error 2^55 - x * seed^2 is kept only in bits 49 to 23, which the constant does not
-  // reach, so the stages form -x * seed^2 from the negated operand, in two halves of the square.
-  wire signed [42:0] low_product = s1_negated * $signed({1'b0, s1_square[15:0]});
-  // The top bits of the high half lie above the kept error bits.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [42:0] high_product = s1_negated * $signed({1'b0, s1_square[31:16]});
-  /* verilator lint_on UNUSEDSIGNAL */
+  // STAGE 2: OPERAND TIMES SQUARED SEED
+  // The error 2^55 - x * seed^2 is kept only in bits 49 to 23, which the
+  // constant does not reach, so the product is reduced modulo 2^50.
+  wire [49:0] product_sum;
+  wire [49:0] product_carry;
 
-  reg signed  [42:0] s2_low;
-  reg signed  [33:0] s2_high;
-  reg         [15:0] s2_seed;
-  reg signed  [ 8:0] s2_half_exp;
-  reg                s2_sign;
-  reg         [ 1:0] s2_special;
+  bw_mul_csa #(
+      .AW(32),
+      .BW(25),
+      .W (50)
+  ) u_product (
+      .a    (s1_square),
+      .b    (s1_operand),
+      .sum  (product_sum),
+      .carry(product_carry)
+  );
+
+  reg        [49:0] s2_product_sum;
+  reg        [49:0] s2_product_carry;
+  reg        [15:0] s2_seed;
+  reg signed [ 8:0] s2_half_exp;
+  reg               s2_sign;
+  reg        [ 1:0] s2_special;
 
   always @(posedge clk) begin
     if (en) begin
-      s2_low <= low_product;
-      s2_high <= high_product[33:0];
+      s2_product_sum <= product_sum;
+      s2_product_carry <= product_carry;
       s2_seed <= s1_seed;
       s2_half_exp <= s1_half_exp;
       s2_sign <= s1_sign;
@@ -117,7 +124,7 @@ module bw_fp32_rsqrt (
   // STAGE 3: ERROR TERM
   // The algorithm keeps only the reduced error bits.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire       [49:0] error = {{7{s2_low[42]}}, s2_low} + {s2_high, 16'd0};
+  wire       [49:0] error = 50'd0 - s2_product_sum - s2_product_carry;
   /* verilator lint_on UNUSEDSIGNAL */
 
   reg signed [26:0] s3_error;
@@ -137,23 +144,42 @@ module bw_fp32_rsqrt (
   end
 
   // STAGE 4: SQUARE
-  wire signed [18:0] error_top = s3_error[26:8];
-  // Only the scaled square is kept.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire        [37:0] error_square = error_top * error_top;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // A negative top r is squared as its complement u = -r - 1, with 2u + 1 as
+  // one more row, so every row is positive and the pair sums to r^2 exactly.
+  wire [18:0] error_top = s3_error[26:8];
+  wire error_negative = error_top[18];
+  wire [18:0] error_magnitude = error_top ^ {19{error_negative}};
+  wire [37:0] base_sum;
+  wire [37:0] base_carry;
+  wire [37:0] square_extra = error_negative ? {18'd0, error_magnitude, 1'b1} : 38'd0;
+  wire [37:0] square_sum = base_sum ^ base_carry ^ square_extra;
+  wire [36:0] square_majority = (base_sum[36:0] & base_carry[36:0]) |
+      (base_sum[36:0] & square_extra[36:0]) | (base_carry[36:0] & square_extra[36:0]);
 
-  reg signed  [26:0] s4_error;
-  reg         [17:0] s4_square;
-  reg         [15:0] s4_seed;
-  reg signed  [ 8:0] s4_half_exp;
-  reg                s4_sign;
-  reg         [ 1:0] s4_special;
+  bw_mul_csa #(
+      .AW(19),
+      .BW(19)
+  ) u_square (
+      .a    (error_magnitude),
+      .b    (error_magnitude),
+      .sum  (base_sum),
+      .carry(base_carry)
+  );
 
+  reg signed [26:0] s4_error;
+  reg        [37:0] s4_square_sum;
+  reg        [37:0] s4_square_carry;
+  reg        [15:0] s4_seed;
+  reg signed [ 8:0] s4_half_exp;
+  reg               s4_sign;
+  reg        [ 1:0] s4_special;
+
+  // The square is below 2^34, so the carry out of bit 37 is always zero.
   always @(posedge clk) begin
     if (en) begin
       s4_error <= s3_error;
-      s4_square <= error_square[33:16];
+      s4_square_sum <= square_sum;
+      s4_square_carry <= {square_majority, 1'b0};
       s4_seed <= s3_seed;
       s4_half_exp <= s3_half_exp;
       s4_sign <= s3_sign;
@@ -162,8 +188,18 @@ module bw_fp32_rsqrt (
   end
 
   // STAGE 5: CORRECTION FACTOR
-  wire [36:0] factor = 37'h8_0000_0000 + {{8{s4_error[26]}}, s4_error, 2'b00} + {18'd0, s4_square, 1'b0}
-                       + {19'd0, s4_square};
+  // The square is shifted down by 16 in carry-save form, and the carry out of
+  // its low 16 bits enters the add beside the two upper halves.
+  // Only the carry out of the low half is used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [16:0] square_low = {1'b0, s4_square_sum[15:0]} + {1'b0, s4_square_carry[15:0]};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [36:0] square_high_sum = {15'd0, s4_square_sum[37:16]};
+  wire [36:0] square_high_carry = {15'd0, s4_square_carry[37:16]};
+  wire [36:0] square_round = {36'd0, square_low[16]};
+  wire [36:0] factor = 37'h8_0000_0000 + {{8{s4_error[26]}}, s4_error, 2'b00} +
+      {square_high_sum[35:0], 1'b0} + {square_high_carry[35:0], 1'b0} + {square_round[35:0], 1'b0} +
+      square_high_sum + square_high_carry + square_round;
 
   reg [36:0] s5_factor;
   reg [15:0] s5_seed;
@@ -181,45 +217,53 @@ module bw_fp32_rsqrt (
     end
   end
 
-  // STAGE 6: REFINEMENT
-  // Products are truncated by the algorithm.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [52:0] refined = s5_seed * s5_factor;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // STAGE 6: REFINEMENT PRODUCT
+  wire [52:0] refined_sum;
+  wire [52:0] refined_carry;
 
-  reg [31:0] s6_value;
+  bw_mul_csa #(
+      .AW(37),
+      .BW(16)
+  ) u_refine (
+      .a    (s5_factor),
+      .b    (s5_seed),
+      .sum  (refined_sum),
+      .carry(refined_carry)
+  );
+
+  reg [52:0] s6_refined_sum;
+  reg [52:0] s6_refined_carry;
   reg signed [8:0] s6_half_exp;
   reg s6_sign;
   reg [1:0] s6_special;
 
   always @(posedge clk) begin
     if (en) begin
-      s6_value <= refined[52:21];
+      s6_refined_sum <= refined_sum;
+      s6_refined_carry <= refined_carry;
       s6_half_exp <= s5_half_exp;
       s6_sign <= s5_sign;
       s6_special <= s5_special;
     end
   end
 
-  // STAGE 7: NORMALIZE
-  wire [5:0] value_zeros;
+  // STAGE 7: REFINEMENT ADD
+  // Products are truncated by the algorithm.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [52:0] refined = s6_refined_sum + s6_refined_carry;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  bw_lzc #(
-      .W(32)
-  ) u_value_lzc (
-      .in   (s6_value),
-      .count(value_zeros)
-  );
-
-  reg        [31:0] s7_value;
+  reg [29:0] s7_value;
   reg signed [11:0] s7_exp;
-  reg               s7_sign;
-  reg        [ 1:0] s7_special;
+  reg s7_sign;
+  reg [1:0] s7_special;
 
+  // For every normalized operand the refined value lies in [2^29, 2^30), so
+  // its leading one is bit 29 and no leading-zero count is needed.
   always @(posedge clk) begin
     if (en) begin
-      s7_value <= s6_value << value_zeros;
-      s7_exp <= 12'sd128 - {{3{s6_half_exp[8]}}, s6_half_exp} - $signed({6'd0, value_zeros});
+      s7_value <= refined[50:21];
+      s7_exp <= 12'sd126 - {{3{s6_half_exp[8]}}, s6_half_exp};
       s7_sign <= s6_sign;
       s7_special <= s6_special;
     end
@@ -230,7 +274,7 @@ module bw_fp32_rsqrt (
   reg  [31:0] s8_y;
 
   bw_fp32_round #(
-      .SW       (32),
+      .SW       (30),
       .SUBNORMAL(0)
   ) u_round (
       .sign       (1'b0),

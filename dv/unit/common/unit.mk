@@ -29,3 +29,19 @@ test-common: $(PY)
 	run fp_sim $(call sim_run,-Irtl/include $(COMMON_RTL) dv/unit/common/tb_fp.sv +vecdir=$(COMMON_BUILD)/vec,tb_fp,3); \
 	run lib_sim $(call sim_run_rand,-Irtl/include $(COMMON_RTL) dv/sva/bw_common_chk.sv dv/unit/common/tb_lib.sv,tb_lib,4,bw_fifo); \
 	echo "common: $$pass passed, $$fail failed"; test $$fail -eq 0
+
+# SYNTHESIS OF THE FP OPERATORS
+# Each operator alone with the common library, against the block's constraints.
+FP_SYN_OPS := mul add mac recip rsqrt exp i2f
+FP_SYN_TOP_mul := bw_fp32_mul
+FP_SYN_TOP_add := bw_fp32_add
+FP_SYN_TOP_mac := bw_fp16_mac
+FP_SYN_TOP_recip := bw_fp32_recip
+FP_SYN_TOP_rsqrt := bw_fp32_rsqrt
+FP_SYN_TOP_exp := bw_fp32_exp
+FP_SYN_TOP_i2f := bw_int32_to_fp32
+
+.PHONY: synth-fp $(addprefix synth-fp-,$(FP_SYN_OPS))
+synth-fp: $(addprefix synth-fp-,$(FP_SYN_OPS))
+$(addprefix synth-fp-,$(FP_SYN_OPS)): synth-fp-%:
+	$(call synth_run,rtl/common/common.f,$(FP_SYN_TOP_$*),,$(BUILD)/syn/fp_$*,syn/bw_top.sdc,include=rtl/include)

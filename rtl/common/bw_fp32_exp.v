@@ -32,9 +32,25 @@ module bw_fp32_exp (
   assign out_valid = valid_pipe[BW_FP32_EXP_LAT-1];
 
   // STAGE 1: SCALE BY LOG2(E)
-  wire       max_exp = &a[30:23];
-  wire [7:0] shift_full = 8'd151 - a[30:23];
-  reg  [1:0] special;
+  // For a negative operand the add of the next stage forms 2^k - 1 - U from
+  // the complemented pair, so the shift that follows gives -(U >> k) directly.
+  wire        max_exp = &a[30:23];
+  wire [ 7:0] shift_full = 8'd151 - a[30:23];
+  wire [ 5:0] shift = (shift_full > 8'd58) ? 6'd58 : shift_full[5:0];
+  wire [59:0] negate_bias = (60'd1 << shift) + 60'd1;
+  wire [57:0] scaled_sum;
+  wire [57:0] scaled_carry;
+  reg  [ 1:0] special;
+
+  bw_mul_csa #(
+      .AW(34),
+      .BW(24)
+  ) u_scale (
+      .a    (LOG2E),
+      .b    ({1'b1, a[22:0]}),
+      .sum  (scaled_sum),
+      .carry(scaled_carry)
+  );
 
   always @(*) begin
     if (max_exp && (|a[22:0])) special = SPECIAL_NAN;
@@ -42,7 +58,9 @@ module bw_fp32_exp (
     else special = SPECIAL_NONE;
   end
 
-  reg [57:0] s1_scaled;
+  reg [57:0] s1_scaled_sum;
+  reg [57:0] s1_scaled_carry;
+  reg [59:0] s1_bias;
   reg [ 5:0] s1_shift;
   reg        s1_sign;
   reg        s1_one;
@@ -50,179 +68,248 @@ module bw_fp32_exp (
 
   always @(posedge clk) begin
     if (en) begin
-      s1_scaled <= {1'b1, a[22:0]} * LOG2E;
-      s1_shift <= (shift_full > 8'd63) ? 6'd63 : shift_full[5:0];
+      s1_scaled_sum <= scaled_sum;
+      s1_scaled_carry <= scaled_carry;
+      s1_bias <= a[31] ? negate_bias : 60'd0;
+      s1_shift <= shift;
       s1_sign <= a[31];
       s1_one <= (a[30:23] == 8'd0);
       s1_special <= special;
     end
   end
 
-  // STAGE 2: FIXED POINT AND SIGN
-  // The upper bits are zero below the overflow limit.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire       [57:0] magnitude = s1_scaled >> s1_shift;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire       [40:0] fixed = s1_sign ? 41'd0 - {1'b0, magnitude[39:0]} : {1'b0, magnitude[39:0]};
+  // STAGE 2: SIGNED SCALED VALUE
+  wire [59:0] signed_value = ({2'd0, s1_scaled_sum} ^ {60{s1_sign}}) +
+      ({2'd0, s1_scaled_carry} ^ {60{s1_sign}}) + s1_bias;
 
-  reg signed [ 8:0] s2_int;
-  reg        [31:0] s2_frac;
-  reg               s2_one;
-  reg        [ 1:0] s2_special;
+  reg signed [59:0] s2_value;
+  reg [5:0] s2_shift;
+  reg s2_one;
+  reg [1:0] s2_special;
 
   always @(posedge clk) begin
     if (en) begin
-      s2_int <= fixed[40:32];
-      s2_frac <= fixed[31:0];
+      s2_value <= signed_value;
+      s2_shift <= s1_shift;
       s2_one <= s1_one;
       s2_special <= s1_special;
     end
   end
 
-  // STAGE 3: TABLES AND FINE ARGUMENT
-  wire [30:0] coarse;
-  wire [23:0] fine;
-  // Products are truncated by the algorithm.
+  // STAGE 3: FIXED POINT
+  // The upper bits are sign copies below the overflow limit.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [51:0] fine_arg = s2_frac[19:0] * LN2;
+  wire signed [59:0] fixed = s2_value >>> s2_shift;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  bw_fp32_exp_rom u_rom (
-      .coarse_index(s2_frac[31:26]),
-      .fine_index  (s2_frac[25:20]),
-      .coarse      (coarse),
-      .fine        (fine)
-  );
-
-  reg signed [ 8:0] s3_int;
-  reg        [30:0] s3_coarse;
-  reg        [23:0] s3_fine;
-  reg        [19:0] s3_arg;
-  reg               s3_one;
-  reg        [ 1:0] s3_special;
+  reg signed  [ 8:0] s3_int;
+  reg         [31:0] s3_frac;
+  reg                s3_one;
+  reg         [ 1:0] s3_special;
 
   always @(posedge clk) begin
     if (en) begin
-      s3_int <= s2_int;
-      s3_coarse <= coarse;
-      s3_fine <= fine;
-      s3_arg <= fine_arg[51:32];
+      s3_int <= fixed[40:32];
+      s3_frac <= fixed[31:0];
       s3_one <= s2_one;
       s3_special <= s2_special;
     end
   end
 
-  // STAGE 4: TABLE PRODUCT AND ARGUMENT SQUARE
-  // The fine factor is 1 + fine * 2^-30, so its leading one is added as the shifted coarse
-  // value in the next stage and only fine enters the multiplier.
-  wire       [54:0] table_product = s3_coarse * s3_fine;
-  // Only the scaled square is kept.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire       [39:0] arg_square = s3_arg * s3_arg;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // STAGE 4: TABLES AND FINE ARGUMENT
+  wire [30:0] coarse;
+  wire [23:0] fine;
+  wire [51:0] arg_sum;
+  wire [51:0] arg_carry;
+
+  bw_fp32_exp_rom u_rom (
+      .coarse_index(s3_frac[31:26]),
+      .fine_index  (s3_frac[25:20]),
+      .coarse      (coarse),
+      .fine        (fine)
+  );
+
+  bw_mul_csa #(
+      .AW(32),
+      .BW(20)
+  ) u_arg (
+      .a    (LN2),
+      .b    (s3_frac[19:0]),
+      .sum  (arg_sum),
+      .carry(arg_carry)
+  );
 
   reg signed [ 8:0] s4_int;
-  reg        [54:0] s4_product;
   reg        [30:0] s4_coarse;
-  reg        [19:0] s4_arg;
-  reg        [ 6:0] s4_square;
+  reg        [23:0] s4_fine;
+  reg        [51:0] s4_arg_sum;
+  reg        [51:0] s4_arg_carry;
   reg               s4_one;
   reg        [ 1:0] s4_special;
 
   always @(posedge clk) begin
     if (en) begin
       s4_int <= s3_int;
-      s4_product <= table_product;
-      s4_coarse <= s3_coarse;
-      s4_arg <= s3_arg;
-      s4_square <= arg_square[39:33];
+      s4_coarse <= coarse;
+      s4_fine <= fine;
+      s4_arg_sum <= arg_sum;
+      s4_arg_carry <= arg_carry;
       s4_one <= s3_one;
       s4_special <= s3_special;
     end
   end
 
-  // STAGE 5: TABLE VALUE AND SERIES
+  // STAGE 5: FINE ARGUMENT ADD AND TABLE PRODUCT
+  // The fine factor is 1 + fine * 2^-30, so its leading one is added as the
+  // shifted coarse value in the next stage and only fine enters the multiplier.
   // Products are truncated by the algorithm.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire       [61:0] table_value = {1'b0, s4_coarse, 30'd0} + {7'd0, s4_product};
+  wire [51:0] fine_arg = s4_arg_sum + s4_arg_carry;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire       [32:0] series = 33'h1_0000_0000 + {13'd0, s4_arg} + {26'd0, s4_square};
+  wire [54:0] table_sum;
+  wire [54:0] table_carry;
+
+  bw_mul_csa #(
+      .AW(31),
+      .BW(24)
+  ) u_table (
+      .a    (s4_coarse),
+      .b    (s4_fine),
+      .sum  (table_sum),
+      .carry(table_carry)
+  );
 
   reg signed [ 8:0] s5_int;
-  reg        [31:0] s5_table;
-  reg        [32:0] s5_series;
+  reg        [30:0] s5_coarse;
+  reg        [54:0] s5_table_sum;
+  reg        [54:0] s5_table_carry;
+  reg        [19:0] s5_arg;
   reg               s5_one;
   reg        [ 1:0] s5_special;
 
   always @(posedge clk) begin
     if (en) begin
       s5_int <= s4_int;
-      s5_table <= table_value[61:30];
-      s5_series <= series;
+      s5_coarse <= s4_coarse;
+      s5_table_sum <= table_sum;
+      s5_table_carry <= table_carry;
+      s5_arg <= fine_arg[51:32];
       s5_one <= s4_one;
       s5_special <= s4_special;
     end
   end
 
-  // STAGE 6: REFINEMENT PRODUCTS
-  wire       [48:0] low_product = s5_table * s5_series[16:0];
-  wire       [47:0] high_product = s5_table * s5_series[32:17];
+  // STAGE 6: TABLE VALUE AND ARGUMENT SQUARE
+  // Products are truncated by the algorithm.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [61:0] table_value = {1'b0, s5_coarse, 30'd0} + {7'd0, s5_table_sum} + {7'd0, s5_table_carry};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [39:0] square_sum;
+  wire [39:0] square_carry;
+
+  bw_mul_csa #(
+      .AW(20),
+      .BW(20)
+  ) u_square (
+      .a    (s5_arg),
+      .b    (s5_arg),
+      .sum  (square_sum),
+      .carry(square_carry)
+  );
 
   reg signed [ 8:0] s6_int;
-  reg        [48:0] s6_low;
-  reg        [47:0] s6_high;
+  reg        [31:0] s6_table;
+  reg        [19:0] s6_arg;
+  reg        [39:0] s6_square_sum;
+  reg        [39:0] s6_square_carry;
   reg               s6_one;
   reg        [ 1:0] s6_special;
 
   always @(posedge clk) begin
     if (en) begin
       s6_int <= s5_int;
-      s6_low <= low_product;
-      s6_high <= high_product;
+      s6_table <= table_value[61:30];
+      s6_arg <= s5_arg;
+      s6_square_sum <= square_sum;
+      s6_square_carry <= square_carry;
       s6_one <= s5_one;
       s6_special <= s5_special;
     end
   end
 
-  // STAGE 7: REFINEMENT SUM
-  // Products are truncated by the algorithm.
+  // STAGE 7: REFINEMENT PRODUCT
+  // The series is 2^32 + G + (G^2 >> 33). The square is exact in carry-save
+  // form, so its shifted value is the two upper parts plus the carry out of
+  // the lower ones, and each part multiplies the table value as its own rows.
+  // Only the carry out of the lower parts is used.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire       [64:0] refined = {16'd0, s6_low} + {s6_high, 17'd0};
+  wire [33:0] square_low = {1'b0, s6_square_sum[32:0]} + {1'b0, s6_square_carry[32:0]};
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [63:0] table_wide = {32'd0, s6_table};
+  wire [35*64-1:0] series_rows;
+  wire [63:0] partial_sum;
+  wire [63:0] partial_carry;
+  wire [63:0] round_row = table_wide & {64{square_low[33]}};
+  wire [63:0] refined_sum = partial_sum ^ partial_carry ^ round_row;
+  wire [62:0] refined_majority = (partial_sum[62:0] & partial_carry[62:0]) |
+      (partial_sum[62:0] & round_row[62:0]) | (partial_carry[62:0] & round_row[62:0]);
+
+  genvar i;
+
+  generate
+    for (i = 0; i < 20; i = i + 1) begin : g_arg_rows
+      assign series_rows[i*64+:64] = (table_wide & {64{s6_arg[i]}}) << i;
+    end
+    for (i = 0; i < 7; i = i + 1) begin : g_square_rows
+      assign series_rows[(20+i)*64+:64] = (table_wide & {64{s6_square_sum[33+i]}}) << i;
+      assign series_rows[(27+i)*64+:64] = (table_wide & {64{s6_square_carry[33+i]}}) << i;
+    end
+  endgenerate
+
+  assign series_rows[34*64+:64] = table_wide << 32;
+
+  bw_csa_tree #(
+      .N(35),
+      .W(64)
+  ) u_series (
+      .rows (series_rows),
+      .sum  (partial_sum),
+      .carry(partial_carry)
+  );
 
   reg signed [ 8:0] s7_int;
-  reg        [31:0] s7_value;
+  reg        [63:0] s7_refined_sum;
+  reg        [63:0] s7_refined_carry;
   reg               s7_one;
   reg        [ 1:0] s7_special;
 
   always @(posedge clk) begin
     if (en) begin
       s7_int <= s6_int;
-      s7_value <= refined[63:32];
+      s7_refined_sum <= refined_sum;
+      s7_refined_carry <= {refined_majority, 1'b0};
       s7_one <= s6_one;
       s7_special <= s6_special;
     end
   end
 
-  // STAGE 8: NORMALIZE
-  wire [5:0] value_zeros;
+  // STAGE 8: REFINEMENT ADD
+  // The refined value lies in [2^30, 2^31) for every argument, so its leading
+  // one is bit 30 and no leading-zero count is needed.
+  // Products are truncated by the algorithm.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire       [63:0] refined = s7_refined_sum + s7_refined_carry;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  bw_lzc #(
-      .W(32)
-  ) u_value_lzc (
-      .in   (s7_value),
-      .count(value_zeros)
-  );
-
-  reg        [31:0] s8_value;
+  reg        [30:0] s8_value;
   reg signed [11:0] s8_exp;
   reg               s8_one;
   reg        [ 1:0] s8_special;
 
   always @(posedge clk) begin
     if (en) begin
-      s8_value <= s7_value << value_zeros;
-      s8_exp <= 12'sd128 + {{3{s7_int[8]}}, s7_int} - $signed({6'd0, value_zeros});
+      s8_value <= refined[62:32];
+      s8_exp <= 12'sd127 + {{3{s7_int[8]}}, s7_int};
       s8_one <= s7_one;
       s8_special <= s7_special;
     end
@@ -233,7 +320,7 @@ module bw_fp32_exp (
   reg  [31:0] s9_y;
 
   bw_fp32_round #(
-      .SW       (32),
+      .SW       (31),
       .SUBNORMAL(1)
   ) u_round (
       .sign       (1'b0),

@@ -1,5 +1,6 @@
 rtl/common/bw_lzc.v
 rtl/common/bw_fp32_round.v
+rtl/common/bw_csa_tree.v
 rtl/common/bw_mul_csa.v
 rtl/common/bw_fp32_add.v
 rtl/common/bw_fp32_mul.v

@@ -58,29 +58,33 @@ module bw_fp32_exp (
     else special = SPECIAL_NONE;
   end
 
-  reg [57:0] s1_scaled_sum;
-  reg [57:0] s1_scaled_carry;
-  reg [59:0] s1_bias;
-  reg [ 5:0] s1_shift;
-  reg        s1_sign;
-  reg        s1_one;
-  reg [ 1:0] s1_special;
+  // The complemented pair and the bias are merged here, so the next stage
+  // holds one add of two words.
+  wire [59:0] signed_sum = {2'd0, scaled_sum} ^ {60{a[31]}};
+  wire [59:0] signed_carry = {2'd0, scaled_carry} ^ {60{a[31]}};
+  wire [59:0] bias = a[31] ? negate_bias : 60'd0;
+  wire [59:0] merged_sum = signed_sum ^ signed_carry ^ bias;
+  wire [58:0] merged_majority = (signed_sum[58:0] & signed_carry[58:0]) |
+      (signed_sum[58:0] & bias[58:0]) | (signed_carry[58:0] & bias[58:0]);
+
+  reg [59:0] s1_value_sum;
+  reg [59:0] s1_value_carry;
+  reg [5:0] s1_shift;
+  reg s1_one;
+  reg [1:0] s1_special;
 
   always @(posedge clk) begin
     if (en) begin
-      s1_scaled_sum <= scaled_sum;
-      s1_scaled_carry <= scaled_carry;
-      s1_bias <= a[31] ? negate_bias : 60'd0;
+      s1_value_sum <= merged_sum;
+      s1_value_carry <= {merged_majority, 1'b0};
       s1_shift <= shift;
-      s1_sign <= a[31];
       s1_one <= (a[30:23] == 8'd0);
       s1_special <= special;
     end
   end
 
   // STAGE 2: SIGNED SCALED VALUE
-  wire [59:0] signed_value = ({2'd0, s1_scaled_sum} ^ {60{s1_sign}}) +
-      ({2'd0, s1_scaled_carry} ^ {60{s1_sign}}) + s1_bias;
+  wire [59:0] signed_value = s1_value_sum + s1_value_carry;
 
   reg signed [59:0] s2_value;
   reg [5:0] s2_shift;

@@ -21,51 +21,58 @@ module bw_int32_to_fp32 (
 
   assign out_valid = valid_pipe[BW_INT32_TO_FP32_LAT-1];
 
-  // MAGNITUDE
-  wire [31:0] magnitude = a[31] ? 32'd0 - a : a;
+  // NORMALIZE
+  // A negative operand is normalized as its complement ~a = -a - 1, and the
+  // shifted one that completes the negation is added in the next stage. The
+  // count of ~a is one too large only where -a is a power of two, and the add
+  // then carries into bit 32, which gives that power exactly.
+  wire        negative = a[31];
+  wire [31:0] complement = a ^ {32{negative}};
   wire [ 5:0] lead_zeros;
+  wire [ 4:0] shift = lead_zeros[5] ? 5'd31 : lead_zeros[4:0];
 
   bw_lzc #(
       .W(32)
   ) u_lzc (
-      .in   (magnitude),
+      .in   (complement),
       .count(lead_zeros)
   );
 
   // STAGE 1 REGISTERS
-  reg [31:0] s1_magnitude;
-  reg [5:0] s1_zeros;
-  reg s1_sign;
+  reg [31:0] s1_shifted;
+  reg [31:0] s1_negate_one;
+  reg [ 7:0] s1_exp;
+  reg [ 7:0] s1_exp_up;
+  reg        s1_sign;
+  reg        s1_zero;
 
   always @(posedge clk) begin
     if (en) begin
-      s1_magnitude <= magnitude;
-      s1_zeros <= lead_zeros;
-      s1_sign <= a[31];
+      s1_shifted <= complement << shift;
+      s1_negate_one <= {31'd0, negative} << shift;
+      s1_exp <= 8'd158 - {3'd0, shift};
+      s1_exp_up <= 8'd159 - {3'd0, shift};
+      s1_sign <= negative;
+      s1_zero <= (a == 32'd0);
     end
   end
 
-  // NORMALIZE AND ROUND
-  wire [31:0] norm = s1_magnitude << s1_zeros;
-  wire signed [11:0] exponent = 12'sd158 - $signed({6'd0, s1_zeros});
-  wire [31:0] rounded;
-
-  bw_fp32_round #(
-      .SW       (32),
-      .SUBNORMAL(0)
-  ) u_round (
-      .sign       (s1_sign),
-      .exponent   (exponent),
-      .significand(norm),
-      .sticky     (1'b0),
-      .y          (rounded)
-  );
+  // ADD AND ROUND
+  // Half an ulp is added with the magnitude, so the rounded significand is the
+  // top of the sum, less one in its last bit on a tie.
+  // Bit 31 is the leading one whenever bit 32 is clear.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [32:0] half_up = {1'b0, s1_shifted} + {1'b0, s1_negate_one} + 33'h80;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire tie = (half_up[7:0] == 8'd0);
+  wire [22:0] fraction = {half_up[30:9], half_up[8] & !tie};
+  wire [30:0] magnitude = half_up[32] ? {s1_exp_up, 23'd0} : {s1_exp, fraction};
 
   // STAGE 2 REGISTER
   reg [31:0] s2_y;
 
   always @(posedge clk) begin
-    if (en) s2_y <= (s1_magnitude == 32'd0) ? 32'd0 : rounded;
+    if (en) s2_y <= s1_zero ? 32'd0 : {s1_sign, magnitude};
   end
 
   assign y = s2_y;

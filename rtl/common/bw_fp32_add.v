@@ -47,6 +47,7 @@ module bw_fp32_add (
   reg [4:0] s1_shift;
   reg [7:0] s1_exp;
   reg s1_subtract;
+  reg s1_near_case;
   reg s1_sign;
   reg s1_zero_sign;
   reg s1_nan;
@@ -60,6 +61,7 @@ module bw_fp32_add (
       s1_shift <= a_larger ? a_shift : b_shift;
       s1_exp <= a_larger ? a_exp : b_exp;
       s1_subtract <= a[31] ^ b[31];
+      s1_near_case <= (a[31] ^ b[31]) && ((a_larger ? a_shift : b_shift) <= 5'd1);
       s1_sign <= a_larger ? a[31] : b[31];
       s1_zero_sign <= a[31] & b[31];
       s1_nan <= a_nan | b_nan | (a_inf & b_inf & (a[31] ^ b[31]));
@@ -68,20 +70,28 @@ module bw_fp32_add (
     end
   end
 
-  // ALIGN AND ADD
+  // FAR PATH ALIGNMENT
+  // The far path serves every sum and every difference that loses at most one
+  // leading bit, so its result needs at most a one-bit shift.
   wire [26:0] smaller_shifted = {s1_smaller_sig, 3'b000} >> s1_shift;
-  // The bits that fall below the sticky position are masked beside the shifter,
-  // so the sticky bit reaches the adder with the shifted bits.
+  // The bits that fall below the sticky position are masked beside the shifter.
   wire [23:0] below_mask = 24'hFF_FFFF >> (5'd27 - s1_shift);
   wire smaller_sticky = |(s1_smaller_sig & below_mask);
-  wire [26:0] smaller_aligned = {smaller_shifted[26:1], smaller_shifted[0] | smaller_sticky};
-  wire [26:0] larger_aligned = {s1_larger_sig, 3'b000};
-  wire [27:0] sum = s1_subtract ? {1'b0, larger_aligned} - {1'b0, smaller_aligned}
-                                : {1'b0, larger_aligned} + {1'b0, smaller_aligned};
+
+  // NEAR PATH DIFFERENCE
+  // Operands whose exponents differ by at most one are subtracted exactly in
+  // 25 bits. The larger magnitude comes first, so the difference is never
+  // negative.
+  wire [24:0] near_smaller = (s1_shift == 5'd0) ? {s1_smaller_sig, 1'b0} : {1'b0, s1_smaller_sig};
+  wire [24:0] near_difference = {s1_larger_sig, 1'b0} - near_smaller;
 
   // STAGE 2 REGISTERS
-  reg [27:0] s2_sum;
+  reg [23:0] s2_larger_sig;
+  reg [26:0] s2_smaller_aligned;
+  reg [24:0] s2_near_difference;
   reg [7:0] s2_exp;
+  reg s2_subtract;
+  reg s2_near_case;
   reg s2_sign;
   reg s2_zero_sign;
   reg s2_nan;
@@ -90,8 +100,12 @@ module bw_fp32_add (
 
   always @(posedge clk) begin
     if (en) begin
-      s2_sum <= sum;
+      s2_larger_sig <= s1_larger_sig;
+      s2_smaller_aligned <= {smaller_shifted[26:1], smaller_shifted[0] | smaller_sticky};
+      s2_near_difference <= near_difference;
       s2_exp <= s1_exp;
+      s2_subtract <= s1_subtract;
+      s2_near_case <= s1_near_case;
       s2_sign <= s1_sign;
       s2_zero_sign <= s1_zero_sign;
       s2_nan <= s1_nan;
@@ -100,59 +114,82 @@ module bw_fp32_add (
     end
   end
 
-  // NORMALIZE
-  // The left shift stops at exponent 1, which leaves a subnormal sum with its
-  // leading bit clear for the rounder.
-  wire [4:0] lead_zeros;
-  wire [7:0] left_limit = s2_exp - 8'd1;
-  wire [7:0] left_shift = ({3'd0, lead_zeros} < left_limit) ? {3'd0, lead_zeros} : left_limit;
-  wire carry = s2_sum[27];
+  // FAR PATH ADD
+  wire [26:0] larger_aligned = {s2_larger_sig, 3'b000};
+  wire [27:0] far_sum = s2_subtract ? {1'b0, larger_aligned} - {1'b0, s2_smaller_aligned} :
+      {1'b0, larger_aligned} + {1'b0, s2_smaller_aligned};
+
+  // NEAR PATH NORMALIZE
+  // The left shift stops at exponent 1, which leaves a subnormal difference
+  // with its leading bit clear. The near result is exact and needs no rounding.
+  wire [4:0] near_zeros;
+  wire [7:0] near_limit = s2_exp - 8'd1;
+  wire [7:0] near_shift = ({3'd0, near_zeros} < near_limit) ? {3'd0, near_zeros} : near_limit;
+  // Bit 0 is clear after a shift of at least one.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [24:0] near_sig = s2_near_difference << near_shift;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [7:0] near_exp = near_sig[24] ? s2_exp - near_shift : 8'd0;
 
   bw_lzc #(
-      .W(27)
-  ) u_lzc (
-      .in   (s2_sum[26:0]),
-      .count(lead_zeros)
+      .W(25)
+  ) u_near_lzc (
+      .in   (s2_near_difference),
+      .count(near_zeros)
   );
 
   // STAGE 3 REGISTERS
-  reg [26:0] s3_sig;
-  reg s3_sticky;
-  reg signed [11:0] s3_exp;
+  reg [27:0] s3_far_sum;
+  reg [30:0] s3_near_value;
+  reg s3_near_zero;
+  reg s3_use_near;
+  reg [7:0] s3_exp;
   reg s3_sign;
+  reg s3_zero_sign;
   reg s3_nan;
   reg s3_inf;
   reg s3_inf_sign;
 
   always @(posedge clk) begin
     if (en) begin
-      s3_sig <= carry ? s2_sum[27:1] : (s2_sum[26:0] << left_shift);
-      s3_sticky <= carry & s2_sum[0];
-      s3_exp <= carry ? $signed(
-          {4'd0, s2_exp}
-      ) + 12'sd1 : $signed(
-          {4'd0, s2_exp}
-      ) - $signed(
-          {4'd0, left_shift}
-      );
-      s3_sign <= (s2_sum == 28'd0) ? s2_zero_sign : s2_sign;
+      s3_far_sum <= far_sum;
+      s3_near_value <= {near_exp, near_sig[23:1]};
+      s3_near_zero <= (s2_near_difference == 25'd0);
+      s3_use_near <= s2_near_case && !s2_near_difference[24];
+      s3_exp <= s2_exp;
+      s3_sign <= s2_sign;
+      s3_zero_sign <= s2_zero_sign;
       s3_nan <= s2_nan;
       s3_inf <= s2_inf;
       s3_inf_sign <= s2_inf_sign;
     end
   end
 
-  // ROUND
+  // FAR PATH NORMALIZE AND ROUND
+  // Below exponent 2 only sums of subnormal operands reach this path, and
+  // they are rounded in place, which leaves a subnormal result with its
+  // leading bit clear.
+  wire far_carry = s3_far_sum[27];
+  wire far_top = s3_far_sum[26] || (s3_exp == 8'd1);
+  wire [26:0] far_sig = far_carry ? s3_far_sum[27:1] :
+      far_top ? s3_far_sum[26:0] : {s3_far_sum[25:0], 1'b0};
+  wire signed [11:0] far_exp = far_carry ? $signed(
+      {4'd0, s3_exp}
+  ) + 12'sd1 : far_top ? $signed(
+      {4'd0, s3_exp}
+  ) : $signed(
+      {4'd0, s3_exp}
+  ) - 12'sd1;
   wire [31:0] rounded;
 
   bw_fp32_round #(
       .SW       (27),
       .SUBNORMAL(0)
   ) u_round (
-      .sign       (s3_sign),
-      .exponent   (s3_exp),
-      .significand(s3_sig),
-      .sticky     (s3_sticky),
+      .sign       ((s3_far_sum == 28'd0) ? s3_zero_sign : s3_sign),
+      .exponent   (far_exp),
+      .significand(far_sig),
+      .sticky     (far_carry & s3_far_sum[0]),
       .y          (rounded)
   );
 
@@ -163,6 +200,7 @@ module bw_fp32_add (
     if (en) begin
       if (s3_nan) s4_y <= BW_FP32_QNAN;
       else if (s3_inf) s4_y <= {s3_inf_sign, 8'hFF, 23'd0};
+      else if (s3_use_near) s4_y <= s3_near_zero ? {s3_zero_sign, 31'd0} : {s3_sign, s3_near_value};
       else s4_y <= rounded;
     end
   end

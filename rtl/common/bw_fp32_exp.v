@@ -221,17 +221,35 @@ module bw_fp32_exp (
       .carry(square_carry)
   );
 
-  reg signed [ 8:0] s6_int;
-  reg        [31:0] s6_table;
-  reg        [19:0] s6_arg;
-  reg        [39:0] s6_square_sum;
-  reg        [39:0] s6_square_carry;
-  reg               s6_one;
-  reg        [ 1:0] s6_special;
+  // RESULT EXPONENT
+  // The result is 2^n times the refined value, whose leading one is bit 30.
+  // A subnormal result is rounded d places higher, and one whose rounding
+  // place lies above the refined value is zero.
+  wire signed [11:0] result_exp = 12'sd127 + {{3{s5_int[8]}}, s5_int};
+  wire        [11:0] result_distance = 12'd1 - result_exp;
+  wire               result_tiny = result_exp < 12'sd1;
+  wire               result_vanish = result_tiny && (result_distance > 12'd24);
+  wire        [ 4:0] result_shift = (result_tiny && !result_vanish) ? result_distance[4:0] : 5'd0;
+
+  reg         [ 4:0] s6_distance;
+  reg         [ 7:0] s6_exp;
+  reg         [ 7:0] s6_exp_up;
+  reg                s6_overflow;
+  reg                s6_vanish;
+  reg         [31:0] s6_table;
+  reg         [19:0] s6_arg;
+  reg         [39:0] s6_square_sum;
+  reg         [39:0] s6_square_carry;
+  reg                s6_one;
+  reg         [ 1:0] s6_special;
 
   always @(posedge clk) begin
     if (en) begin
-      s6_int <= s5_int;
+      s6_distance <= result_shift;
+      s6_exp <= result_tiny ? 8'd1 : result_exp[7:0];
+      s6_exp_up <= result_exp[7:0] + 8'd1;
+      s6_overflow <= result_exp >= 12'sd255;
+      s6_vanish <= result_vanish;
       s6_table <= table_value[61:30];
       s6_arg <= s5_arg;
       s6_square_sum <= square_sum;
@@ -245,12 +263,13 @@ module bw_fp32_exp (
   // The series is 2^32 + G + (G^2 >> 33). The square is exact in carry-save
   // form, so its shifted value is the two upper parts plus the carry out of
   // the lower ones, and each part multiplies the table value as its own rows.
+  // Half an ulp of the result is one more row.
   // Only the carry out of the lower parts is used.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [33:0] square_low = {1'b0, s6_square_sum[32:0]} + {1'b0, s6_square_carry[32:0]};
   /* verilator lint_on UNUSEDSIGNAL */
   wire [63:0] table_wide = {32'd0, s6_table};
-  wire [35*64-1:0] series_rows;
+  wire [36*64-1:0] series_rows;
   wire [63:0] partial_sum;
   wire [63:0] partial_carry;
   wire [63:0] round_row = table_wide & {64{square_low[33]}};
@@ -271,9 +290,10 @@ module bw_fp32_exp (
   endgenerate
 
   assign series_rows[34*64+:64] = table_wide << 32;
+  assign series_rows[35*64+:64] = s6_vanish ? 64'd0 : 64'd1 << ({1'b0, s6_distance} + 6'd38);
 
   bw_csa_tree #(
-      .N(35),
+      .N(36),
       .W(64)
   ) u_series (
       .rows (series_rows),
@@ -281,58 +301,75 @@ module bw_fp32_exp (
       .carry(partial_carry)
   );
 
-  reg signed [ 8:0] s7_int;
-  reg        [63:0] s7_refined_sum;
-  reg        [63:0] s7_refined_carry;
-  reg               s7_one;
-  reg        [ 1:0] s7_special;
+  reg [63:0] s7_refined_sum;
+  reg [63:0] s7_refined_carry;
+  reg [ 4:0] s7_distance;
+  reg [31:0] s7_tie_mask;
+  reg [ 7:0] s7_exp;
+  reg [ 7:0] s7_exp_up;
+  reg        s7_overflow;
+  reg        s7_vanish;
+  reg        s7_one;
+  reg [ 1:0] s7_special;
 
   always @(posedge clk) begin
     if (en) begin
-      s7_int <= s6_int;
       s7_refined_sum <= refined_sum;
       s7_refined_carry <= {refined_majority, 1'b0};
+      s7_distance <= s6_distance;
+      s7_tie_mask <= ~(32'hFFFF_FFFF << ({1'b0, s6_distance} + 6'd7));
+      s7_exp <= s6_exp;
+      s7_exp_up <= s6_exp_up;
+      s7_overflow <= s6_overflow;
+      s7_vanish <= s6_vanish;
       s7_one <= s6_one;
       s7_special <= s6_special;
     end
   end
 
   // STAGE 8: REFINEMENT ADD
-  // The refined value lies in [2^30, 2^31) for every argument, so its leading
-  // one is bit 30 and no leading-zero count is needed.
   // Products are truncated by the algorithm.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire       [63:0] refined = s7_refined_sum + s7_refined_carry;
+  wire [63:0] refined = s7_refined_sum + s7_refined_carry;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  reg        [30:0] s8_value;
-  reg signed [11:0] s8_exp;
-  reg               s8_one;
-  reg        [ 1:0] s8_special;
+  reg  [31:0] s8_half_up;
+  reg  [ 4:0] s8_distance;
+  reg  [31:0] s8_tie_mask;
+  reg  [ 7:0] s8_exp;
+  reg  [ 7:0] s8_exp_up;
+  reg         s8_overflow;
+  reg         s8_vanish;
+  reg         s8_one;
+  reg  [ 1:0] s8_special;
 
   always @(posedge clk) begin
     if (en) begin
-      s8_value <= refined[62:32];
-      s8_exp <= 12'sd127 + {{3{s7_int[8]}}, s7_int};
+      s8_half_up <= refined[63:32];
+      s8_distance <= s7_distance;
+      s8_tie_mask <= s7_tie_mask;
+      s8_exp <= s7_exp;
+      s8_exp_up <= s7_exp_up;
+      s8_overflow <= s7_overflow;
+      s8_vanish <= s7_vanish;
       s8_one <= s7_one;
       s8_special <= s7_special;
     end
   end
 
   // STAGE 9: ROUND
-  wire [31:0] rounded;
-  reg  [31:0] s9_y;
-
-  bw_fp32_round #(
-      .SW       (31),
-      .SUBNORMAL(1)
-  ) u_round (
-      .sign       (1'b0),
-      .exponent   (s8_exp),
-      .significand(s8_value),
-      .sticky     (1'b0),
-      .y          (rounded)
-  );
+  // With half an ulp already added, the rounded significand is the top of the
+  // sum, less one in its last bit on a tie. A subnormal significand has bit
+  // 23 set only when it rounded up to the smallest normal number, so s8_exp
+  // holds 1 for a subnormal result.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] rounded_sig = s8_half_up >> ({1'b0, s8_distance} + 6'd7);
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire tie = (s8_half_up & s8_tie_mask) == 32'd0;
+  wire [24:0] even_sig = {rounded_sig[24:1], rounded_sig[0] & !tie};
+  wire [30:0] magnitude = even_sig[24] ? {s8_exp_up, 23'd0} :
+      even_sig[23] ? {s8_exp, even_sig[22:0]} : {8'd0, even_sig[22:0]};
+  reg [31:0] s9_y;
 
   always @(posedge clk) begin
     if (en) begin
@@ -340,7 +377,9 @@ module bw_fp32_exp (
       else if (s8_special == SPECIAL_INF) s9_y <= 32'h7F80_0000;
       else if (s8_special == SPECIAL_ZERO) s9_y <= 32'd0;
       else if (s8_one) s9_y <= ONE;
-      else s9_y <= rounded;
+      else if (s8_overflow) s9_y <= 32'h7F80_0000;
+      else if (s8_vanish) s9_y <= 32'd0;
+      else s9_y <= {1'b0, magnitude};
     end
   end
 

@@ -39,25 +39,22 @@ module bw_fp16_mac (
   wire product_nan = a_nan | b_nan | (a_inf & b_zero) | (b_inf & a_zero);
   wire product_inf = a_inf | b_inf;
 
-  // NORMALIZED FACTORS
-  // Subnormal factors are normalized before the multiplier, so the product
-  // needs at most a one-bit shift.
+  // ALIGNMENT
+  // The sum is formed in a 51-bit window whose bit 49 holds the leading bit of
+  // the operand with the larger exponent: the normalized product, or c when
+  // its exponent is above the product's. c is shifted into place beside the
+  // multiplier, and the product is placed through its multiplier operand b,
+  // which is shifted left before the partial products are formed. The
+  // product's exponent depends on the leading zeros of subnormal factors, but
+  // the shift of b that places the product under c does not.
   wire [10:0] a_raw = {a[14:10] != 5'd0, a[9:0]};
   wire [10:0] b_raw = {b[14:10] != 5'd0, b[9:0]};
+  wire [4:0] a_exp = (a[14:10] == 5'd0) ? 5'd1 : a[14:10];
+  wire [4:0] b_exp = (b[14:10] == 5'd0) ? 5'd1 : b[14:10];
   wire [3:0] a_zeros;
   wire [3:0] b_zeros;
-  wire [10:0] a_norm = a_raw << a_zeros;
-  wire [10:0] b_norm = b_raw << b_zeros;
-  wire signed [9:0] a_scale = $signed(
-      {5'd0, (a[14:10] == 5'd0) ? 5'd1 : a[14:10]}
-  ) - $signed(
-      {6'd0, a_zeros}
-  );
-  wire signed [9:0] b_scale = $signed(
-      {5'd0, (b[14:10] == 5'd0) ? 5'd1 : b[14:10]}
-  ) - $signed(
-      {6'd0, b_zeros}
-  );
+  wire [23:0] c_sig = {c[30:23] != 8'd0, c[22:0]};
+  wire [7:0] c_exp = (c[30:23] == 8'd0) ? 8'd1 : c[30:23];
 
   bw_lzc #(
       .W(11)
@@ -73,28 +70,59 @@ module bw_fp16_mac (
       .count(b_zeros)
   );
 
-  // PRODUCT
-  wire [21:0] product = a_norm * b_norm;
-  wire product_top = product[21];
+  // Biased exponent of bit 21 of the normalized product.
+  wire signed [10:0] product_exp = $signed(
+      {6'd0, a_exp}
+  ) + $signed(
+      {6'd0, b_exp}
+  ) - $signed(
+      {7'd0, a_zeros}
+  ) - $signed(
+      {7'd0, b_zeros}
+  ) + 11'sd98;
+  wire signed [10:0] c_over = $signed({3'd0, c_exp}) - product_exp;
+  wire c_larger = c_over > 11'sd0;
+  wire product_below = c_over > 11'sd27;
+  wire [5:0] normal_shift = {2'd0, a_zeros} + {2'd0, b_zeros} + 6'd28;
+  // Only the low bits of the shift are used, where the product lies in the window.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [10:0] under_shift = $signed(
+      {6'd0, a_exp}
+  ) + $signed(
+      {6'd0, b_exp}
+  ) - $signed(
+      {3'd0, c_exp}
+  ) + 11'sd126;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [5:0] b_shift = c_larger ? under_shift[5:0] : normal_shift;
+  wire [49:0] b_placed = (c_larger && product_below) ? 50'd0 : {39'd0, b_raw} << b_shift;
+  wire signed [10:0] c_under = product_exp - $signed({3'd0, c_exp});
+  wire [5:0] c_shift = c_larger ? 6'd0 : (c_under > 11'sd50) ? 6'd50 : c_under[5:0];
+  wire [99:0] c_spread = {c_sig, 76'd0} >> c_shift;
+  wire c_sticky = |c_spread[49:0];
+  wire product_sticky = c_larger && product_below && !(a_zero || b_zero);
+  wire [51:0] product_sum;
+  wire [51:0] product_carry;
 
-  // EXPONENT DIFFERENCE
-  // The product exponent is low_exp or low_exp + 1 by product bit 21, so both
-  // differences to c are formed beside the multiplier and the bit only selects.
-  wire signed [9:0] low_exp = a_scale + b_scale + 10'sd97;
-  wire [7:0] c_exp = (c[30:23] == 8'd0) ? 8'd1 : c[30:23];
-  wire signed [9:0] low_diff = low_exp - $signed({2'd0, c_exp});
-  wire signed [9:0] high_diff = low_diff + 10'sd1;
-  wire [9:0] low_abs = low_diff[9] ? 10'd0 - low_diff : low_diff;
-  wire [9:0] high_abs = high_diff[9] ? 10'd0 - high_diff : high_diff;
-  wire [4:0] low_shift = (low_abs > 10'd27) ? 5'd27 : low_abs[4:0];
-  wire [4:0] high_shift = (high_abs > 10'd27) ? 5'd27 : high_abs[4:0];
+  bw_mul_csa #(
+      .AW(50),
+      .BW(11),
+      .W (52)
+  ) u_product (
+      .a    (b_placed),
+      .b    (a_raw),
+      .sum  (product_sum),
+      .carry(product_carry)
+  );
 
   // STAGE 1 REGISTERS
-  reg [21:0] s1_product;
-  reg [7:0] s1_low_exp;
-  reg s1_top;
-  reg s1_product_larger;
-  reg [4:0] s1_shift;
+  // A product below the window, or bits of c shifted out of it, leave a
+  // sticky bit at bit 0, far below every rounding place.
+  reg [51:0] s1_product_sum;
+  reg [51:0] s1_product_carry;
+  reg [49:0] s1_c_placed;
+  reg [7:0] s1_exp;
+  reg s1_subtract;
   reg s1_product_sign;
   reg s1_product_zero;
   reg [31:0] s1_c;
@@ -104,11 +132,11 @@ module bw_fp16_mac (
 
   always @(posedge clk) begin
     if (en) begin
-      s1_product <= product_top ? product : {product[20:0], 1'b0};
-      s1_low_exp <= low_exp[7:0];
-      s1_top <= product_top;
-      s1_product_larger <= product_top ? !high_diff[9] : !low_diff[9];
-      s1_shift <= product_top ? high_shift : low_shift;
+      s1_product_sum <= {product_sum[51:1], product_sum[0] | product_sticky};
+      s1_product_carry <= product_carry;
+      s1_c_placed <= {c_spread[99:51], c_spread[50] | c_sticky};
+      s1_exp <= c_larger ? c_exp : product_exp[7:0];
+      s1_subtract <= product_sign ^ c[31];
       s1_product_sign <= product_sign;
       s1_product_zero <= a_zero | b_zero;
       s1_c <= c;
@@ -118,45 +146,20 @@ module bw_fp16_mac (
     end
   end
 
-  // OPERANDS BY EXPONENT
-  // A nonzero product lies in [2^-48, 2^32), so whenever it is not the larger
-  // operand c is normal, and the larger operand is always normalized.
-  wire [23:0] product_sig = {s1_product, 2'b00};
-  wire [23:0] c_sig = {s1_c[30:23] != 8'd0, s1_c[22:0]};
-  wire [7:0] product_exp = s1_low_exp + {7'd0, s1_top};
-  wire [7:0] c_exp_s1 = (s1_c[30:23] == 8'd0) ? 8'd1 : s1_c[30:23];
-  wire [23:0] larger_sig = s1_product_larger ? product_sig : c_sig;
-  wire [23:0] smaller_sig = s1_product_larger ? c_sig : product_sig;
-  wire larger_sign = s1_product_larger ? s1_product_sign : s1_c[31];
-  wire smaller_sign = s1_product_larger ? s1_c[31] : s1_product_sign;
-  wire subtract = s1_product_sign ^ s1_c[31];
-
-  // FAR PATH
-  // Used for every sum and for differences that lose at most one leading bit.
-  wire [26:0] smaller_shifted = {smaller_sig, 3'b000} >> s1_shift;
-  // The bits that fall below the sticky position are masked beside the shifter,
-  // so the sticky bit reaches the adder with the shifted bits.
-  wire [23:0] below_mask = 24'hFF_FFFF >> (5'd27 - s1_shift);
-  wire smaller_sticky = |(smaller_sig & below_mask);
-  wire [26:0] smaller_aligned = {smaller_shifted[26:1], smaller_shifted[0] | smaller_sticky};
-  wire [26:0] larger_aligned = {larger_sig, 3'b000};
-  wire [27:0] far_sum = subtract ? {1'b0, larger_aligned} - {1'b0, smaller_aligned}
-                                 : {1'b0, larger_aligned} + {1'b0, smaller_aligned};
-
-  // NEAR PATH
-  // Differences of operands whose exponents differ by at most one are exact in
-  // 25 bits. Both orders are subtracted, because equal exponents do not tell
-  // which operand is larger.
-  wire [24:0] near_larger = {larger_sig, 1'b0};
-  wire [24:0] near_smaller = (s1_shift == 5'd0) ? {smaller_sig, 1'b0} : {1'b0, smaller_sig};
-  wire [25:0] near_forward = {1'b0, near_larger} - {1'b0, near_smaller};
-  wire [24:0] near_backward = near_smaller - near_larger;
+  // SUM
+  // A difference is formed in both orders, and the one that is not negative
+  // is kept.
+  wire [51:0] c_wide = {2'd0, s1_c_placed};
+  // Bit 51 of the forward sum is unused, because a forward difference is kept only when positive.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [51:0] forward = s1_product_sum + s1_product_carry + (c_wide ^ {52{s1_subtract}}) +
+      {51'd0, s1_subtract};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [51:0] backward = c_wide - s1_product_sum - s1_product_carry;
+  wire use_backward = s1_subtract && !backward[51];
 
   // STAGE 2 REGISTERS
-  reg [27:0] s2_far_sum;
-  reg [24:0] s2_near_mag;
-  reg s2_near_sign;
-  reg s2_near_case;
+  reg [50:0] s2_magnitude;
   reg s2_sign;
   reg [7:0] s2_exp;
   reg s2_zero_sign;
@@ -168,12 +171,9 @@ module bw_fp16_mac (
 
   always @(posedge clk) begin
     if (en) begin
-      s2_far_sum <= far_sum;
-      s2_near_mag <= near_forward[25] ? near_backward : near_forward[24:0];
-      s2_near_sign <= near_forward[25] ? smaller_sign : larger_sign;
-      s2_near_case <= subtract && (s1_shift <= 5'd1);
-      s2_sign <= larger_sign;
-      s2_exp <= s1_product_larger ? product_exp : c_exp_s1;
+      s2_magnitude <= use_backward ? backward[50:0] : forward[50:0];
+      s2_sign <= use_backward ? s1_c[31] : s1_product_sign;
+      s2_exp <= s1_exp;
       s2_zero_sign <= s1_product_sign & s1_c[31];
       s2_product_zero <= s1_product_zero;
       s2_c <= s1_c;
@@ -184,18 +184,33 @@ module bw_fp16_mac (
   end
 
   // FAR NORMALIZE AND ROUND
-  wire far_carry = s2_far_sum[27];
-  wire far_top = s2_far_sum[26];
-  wire [26:0] far_sig = far_carry ? s2_far_sum[27:1] :
-      far_top ? s2_far_sum[26:0] : {s2_far_sum[25:0], 1'b0};
-  wire signed [11:0] far_exp = far_carry ? $signed(
-      {4'd0, s2_exp}
-  ) + 12'sd1 : far_top ? $signed(
-      {4'd0, s2_exp}
-  ) : $signed(
-      {4'd0, s2_exp}
-  ) - 12'sd1;
+  // The leading bit of a sum, or of a difference that cancels at most two
+  // bits, lies in bits 50 to 47.
+  reg [26:0] far_sig;
+  reg far_sticky;
+  reg signed [11:0] far_exp;
+  wire far_case = |s2_magnitude[50:47];
   wire [31:0] far_rounded;
+
+  always @(*) begin
+    if (s2_magnitude[50]) begin
+      far_sig = s2_magnitude[50:24];
+      far_sticky = |s2_magnitude[23:0];
+      far_exp = $signed({4'd0, s2_exp}) + 12'sd1;
+    end else if (s2_magnitude[49]) begin
+      far_sig = s2_magnitude[49:23];
+      far_sticky = |s2_magnitude[22:0];
+      far_exp = $signed({4'd0, s2_exp});
+    end else if (s2_magnitude[48]) begin
+      far_sig = s2_magnitude[48:22];
+      far_sticky = |s2_magnitude[21:0];
+      far_exp = $signed({4'd0, s2_exp}) - 12'sd1;
+    end else begin
+      far_sig = s2_magnitude[47:21];
+      far_sticky = |s2_magnitude[20:0];
+      far_exp = $signed({4'd0, s2_exp}) - 12'sd2;
+    end
+  end
 
   bw_fp32_round #(
       .SW       (27),
@@ -204,26 +219,27 @@ module bw_fp16_mac (
       .sign       (s2_sign),
       .exponent   (far_exp),
       .significand(far_sig),
-      .sticky     (far_carry & s2_far_sum[0]),
+      .sticky     (far_sticky),
       .y          (far_rounded)
   );
 
   // NEAR NORMALIZE
-  // The near result never needs rounding and stays above exponent 54.
-  wire [4:0] near_zeros;
-  // The leading one is implied, and bit 0 is clear after a shift of at least one.
+  // A difference that cancels more bits comes from operands whose exponents
+  // differ by at most two, so none of its bits lies below bit 24 and it is
+  // exact. It never reaches the subnormal range.
+  wire [5:0] near_zeros;
+  // Bits below 23 of the shifted difference are always zero.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [24:0] near_sig = s2_near_mag << near_zeros;
+  wire [46:0] near_sig = s2_magnitude[46:0] << near_zeros;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [7:0] near_exp = s2_exp - {3'd0, near_zeros};
-  wire [31:0] near_value = (s2_near_mag == 25'd0) ? {s2_zero_sign, 31'd0} :
-      {s2_near_sign, near_exp, near_sig[23:1]};
-  wire use_near = s2_near_case && !s2_near_mag[24];
+  wire [7:0] near_exp = s2_exp - 8'd3 - {2'd0, near_zeros};
+  wire near_zero = (s2_magnitude[46:0] == 47'd0);
+  wire [31:0] near_value = near_zero ? {s2_zero_sign, 31'd0} : {s2_sign, near_exp, near_sig[45:23]};
 
   bw_lzc #(
-      .W(25)
+      .W(47)
   ) u_near_lzc (
-      .in   (s2_near_mag),
+      .in   (s2_magnitude[46:0]),
       .count(near_zeros)
   );
 
@@ -235,8 +251,8 @@ module bw_fp16_mac (
       if (s2_nan) s3_y <= BW_FP32_QNAN;
       else if (s2_inf) s3_y <= {s2_inf_sign, 8'hFF, 23'd0};
       else if (s2_product_zero) s3_y <= (s2_c[30:0] == 31'd0) ? {s2_zero_sign, 31'd0} : s2_c;
-      else if (use_near) s3_y <= near_value;
-      else s3_y <= far_rounded;
+      else if (far_case) s3_y <= far_rounded;
+      else s3_y <= near_value;
     end
   end
 

@@ -84,16 +84,25 @@ module bw_fp32_exp (
   end
 
   // STAGE 2: SIGNED SCALED VALUE
-  wire [59:0] signed_value = s1_value_sum + s1_value_carry;
+  // The 60-bit add is split into halves, the upper one for both carries, and
+  // the next stage selects. A single add of this width was built as a carry
+  // chain that just met the estimate of the layout and missed the clock.
+  wire [30:0] value_low = {1'b0, s1_value_sum[29:0]} + {1'b0, s1_value_carry[29:0]};
+  wire [29:0] value_high = s1_value_sum[59:30] + s1_value_carry[59:30];
+  wire [29:0] value_high_up = s1_value_sum[59:30] + s1_value_carry[59:30] + 30'd1;
 
-  reg signed [59:0] s2_value;
+  reg [30:0] s2_value_low;
+  reg [29:0] s2_value_high;
+  reg [29:0] s2_value_high_up;
   reg [5:0] s2_shift;
   reg s2_one;
   reg [1:0] s2_special;
 
   always @(posedge clk) begin
     if (en) begin
-      s2_value <= signed_value;
+      s2_value_low <= value_low;
+      s2_value_high <= value_high;
+      s2_value_high_up <= value_high_up;
       s2_shift <= s1_shift;
       s2_one <= s1_one;
       s2_special <= s1_special;
@@ -101,15 +110,18 @@ module bw_fp32_exp (
   end
 
   // STAGE 3: FIXED POINT
+  wire signed [59:0] scaled_value = {
+    s2_value_low[30] ? s2_value_high_up : s2_value_high, s2_value_low[29:0]
+  };
   // The upper bits are sign copies below the overflow limit.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [59:0] fixed = s2_value >>> s2_shift;
+  wire signed [59:0] fixed = scaled_value >>> s2_shift;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  reg signed  [ 8:0] s3_int;
-  reg         [31:0] s3_frac;
-  reg                s3_one;
-  reg         [ 1:0] s3_special;
+  reg signed [8:0] s3_int;
+  reg [31:0] s3_frac;
+  reg s3_one;
+  reg [1:0] s3_special;
 
   always @(posedge clk) begin
     if (en) begin

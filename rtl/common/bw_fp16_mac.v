@@ -98,8 +98,27 @@ module bw_fp16_mac (
   wire [49:0] b_placed = (c_larger && product_below) ? 50'd0 : {39'd0, b_raw} << b_shift;
   wire signed [10:0] c_under = product_exp - $signed({3'd0, c_exp});
   wire [5:0] c_shift = c_larger ? 6'd0 : (c_under > 11'sd50) ? 6'd50 : c_under[5:0];
-  wire [99:0] c_spread = {c_sig, 76'd0} >> c_shift;
-  wire c_sticky = |c_spread[49:0];
+  wire [49:0] c_placed = {c_sig, 26'd0} >> c_shift;
+  // Bit i of c falls below the window when i < c_shift - 26, so the sticky bit
+  // is found from the trailing zeros of c beside the shifter.
+  wire [4:0] c_trailing;
+  wire [23:0] c_reversed;
+  wire c_sticky = (c_sig != 24'd0) && ({1'b0, c_trailing} + 6'd26 < c_shift);
+
+  genvar i;
+
+  generate
+    for (i = 0; i < 24; i = i + 1) begin : g_reverse
+      assign c_reversed[i] = c_sig[23-i];
+    end
+  endgenerate
+
+  bw_lzc #(
+      .W(24)
+  ) u_c_tzc (
+      .in   (c_reversed),
+      .count(c_trailing)
+  );
   wire product_sticky = c_larger && product_below && !(a_zero || b_zero);
   wire [51:0] product_sum;
   wire [51:0] product_carry;
@@ -115,12 +134,21 @@ module bw_fp16_mac (
       .carry(product_carry)
   );
 
-  // STAGE 1 REGISTERS
+  // MERGE
   // A product below the window, or bits of c shifted out of it, leave a
-  // sticky bit at bit 0, far below every rounding place.
-  reg [51:0] s1_product_sum;
-  reg [51:0] s1_product_carry;
-  reg [49:0] s1_c_placed;
+  // sticky bit at bit 0, far below every rounding place. For a difference c
+  // enters complemented, and the next stage adds the pair with and without the
+  // carry in, which gives p - c and, complemented, c - p.
+  wire subtract = product_sign ^ c[31];
+  wire [51:0] product_row = {product_sum[51:1], product_sum[0] | product_sticky};
+  wire [51:0] c_row = {2'd0, c_placed[49:1], c_placed[0] | c_sticky} ^ {52{subtract}};
+  wire [51:0] merged_sum = product_row ^ product_carry ^ c_row;
+  wire [50:0] merged_majority = (product_row[50:0] & product_carry[50:0]) |
+      (product_row[50:0] & c_row[50:0]) | (product_carry[50:0] & c_row[50:0]);
+
+  // STAGE 1 REGISTERS
+  reg [51:0] s1_sum;
+  reg [51:0] s1_carry;
   reg [7:0] s1_exp;
   reg s1_subtract;
   reg s1_product_sign;
@@ -132,11 +160,10 @@ module bw_fp16_mac (
 
   always @(posedge clk) begin
     if (en) begin
-      s1_product_sum <= {product_sum[51:1], product_sum[0] | product_sticky};
-      s1_product_carry <= product_carry;
-      s1_c_placed <= {c_spread[99:51], c_spread[50] | c_sticky};
+      s1_sum <= merged_sum;
+      s1_carry <= {merged_majority, 1'b0};
       s1_exp <= c_larger ? c_exp : product_exp[7:0];
-      s1_subtract <= product_sign ^ c[31];
+      s1_subtract <= subtract;
       s1_product_sign <= product_sign;
       s1_product_zero <= a_zero | b_zero;
       s1_c <= c;
@@ -147,16 +174,22 @@ module bw_fp16_mac (
   end
 
   // SUM
-  // A difference is formed in both orders, and the one that is not negative
-  // is kept.
-  wire [51:0] c_wide = {2'd0, s1_c_placed};
-  // Bit 51 of the forward sum is unused, because a forward difference is kept only when positive.
+  // Of the two differences the one that is not negative is kept. Each add is
+  // split into halves, the upper one for both carries, because a single carry
+  // chain of this width was built just to meet the estimate of the layout
+  // and missed the clock.
+  wire [26:0] low_plain = {1'b0, s1_sum[25:0]} + {1'b0, s1_carry[25:0]};
+  wire [26:0] low_up = {1'b0, s1_sum[25:0]} + {1'b0, s1_carry[25:0]} + 27'd1;
+  wire [25:0] high_plain = s1_sum[51:26] + s1_carry[51:26];
+  wire [25:0] high_up = s1_sum[51:26] + s1_carry[51:26] + 26'd1;
+  wire [51:0] sum_plain = {low_plain[26] ? high_up : high_plain, low_plain[25:0]};
+  // Bit 51 of the incremented sum is unused, because p - c is kept only when positive.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [51:0] forward = s1_product_sum + s1_product_carry + (c_wide ^ {52{s1_subtract}}) +
-      {51'd0, s1_subtract};
+  wire [51:0] sum_up = {low_up[26] ? high_up : high_plain, low_up[25:0]};
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [51:0] backward = c_wide - s1_product_sum - s1_product_carry;
-  wire use_backward = s1_subtract && !backward[51];
+  wire [50:0] forward = s1_subtract ? sum_up[50:0] : sum_plain[50:0];
+  wire [50:0] backward = ~sum_plain[50:0];
+  wire use_backward = s1_subtract && sum_plain[51];
 
   // STAGE 2 REGISTERS
   reg [50:0] s2_magnitude;
@@ -171,7 +204,7 @@ module bw_fp16_mac (
 
   always @(posedge clk) begin
     if (en) begin
-      s2_magnitude <= use_backward ? backward[50:0] : forward[50:0];
+      s2_magnitude <= use_backward ? backward : forward;
       s2_sign <= use_backward ? s1_c[31] : s1_product_sign;
       s2_exp <= s1_exp;
       s2_zero_sign <= s1_product_sign & s1_c[31];

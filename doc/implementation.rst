@@ -640,8 +640,9 @@ the miss. After the reciprocal's last product and add were split, its worst
 path became the bare T × R product (-174 ps in ``bw_smp``), and a trial that
 moved the adder's alignment into its first stage made that stage the worst
 path of ``bw_dcache`` (-286 ps), so the trial was not kept. Alone, the three
-table-based functions report -88 ps (reciprocal), -89 ps (root) and -62 ps
-(exponential) on stages that hold one product each. A trial synthesis of
+table-based functions reported -88 ps (reciprocal), -89 ps (root) and -62 ps
+(exponential) on stages that held one product each, before their products
+were registered in carry-save form (see FP operators below). A trial synthesis of
 ``bw_dcache`` that aimed 12 percent inside the clock met every
 register-to-register path (+13 ps) for 0.25 percent more area. That setting
 would go into the synthesis script and has not been adopted.
@@ -657,6 +658,184 @@ macros. The tap queue holds 1,024 entries of 137 bits in eight macros (two copie
 of four, as in every macro-backed ``bw_ram_1r1w``). With 512
 entries the sample row of ``make perf-smp`` ran at 0.889 slices per cycle,
 and with 1,024 at 0.962. The unit holds 32 macros in all.
+
+FP operators
+~~~~~~~~~~~~
+
+Every product in the library operators is reduced to carry-save form by a
+tree of 3:2 compressors (``bw_mul_csa`` over ``bw_csa_tree``) and registered
+as a pair of words. The add of the pair is done in the next stage, together
+with the terms that follow it, so no stage holds a product and its
+carry-propagate add. The operators and their stages:
+
+* ``bw_fp32_mul``: reduction, add, normalizing shift, rounding. This is the
+  only latency that changed (from 3 to 4 cycles), and ``BW_FP32_MADD_LAT``
+  follows as the sum of the multiplier and adder latencies.
+* ``bw_fp32_add``: a near path for differences of operands whose exponents
+  differ by at most one, and a far path for everything else. The far path
+  aligns in stage 2, adds in stage 3 and rounds with at most a one-bit shift
+  in stage 4. The near path subtracts exactly in stage 2 and normalizes in
+  stage 3.
+* ``bw_fp16_mac``: stage 1 places the product and c in a 51-bit window whose
+  bit 49 holds the leading bit of the operand with the larger exponent, and
+  merges them in carry-save form. c is shifted beside the multiplier, and the
+  product is placed by shifting the multiplier operand b ahead of its 11 rows.
+  Stage 2 adds the pair with and without a carry in, which gives both
+  differences, and stage 3 rounds or normalizes the exact difference of a
+  cancellation.
+* ``bw_fp32_recip``, ``bw_fp32_rsqrt``, ``bw_fp32_exp``: each product of the
+  algorithm has its own reduction stage. The reciprocal and the exponential
+  multiply the parts of their exact carry-save squares as rows, with the carry
+  out of the lower parts as one more row, so the square needs no add. Their
+  refined values always have their leading one at the same bit, so half an ulp
+  is added as a row of the last product, also for a subnormal result, and the
+  last stage only selects the rounded bits. The root keeps its separate
+  rounding stage.
+* ``bw_int32_to_fp32``: the count, the normalizing shift of the complement
+  and the rounding add with half an ulp, in two stages.
+
+Each operator is synthesized alone with the common library by ``make
+synth-fp-<name>`` (``make synth-fp`` runs the seven), with the script and
+constraints of ``make synth`` at medium effort. The inputs of an operator
+alone are ports with the 40 percent budget of the block's ports, so its first
+stage is timed from an input. In every unit the operands come from a
+register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operator
+     - Latency
+     - Cells
+     - Registers
+     - Area (um2)
+     - Worst register to register (ps)
+     - Worst from an input (ps)
+     - Estimate (ps)
+     - Target
+   * - ``bw_fp32_mul``
+     - 4
+     - 3,362
+     - 306
+     - 436
+     - +148
+     - +92
+     - +153
+     - ``synth-fp-mul``
+   * - ``bw_fp32_add``
+     - 4
+     - 1,567
+     - 269
+     - 210
+     - +458
+     - +20
+     - +103
+     - ``synth-fp-add``
+   * - ``bw_fp16_mac``
+     - 3
+     - 3,399
+     - 281
+     - 433
+     - +209
+     - -122
+     - +6
+     - ``synth-fp-mac``
+   * - ``bw_fp32_recip``
+     - 6
+     - 6,338
+     - 515
+     - 825
+     - +33
+     - -80
+     - +46
+     - ``synth-fp-recip``
+   * - ``bw_fp32_rsqrt``
+     - 8
+     - 7,202
+     - 617
+     - 929
+     - +53
+     - -139
+     - +22
+     - ``synth-fp-rsqrt``
+   * - ``bw_fp32_exp``
+     - 9
+     - 11,513
+     - 1,013
+     - 1,526
+     - +89
+     - +230
+     - +104
+     - ``synth-fp-exp``
+   * - ``bw_int32_to_fp32``
+     - 2
+     - 675
+     - 107
+     - 89
+     - +422
+     - +32
+     - +42
+     - ``synth-fp-i2f``
+
+The worst register-to-register path of each operator:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operator
+     - Start point
+     - End point
+   * - ``bw_fp32_mul``
+     - ``s1_product_sum``
+     - ``s2_product`` (product add)
+   * - ``bw_fp32_add``
+     - ``s1_shift``
+     - ``s2_near_difference`` (near subtract)
+   * - ``bw_fp16_mac``
+     - ``s2_magnitude``
+     - ``s3_y`` (far rounding)
+   * - ``bw_fp32_recip``
+     - ``s5_refined_carry``
+     - ``s6_y`` (refinement add and rounding select)
+   * - ``bw_fp32_rsqrt``
+     - ``s2_product_sum``
+     - ``s3_error`` (error add)
+   * - ``bw_fp32_exp``
+     - ``s7_refined_carry``
+     - ``s8_half_up`` (refinement add)
+   * - ``bw_int32_to_fp32``
+     - ``s1_negate_one``
+     - ``s2_y`` (rounding add)
+
+The failing input paths of ``bw_fp16_mac``, ``bw_fp32_recip`` and
+``bw_fp32_rsqrt`` run through the first stage, which holds the leading-zero
+counts and a shift (of the multiplier operand and of c in the multiply-add,
+of the significand ahead of the seed table in the reciprocal and the root).
+Each miss is far smaller than the input delay of 1,042 ps that the budget
+puts in front of the stage.
+
+Two operators needed more than one attempt. The first version of
+``bw_fp32_exp`` applied the sign of the scaled operand in its second stage
+(-87 ps, the complement feeding a 60-bit add of three words). With the
+complement and the bias merged in stage 1, the same 60-bit add still missed
+(-43 ps), because synthesis built it as a carry chain that just met its own
+estimate, and the rounding stage with its subnormal shift missed by 70 ps.
+Splitting the add into halves, with the upper half for both carries, and
+rounding by selecting bits gave +89 ps. ``bw_fp16_mac`` first missed in its
+second stage (-28 ps, a four-word add), and again after the merge moved into
+stage 1 (-36 ps). The halves of the add then gave +209 ps. Wide adds elsewhere
+(48 bits in ``bw_fp32_mul``, 50 and 53 bits in the reciprocal and the root)
+are left whole, since they meet the clock.
+
+Stage contents that go beyond the rule of one reduction, one add or one shift:
+
+* the first stage of the reciprocal and the root holds the leading-zero count,
+  the normalizing shift and the seed table;
+* the first stage of the multiply-add shifts the multiplier operand ahead of
+  its reduction (11 rows of at most 50 bits);
+* the last stage of the reciprocal adds the refinement pair and selects the
+  rounded bits, and the second stage of the integer conversion does the same
+  with its magnitude.
 
 Layout
 ------

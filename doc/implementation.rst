@@ -211,12 +211,12 @@ constraints as ``make synth``:
      - +434
      - +61
    * - ``bw_dma``
-     - 160,082
+     - 159,998
      - 38,149
-     - 45,002
-     - +119
-     - -28
-     - -7
+     - 44,995
+     - +155
+     - +42
+     - -14
    * - ``bw_spm``
      - 333,722
      - 37,901
@@ -326,12 +326,15 @@ did not finish (see below). The
 
 The rows of ``bw_cmd``, ``bw_dma`` and ``bw_tile`` come from ``make
 synth-cmd``, ``make synth-dma`` and ``make synth-tile`` at the default medium
-effort. The worst input path of
-``bw_dma`` (-28 ps) runs from ``fill_req_valid`` through the read arbitration
-into the head register of a client's burst order, and its estimate (-7 ps) is
-the path from ``fill_req_valid`` to ``fetch_req_ready``, both under the
-unit-alone port budget. The ``bw_dma`` row was taken after each load engine's
-queue of runs in flight grew from four to eight entries.
+effort. The ``bw_dma`` row was taken after each load engine's queue of runs
+in flight grew from four to eight entries, and again after the scratchpad lane
+moved into ``bw_dma_lane``. Before that move the unit had 160,082 cells, its
+worst input path (-28 ps) ran from ``fill_req_valid`` through the read
+arbitration into the head register of a client's burst order, and its
+estimate was -7 ps. After it, the estimate (-14 ps) is the combinational path
+from ``fill_req_valid`` through the fill queue's ready and the read
+arbitration to ``fetch_req_ready``, which the report times at -196 ps (-15 ps
+before the move). Both budgets of that path are the unit-alone port budgets.
 
 The area of ``bw_spm`` includes its 56 macros (156,408 um2), and that of
 ``bw_dma`` its 8 macros (22,015 um2). ``bw_dma`` has four load engines, one per

@@ -20,11 +20,16 @@ module bw_ggu_cov #(
   // SQUARED SCALES
   // The scales hold for the whole stage, so these registers settle in phase 0,
   // well before the first product needs them.
-  reg [21:0] square [0:2];  // significand squared
-  reg [ 5:0] twice  [0:2];  // exponent shift, doubled
-  reg [ 2:0] finite;
+  localparam COPIES = 4;  // one per 21 columns of the pair
+
+  // Each copy of a squared significand drives a quarter of its product, so
+  // that no one register fans out to all 82 columns.
+  (* keep *) reg [22*COPIES-1:0] square[0:2];  // significand squared
+  (* keep *) reg [6*COPIES-1:0] twice[0:2];  // exponent shift, doubled
+  reg [2:0] finite;
 
   genvar k;
+  genvar c;
   generate
     for (k = 0; k < 3; k = k + 1) begin : g_scale
       /* verilator lint_off UNUSEDSIGNAL */
@@ -32,11 +37,12 @@ module bw_ggu_cov #(
       /* verilator lint_on UNUSEDSIGNAL */
       wire [10:0] significand = {(h[14:10] != 5'd0), h[9:0]};
       wire [ 4:0] shift = (h[14:10] == 5'd0) ? 5'd0 : h[14:10] - 5'd1;
+      wire [21:0] squared = significand * significand;
 
       always @(posedge clk) begin
         if (en) begin
-          square[k] <= significand * significand;
-          twice[k]  <= {shift, 1'b0};
+          square[k] <= {COPIES{squared}};
+          twice[k]  <= {COPIES{shift, 1'b0}};
           finite[k] <= (h[14:10] != 5'h1F);
         end
       end
@@ -95,20 +101,35 @@ module bw_ggu_cov #(
         );
       end
 
+      wire [23*COPIES-1:0] square_signed;
+
+      for (c = 0; c < COPIES; c = c + 1) begin : g_copy
+        assign square_signed[23*c+:23] = {1'b0, square[k][22*c+:22]};
+      end
+
       bw_ggu_mul #(
-          .AW(82),
-          .BW(23),
-          .AP(21),
-          .BP(12)
+          .AW     (82),
+          .BW     (23),
+          .AP     (21),
+          .BP     (12),
+          .BCOPIES(COPIES)
       ) u_scaled (
           .clk(clk),
           .en (en),
           .a  (pair),
-          .b  ({1'b0, square[k]}),
+          .b  (square_signed),
           .y  (scaled)
       );
 
-      assign shifted[k] = {{61{scaled[104]}}, scaled} << twice[k];
+      // Each copy of the shift drives its own slice of the shifter.
+      for (c = 0; c < COPIES; c = c + 1) begin : g_slice
+        localparam LOW = (166 * c) / COPIES;
+        localparam HIGH = (166 * (c + 1)) / COPIES;
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire [165:0] slice = {{61{scaled[104]}}, scaled} << twice[k][6*c+:6];
+        /* verilator lint_on UNUSEDSIGNAL */
+        assign shifted[k][HIGH-1:LOW] = slice[HIGH-1:LOW];
+      end
     end
   endgenerate
 

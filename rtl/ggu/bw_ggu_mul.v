@@ -3,13 +3,14 @@ module bw_ggu_mul #(
     parameter AW = 41,  // operand bits, signed
     parameter BW = 41,
     parameter AP = 21,  // bits of a lower piece of a
-    parameter BP = 14   // bits of a lower piece of b
+    parameter BP = 14,  // bits of a lower piece of b
+    parameter BCOPIES = 1  // copies of b, each driving its share of the pieces of a
 ) (
-    input  wire             clk,
-    input  wire             en,
-    input  wire [   AW-1:0] a,
-    input  wire [   BW-1:0] b,
-    output reg  [AW+BW-1:0] y
+    input  wire                  clk,
+    input  wire                  en,
+    input  wire [        AW-1:0] a,
+    input  wire [BW*BCOPIES-1:0] b,
+    output reg  [     AW+BW-1:0] y
 );
 
   localparam NA = (AW + AP - 1) / AP;  // pieces of a, the top one signed
@@ -22,10 +23,11 @@ module bw_ggu_mul #(
 
   // PIECES
   wire [PAW*NA-1:0] a_pieces;
-  wire [PBW*NB-1:0] b_pieces;
+  wire [PBW*NB*BCOPIES-1:0] b_pieces;
 
   genvar i;
   genvar j;
+  genvar c;
   generate
     for (i = 0; i < NA; i = i + 1) begin : g_a
       if (i == NA - 1) begin : g_top
@@ -34,11 +36,15 @@ module bw_ggu_mul #(
         assign a_pieces[PAW*i+:PAW] = {{(PAW - AP) {1'b0}}, a[AP*i+:AP]};
       end
     end
-    for (j = 0; j < NB; j = j + 1) begin : g_b
-      if (j == NB - 1) begin : g_top
-        assign b_pieces[PBW*j+:PBW] = {{(PBW - TOPB) {b[BW-1]}}, b[BW-1:BP*j]};
-      end else begin : g_low
-        assign b_pieces[PBW*j+:PBW] = {{(PBW - BP) {1'b0}}, b[BP*j+:BP]};
+    for (c = 0; c < BCOPIES; c = c + 1) begin : g_copy
+      for (j = 0; j < NB; j = j + 1) begin : g_b
+        if (j == NB - 1) begin : g_top
+          assign b_pieces[PBW*(NB*c+j)+:PBW] = {
+            {(PBW - TOPB) {b[BW*c+BW-1]}}, b[BW*c+BW-1:BW*c+BP*j]
+          };
+        end else begin : g_low
+          assign b_pieces[PBW*(NB*c+j)+:PBW] = {{(PBW - BP) {1'b0}}, b[BW*c+BP*j+:BP]};
+        end
       end
     end
   endgenerate
@@ -53,7 +59,7 @@ module bw_ggu_mul #(
       for (p = 0; p < NA; p = p + 1) begin
         for (q = 0; q < NB; q = q + 1) begin
           partials[(PAW+PBW)*(NB*p+q)+:(PAW+PBW)] <= $signed(a_pieces[PAW*p+:PAW]) *
-              $signed(b_pieces[PBW*q+:PBW]);
+              $signed(b_pieces[PBW*(NB*((p*BCOPIES)/NA)+q)+:PBW]);
         end
       end
     end

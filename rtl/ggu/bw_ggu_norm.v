@@ -1,6 +1,7 @@
 // Reciprocal of the squared norm: an FP32 seed and one Newton step in split products.
 module bw_ggu_norm (
     input  wire        clk,
+    input  wire        rst_n,
     input  wire        en,
     input  wire [ 3:0] phase,
     input  wire [83:0] norm,        // count of 2^-48, from phase 2
@@ -33,9 +34,9 @@ module bw_ggu_norm (
   /* verilator lint_on UNUSEDSIGNAL */
 
   // NEWTON STEP
-  reg  [47:0] big_n;
-  reg  [24:0] seed;
-  reg  [48:0] step;
+  reg [47:0] big_n;
+  reg [24:0] seed;
+  reg [48:0] step;
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire [74:0] product;  // below 2^73
@@ -44,7 +45,16 @@ module bw_ggu_norm (
   wire [72:0] error = two - product[72:0];
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign seed_valid = (phase == SEED_PHASE);
+  // The seed slot is decoded a phase ahead, because it selects the operand of
+  // the shared reciprocal. The phase advances only with en.
+  reg seed_slot;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) seed_slot <= 1'b0;
+    else if (en) seed_slot <= (phase == SEED_PHASE - 4'd1);
+  end
+
+  assign seed_valid = seed_slot;
   assign seed_a = {1'b0, 8'd127, big_n[46:24]};
 
   bw_ggu_mul #(

@@ -42,16 +42,12 @@ module bw_ggu_pipe #(
 
   // STAGE 1: BACK-PROJECTION, QUATERNION, OPACITY
   reg           s1_valid;
-  reg  [   8:0] s1_x;
   reg  [   8:0] s1_y;
   reg  [  31:0] s1_depth;
   reg  [  16:0] s1_pix;
   /* verilator lint_off UNUSEDSIGNAL */
   reg  [1023:0] s1_row;  // values 24 to 31 of word 1 are not part of the row
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [  64:0] s1_p_x;
-  wire [  64:0] s1_p_y;
-  wire [ 194:0] s1_partial;
   wire [ 859:0] s1_products;
   wire [   5:0] s1_signs;
   wire [  83:0] s1_norm;
@@ -60,24 +56,6 @@ module bw_ggu_pipe #(
   wire [   6:0] s1_lead;
   wire [  47:0] s1_rho;
   wire          s1_depth_nan = (s1_depth[30:23] == 8'hFF);
-
-  bw_ggu_backproj u_backproj (
-      .clk    (clk),
-      .en     (en),
-      .phase  (phase),
-      .x      (s1_x),
-      .y      (s1_y),
-      .depth  (s1_depth),
-      .inv_fx (inv_fx),
-      .inv_fy (inv_fy),
-      .neg_cx (neg_cx),
-      .neg_cy (neg_cy),
-      .rot    (rot),
-      .trans  (trans),
-      .p_x    (s1_p_x),
-      .p_y    (s1_p_y),
-      .partial(s1_partial)
-  );
 
   bw_ggu_quat u_quat (
       .clk       (clk),
@@ -103,6 +81,7 @@ module bw_ggu_pipe #(
 
   bw_ggu_norm u_norm (
       .clk       (clk),
+      .rst_n     (rst_n),
       .en        (en),
       .phase     (phase),
       .norm      (s1_norm),
@@ -113,8 +92,12 @@ module bw_ggu_pipe #(
       .rho       (s1_rho)
   );
 
+  // The logit is widened and negated as the Gaussian enters, so the
+  // exponential starts from a register.
+  reg [31:0] s1_negated_logit;
+
   bw_fp16_to_fp32 u_widen (
-      .a(s1_row[127:112]),
+      .a(in_item[194:179]),
       .y(logit)
   );
 
@@ -123,7 +106,7 @@ module bw_ggu_pipe #(
       .rst_n    (rst_n),
       .en       (en),
       .in_valid (phase == 4'd0),
-      .a        ({~logit[31], logit[30:0]}),
+      .a        (s1_negated_logit),
       .out_valid(exp_valid),
       .y        (exp_y)
   );
@@ -157,9 +140,6 @@ module bw_ggu_pipe #(
 
   // STAGE 2: EXTRINSICS, DIVISION
   reg          s2_valid;
-  reg  [ 64:0] s2_p_x;
-  reg  [ 64:0] s2_p_y;
-  reg  [194:0] s2_partial;
   reg          s2_nan;
   reg  [859:0] s2_products;
   reg  [  5:0] s2_signs;
@@ -173,14 +153,21 @@ module bw_ggu_pipe #(
   wire [ 95:0] s2_position;
   wire [368:0] s2_quotient;
 
-  bw_ggu_extrinsic u_extrinsic (
+  // The position chain of stage 1 and stage 2 shares one multiply-add.
+  bw_ggu_position u_position (
       .clk     (clk),
+      .rst_n   (rst_n),
       .en      (en),
       .phase   (phase),
-      .p_x     (s2_p_x),
-      .p_y     (s2_p_y),
-      .partial (s2_partial),
+      .in_x    (in_item[8:0]),
+      .y       (s1_y),
+      .depth   (s1_depth),
+      .inv_fx  (inv_fx),
+      .inv_fy  (inv_fy),
+      .neg_cx  (neg_cx),
+      .neg_cy  (neg_cy),
       .rot     (rot),
+      .trans   (trans),
       .nan_out (s2_nan),
       .position(s2_position)
   );
@@ -451,21 +438,18 @@ module bw_ggu_pipe #(
   always @(posedge clk) begin
     if (sigmoid_done && SIGMOID_LATE) s2_opacity <= sig_y;
     if (shift) begin
-      s1_x          <= in_item[8:0];
-      s1_y          <= in_item[17:9];
-      s1_depth      <= in_item[49:18];
-      s1_pix        <= in_item[66:50];
-      s1_row        <= in_item[1090:67];
+      s1_y             <= in_item[17:9];
+      s1_depth         <= in_item[49:18];
+      s1_pix           <= in_item[66:50];
+      s1_row           <= in_item[1090:67];
+      s1_negated_logit <= {~logit[31], logit[30:0]};
 
-      s2_p_x        <= s1_p_x;
-      s2_p_y        <= s1_p_y;
-      s2_partial    <= s1_partial;
-      s2_nan        <= cam_nan | s1_depth_nan;
-      s2_products   <= s1_products;
-      s2_signs      <= s1_signs;
-      s2_lead       <= s1_lead;
-      s2_rho        <= s1_rho;
-      s2_degenerate <= s1_degenerate;
+      s2_nan           <= cam_nan | s1_depth_nan;
+      s2_products      <= s1_products;
+      s2_signs         <= s1_signs;
+      s2_lead          <= s1_lead;
+      s2_rho           <= s1_rho;
+      s2_degenerate    <= s1_degenerate;
       if (!SIGMOID_LATE) s2_opacity <= s1_opacity;
       s2_scale       <= s1_row[111:64];
       s2_sh          <= s1_row[895:128];

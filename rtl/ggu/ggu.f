@@ -8,6 +8,7 @@ rtl/ggu/bw_ggu_rnd_fix.v
 rtl/ggu/bw_ggu_mul.v
 rtl/ggu/bw_ggu_backproj.v
 rtl/ggu/bw_ggu_extrinsic.v
+rtl/ggu/bw_ggu_position.v
 rtl/ggu/bw_ggu_quat.v
 rtl/ggu/bw_ggu_norm.v
 rtl/ggu/bw_ggu_local.v

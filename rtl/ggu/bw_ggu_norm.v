@@ -5,7 +5,7 @@ module bw_ggu_norm (
     input  wire        en,
     input  wire [ 3:0] phase,
     input  wire [83:0] norm,        // count of 2^-48, from phase 2
-    output wire        seed_valid,  // the seed goes to the shared reciprocal
+    output wire [ 3:0] seed_valid,  // the seed goes to the shared reciprocal, four copies
     output wire [31:0] seed_a,
     input  wire [31:0] seed_y,      // its result a reciprocal latency later
     output reg  [ 6:0] lead,        // floor(log2 norm)
@@ -34,9 +34,9 @@ module bw_ggu_norm (
   /* verilator lint_on UNUSEDSIGNAL */
 
   // NEWTON STEP
-  reg [47:0] big_n;
-  reg [24:0] seed;
-  reg [48:0] step;
+  reg  [47:0] big_n;
+  reg  [24:0] seed;
+  reg  [48:0] step;
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire [74:0] product;  // below 2^73
@@ -46,12 +46,13 @@ module bw_ggu_norm (
   /* verilator lint_on UNUSEDSIGNAL */
 
   // The seed slot is decoded a phase ahead, because it selects the operand of
-  // the shared reciprocal. The phase advances only with en.
-  reg seed_slot;
+  // the shared reciprocal, and each copy drives eight bits of that select. The
+  // phase advances only with en.
+  (* keep *)reg  [ 3:0] seed_slot;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) seed_slot <= 1'b0;
-    else if (en) seed_slot <= (phase == SEED_PHASE - 4'd1);
+    if (!rst_n) seed_slot <= 4'd0;
+    else if (en) seed_slot <= {4{phase == SEED_PHASE - 4'd1}};
   end
 
   assign seed_valid = seed_slot;

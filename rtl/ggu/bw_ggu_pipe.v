@@ -38,7 +38,10 @@ module bw_ggu_pipe #(
   localparam integer SIGMOID_WRAP = SIGMOID_DONE % 16;
   localparam [3:0] SIGMOID_PHASE = SIGMOID_WRAP[3:0];
 
-  wire          shift = en && (phase == 4'd15);
+  wire shift = en && (phase == 4'd15);
+
+  genvar i;
+  genvar j;
 
   // STAGE 1: BACK-PROJECTION, QUATERNION, OPACITY
   reg           s1_valid;
@@ -77,7 +80,8 @@ module bw_ggu_pipe #(
   wire        sig_valid;
   reg  [31:0] s1_opacity;
 
-  wire        seed_issue;
+  wire [ 3:0] seed_issue;
+  wire [31:0] recip_a;
 
   bw_ggu_norm u_norm (
       .clk       (clk),
@@ -122,12 +126,18 @@ module bw_ggu_pipe #(
       .y        (sum_y)
   );
 
+  generate
+    for (i = 0; i < 4; i = i + 1) begin : g_recip_a
+      assign recip_a[8*i+:8] = seed_issue[i] ? s1_seed_a[8*i+:8] : sum_y[8*i+:8];
+    end
+  endgenerate
+
   bw_fp32_recip u_recip (
       .clk      (clk),
       .rst_n    (rst_n),
       .en       (en),
-      .in_valid (sum_valid | seed_issue),
-      .a        (seed_issue ? s1_seed_a : sum_y),
+      .in_valid (sum_valid | seed_issue[0]),
+      .a        (recip_a),
       .out_valid(sig_valid),
       .y        (sig_y)
   );
@@ -222,8 +232,6 @@ module bw_ggu_pipe #(
 
   // band 1 is R in the order (y, z, x)
   localparam [11:0] PERM = {4'd0, 4'd2, 4'd1};
-  genvar i;
-  genvar j;
   generate
     for (i = 0; i < 3; i = i + 1) begin : g_d1_row
       for (j = 0; j < 3; j = j + 1) begin : g_d1_col

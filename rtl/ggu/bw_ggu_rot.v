@@ -35,16 +35,18 @@ module bw_ggu_rot (
   wire [ 3:0] down1 = down0 + 4'd3;
   wire [ 3:0] down2 = down0 + 4'd6;
   reg  [40:0] g                           [0:2];
-  reg  [40:0] b                           [0:2];
+
+  // Each piece of g takes its own copy of b.
+  (* keep *)reg  [81:0] b                           [0:2];
 
   always @(posedge clk) begin
     if (en) begin
       g[0] <= view[41*first+:41];
       g[1] <= view[41*second+:41];
       g[2] <= view[41*third+:41];
-      b[0] <= local_rot[41*down0+:41];
-      b[1] <= local_rot[41*down1+:41];
-      b[2] <= local_rot[41*down2+:41];
+      b[0] <= {2{local_rot[41*down0+:41]}};
+      b[1] <= {2{local_rot[41*down1+:41]}};
+      b[2] <= {2{local_rot[41*down2+:41]}};
     end
   end
 
@@ -55,10 +57,11 @@ module bw_ggu_rot (
   generate
     for (t = 0; t < 3; t = t + 1) begin : g_product
       bw_ggu_mul #(
-          .AW(41),
-          .BW(41),
-          .AP(21),
-          .BP(14)
+          .AW     (41),
+          .BW     (41),
+          .AP     (21),
+          .BP     (14),
+          .BCOPIES(2)
       ) u_mul (
           .clk(clk),
           .en (en),

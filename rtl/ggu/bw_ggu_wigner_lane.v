@@ -71,18 +71,25 @@ module bw_ggu_wigner_lane #(
       .coeffs (done_coeffs)
   );
 
-  reg     [     3*SLOTS-1:0] selects;  // one bit per group of each product slot
-  reg     [       SLOTS-1:0] negates;
+  // The selects and negations each gate a whole product, so they are held in
+  // two copies, one for each half of the product bits.
+  localparam COPIES = 2;
+
+  (* keep *)reg     [     3*SLOTS-1:0] selects     [0:COPIES-1];  // one bit per group of each product slot
+  (* keep *)reg     [       SLOTS-1:0] negates     [0:COPIES-1];
   reg     [41*CONSTANTS-1:0] constants;
   reg                        write;
   reg     [             5:0] write_index;
   integer                    f;
+  integer                    h;
 
   always @(posedge clk) begin
     if (en) begin
       for (f = 0; f < SLOTS; f = f + 1) begin
-        selects[3*f+:3] <= {3{sum_members[4*f+3]}} & (3'b001 << sum_members[4*f+1+:2]);
-        negates[f]      <= sum_members[4*f];
+        for (h = 0; h < COPIES; h = h + 1) begin
+          selects[h][3*f+:3] <= {3{sum_members[4*f+3]}} & (3'b001 << sum_members[4*f+1+:2]);
+          negates[h][f]      <= sum_members[4*f];
+        end
       end
       constants <= scale_coeffs[41*CONSTANTS-1:0];
     end
@@ -104,20 +111,25 @@ module bw_ggu_wigner_lane #(
   // GROUP SUMS, TRUNCATED
   // A negated product enters as its complement plus one, so that no product is
   // negated on its own. Slots a group never takes are left out of its adder.
-  reg     [85:0] group_sum[0:2];
+  reg     [85:0] group_sum [0:2];
   reg     [85:0] addend;
-  reg            take;
+  reg     [85:0] take;
+  reg     [85:0] flip;
   integer        g_sum;
   integer        s;
+  integer        bit_index;
 
   always @(*) begin
     for (g_sum = 0; g_sum < 3; g_sum = g_sum + 1) begin
       group_sum[g_sum] = 86'd0;
       for (s = 0; s < SLOTS; s = s + 1) begin
         if (USES[SLOTS*g_sum+s]) begin
-          take = selects[3*s+g_sum];
-          addend = {{4{products[82*s+81]}}, products[82*s+:82]} ^ {86{negates[s]}};
-          group_sum[g_sum] = group_sum[g_sum] + (addend & {86{take}}) + {85'd0, take & negates[s]};
+          for (bit_index = 0; bit_index < 86; bit_index = bit_index + 1) begin
+            take[bit_index] = selects[(bit_index*COPIES)/86][3*s+g_sum];
+            flip[bit_index] = negates[(bit_index*COPIES)/86][s];
+          end
+          addend = {{4{products[82*s+81]}}, products[82*s+:82]} ^ flip;
+          group_sum[g_sum] = group_sum[g_sum] + (addend & take) + {85'd0, take[0] & flip[0]};
         end
       end
     end

@@ -69,11 +69,23 @@ module bw_ggu_backproj (
   reg [64:0] next_c;
   reg [64:0] p_y_held;
   wire [64:0] result;
-  wire first_pair = (phase == ISSUE_AX) || (phase == ISSUE_AY);
-  wire second_row = (phase == ISSUE_AY);
-  wire [31:0] op_a = first_pair ? FP32_ONE : next_a;
-  wire [64:0] op_b = first_pair ? (second_row ? y_centre : x_centre) : next_b;
-  wire [64:0] op_c = first_pair ? (second_row ? neg_cy : neg_cx) : next_c;
+
+  // The selects of the first pair are decoded from the phase of the next
+  // enabled cycle, one copy for each operand, so that the phase drives no
+  // operand multiplexer. The phase moves only with en, by one, and wraps to 0
+  // after BW_GGU_BACKPROJ_LAST.
+  wire [3:0] coming = !en ? phase : (phase == BW_GGU_BACKPROJ_LAST) ? 4'd0 : phase + 4'd1;
+  (* keep *) reg [2:0] first_pair;
+  (* keep *) reg [1:0] second_row;
+
+  always @(posedge clk) begin
+    first_pair <= {3{(coming == ISSUE_AX) || (coming == ISSUE_AY)}};
+    second_row <= {2{coming == ISSUE_AY}};
+  end
+
+  wire [31:0] op_a = first_pair[0] ? FP32_ONE : next_a;
+  wire [64:0] op_b = first_pair[1] ? (second_row[0] ? y_centre : x_centre) : next_b;
+  wire [64:0] op_c = first_pair[2] ? (second_row[1] ? neg_cy : neg_cx) : next_c;
 
   always @(posedge clk) begin
     if (en) begin

@@ -34,10 +34,21 @@ module bw_ggu_extrinsic (
   reg  [ 64:0] next_c;
   reg  [194:0] w;
   wire [ 64:0] result;
-  wire         first = (phase == ISSUE_V);
-  wire [ 31:0] op_a = first ? rot[1*32+:32] : next_a;
-  wire [ 64:0] op_b = first ? p_y : next_b;
-  wire [ 64:0] op_c = first ? partial[0+:65] : next_c;
+
+  // The select of the first step is decoded from the phase of the next
+  // enabled cycle, one copy for each operand, so that the phase drives no
+  // operand multiplexer. The phase moves only with en, by one, and wraps to 0
+  // after BW_GGU_EXTRINSIC_LAST.
+  wire [  3:0] coming = !en ? phase : (phase == BW_GGU_EXTRINSIC_LAST) ? 4'd0 : phase + 4'd1;
+  (* keep *)reg  [  2:0] first;
+
+  always @(posedge clk) begin
+    first <= {3{coming == ISSUE_V}};
+  end
+
+  wire [31:0] op_a = first[0] ? rot[1*32+:32] : next_a;
+  wire [64:0] op_b = first[1] ? p_y : next_b;
+  wire [64:0] op_c = first[2] ? partial[0+:65] : next_c;
 
   always @(posedge clk) begin
     if (en) begin

@@ -86,6 +86,7 @@ module bw_ggu_shrot #(
 
   genvar t;
   genvar colour;
+  genvar part;
   generate
     for (t = 0; t < 7; t = t + 1) begin : g_pick
       for (colour = 0; colour < 3; colour = colour + 1) begin : g_colour
@@ -134,7 +135,7 @@ module bw_ggu_shrot #(
   generate
     for (colour = 0; colour < 3; colour = colour + 1) begin : g_sum
       reg     [52:0] product                   [0:6];
-      reg     [ 4:0] shift                     [0:6];
+      (* keep *)reg     [14:0] shift                     [0:6];  // three copies, one per slice of the shifter
       reg     [ 6:0] finite;
       reg     [83:0] low_sum;  // terms 0 to 3
       reg     [83:0] high_sum;  // terms 4 to 6
@@ -150,7 +151,7 @@ module bw_ggu_shrot #(
         always @(posedge clk) begin
           if (en) begin
             product[t] <= $signed(op_d[t]) * op_factor[t][colour];
-            shift[t]   <= op_shift[t][colour];
+            shift[t]   <= {3{op_shift[t][colour]}};
           end
         end
       end
@@ -159,12 +160,24 @@ module bw_ggu_shrot #(
         if (en) finite <= op_finite[colour];
       end
 
+      // Each copy of a shift drives its own slice of the shifter.
+      wire [83:0] shifted[0:6];
+
+      for (t = 0; t < 7; t = t + 1) begin : g_shift
+        for (part = 0; part < 3; part = part + 1) begin : g_slice
+          localparam LOW = 28 * part;
+          /* verilator lint_off UNUSEDSIGNAL */
+          wire [83:0] slice = {{31{product[t][52]}}, product[t]} << shift[t][5*part+:5];
+          /* verilator lint_on UNUSEDSIGNAL */
+          assign shifted[t][LOW+:28] = slice[LOW+:28];
+        end
+      end
+
       always @(*) begin
         low  = 84'd0;
         high = 84'd0;
-        for (u = 0; u < 4; u = u + 1) low = low + ({{31{product[u][52]}}, product[u]} << shift[u]);
-        for (u = 4; u < 7; u = u + 1)
-        high = high + ({{31{product[u][52]}}, product[u]} << shift[u]);
+        for (u = 0; u < 4; u = u + 1) low = low + shifted[u];
+        for (u = 4; u < 7; u = u + 1) high = high + shifted[u];
       end
 
       // The sum and its negation are formed side by side, and the sign picks one.

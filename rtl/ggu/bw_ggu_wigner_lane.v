@@ -144,35 +144,41 @@ module bw_ggu_wigner_lane #(
   genvar g;
   generate
     for (g = 0; g < CONSTANTS; g = g + 1) begin : g_scale
-      reg [47:0] truncated;
+      // One copy of the truncated sum for each piece of the constant.
+      (* keep *) reg [47:0] truncated[0:1];
 
       always @(posedge clk) begin
-        if (en) truncated <= group_sum[g][DROP+:48];
+        if (en) begin
+          truncated[0] <= group_sum[g][DROP+:48];
+          truncated[1] <= group_sum[g][DROP+:48];
+        end
       end
 
       bw_ggu_mul #(
-          .AW(41),
-          .BW(24),
-          .AP(21),
-          .BP(12)
+          .AW     (41),
+          .BW     (24),
+          .AP     (21),
+          .BP     (12),
+          .BCOPIES(2)
       ) u_high (
           .clk(clk),
           .en (en),
           .a  (constants[41*g+:41]),
-          .b  (truncated[47:24]),
+          .b  ({truncated[1][47:24], truncated[0][47:24]}),
           .y  (scaled_high[g])
       );
 
       bw_ggu_mul #(
-          .AW(41),
-          .BW(25),
-          .AP(21),
-          .BP(13)
+          .AW     (41),
+          .BW     (25),
+          .AP     (21),
+          .BP     (13),
+          .BCOPIES(2)
       ) u_low (
           .clk(clk),
           .en (en),
           .a  (constants[41*g+:41]),
-          .b  ({1'b0, truncated[23:0]}),
+          .b  ({1'b0, truncated[1][23:0], 1'b0, truncated[0][23:0]}),
           .y  (scaled_low[g])
       );
     end

@@ -225,19 +225,19 @@ constraints as ``make synth``:
      - -15
      - -3
    * - ``bw_ggu_backproj``
-     - 10,153
-     - 1,315
-     - 1,360
-     - -89
-     - -38
-     - +6
+     - 10,341
+     - 1,320
+     - 1,369
+     - -31
+     - -173
+     - +3
    * - ``bw_ggu_extrinsic``
-     - 11,900
-     - 1,389
-     - 1,551
-     - -106
-     - -165
-     - +17
+     - 11,824
+     - 1,392
+     - 1,540
+     - +21
+     - -189
+     - +4
    * - ``bw_vec``
      - 1,080,118
      - 214,703
@@ -274,12 +274,12 @@ constraints as ``make synth``:
      - -351
      - +74
    * - ``bw_ggu_pipe`` (one of 32)
-     - 353,766
-     - 46,694
-     - 49,780
-     - -381
-     - -494
-     - -203
+     - 354,905
+     - 46,928
+     - 49,727
+     - -200
+     - +355
+     - +40
    * - ``bw_mx`` at ``DIM=8``
      - 358,747
      - 70,182
@@ -348,15 +348,21 @@ hands the rounded E48 result to its consumer five cycles later
 (``BW_GGU_EFMA_LAT``). Its stages are the two 24 by 24 partial products with
 the exponent arithmetic, their sum and the shift onto the 128-bit window,
 the signed sum (p + c or p - c beside c - p), the normalizing shift, and the
-rounding. The back-projection uses phases 0 to 15 of its pipeline stage and
-the extrinsics phases 0 to 13, two of them for the rounding to FP32.
+rounding. In the tile scheduler the back-projection uses phases 0 to 15 of
+its chain and the extrinsics phases 0 to 13, two of them for the rounding to
+FP32. The Gaussian pipeline runs both halves on one multiply-add
+(``bw_ggu_position``, see below).
 
-The chain still misses the clock by about 90 to 130 ps (it missed by
-3,331 ps in ``bw_tile`` as one multiply-add a cycle), in the wide add of the
-third stage, the normalizing shift and the path into the multiplier. A sixth
-stage would close it, but then the three dependent steps of the
-back-projection no longer fit one 16-cycle stage, and the chain has to run on
-into the next pipeline stage.
+The chain missed the clock by about 90 to 130 ps (and by 3,331 ps in
+``bw_tile`` as one multiply-add a cycle), mostly on the path from the phase
+through the operand select into the multiplier. With the select of the first
+operands taken from registers, the back-projection misses by 31 ps between
+registers and the extrinsics meet the clock, and both meet the layout
+estimate. Their worst paths now start at the inputs (the pixel and the
+camera rotation), which carry the unit-alone port budget and come from
+registers in the tile scheduler. A sixth stage in the multiply-add would give
+it margin, but then the three dependent steps of the back-projection no
+longer fit one 16-cycle stage.
 
 Most of ``bw_tile`` is the soft-assignment engine of the L0 and L1 paths
 (``bw_tile_saes``). Absorbed pixels stream through it in stages, and a new
@@ -517,16 +523,145 @@ own in the default build. The minimal build, which has no band 2, keeps them.
 ``make synth-ggu-pipe`` gave 356,488 cells after the shared products and
 344,065 after the covariance change. The FP32 SH that the unit hands the tile
 scheduler (a second alignment per colour and 2,880 more registers) then
-brought it to 353,766, which is 2.4 times the budget of 150,000.
+brought it to 353,766. At ideal clocks its register-to-register paths missed
+by up to 381 ps (the partial products of ``u_cov.u_scaled``, whose squared
+scale drove every piece, then the SH rotation sums and the band 2 group
+sums), and the paths from ``phase`` by up to 494 ps, through the operand
+select of the extrinsic multiply-add into its first stage.
 
-At ideal clocks the register-to-register paths miss by up to 381 ps (the
-partial products of ``u_cov.u_scaled``, whose squared scale drives every
-piece, then the SH rotation sums and the band 2 group sums), and the paths
-from ``phase``, which carry the budget of a top-level port, by up to 494 ps
-(in ``u_extrinsic``). The layout estimate misses by 203 ps on that port path.
-Synthesis aims at the estimate, so the misses move from run to run between
-the final adders of the split products. The largest parts of the SH chain,
-synthesized alone:
+We then moved the position chain onto one multiply-add and took the phase
+decodes and the widest fan-outs off those paths:
+
+* stage 1 and stage 2 share one ``bw_ggu_efma`` (``bw_ggu_position``)
+  instead of one each, in fifteen issue slots of the sixteen phases (table
+  below);
+* every operand of the multiply-add is loaded into a register in the phase
+  before its slot, and the slot is decoded a phase ahead into a one-hot
+  register, so neither the phase nor an operand select stands in front of the
+  multiplier, and the pixel x of the first slot is taken from the input at
+  the stage shift;
+* the exponential takes the widened and negated logit from a register loaded
+  at the stage shift, and the seed slot of the norm, which selects the
+  operand of the shared reciprocal, is a register in four copies;
+* the covariance holds four copies of each squared scale and of each doubled
+  exponent shift, each driving a quarter of its product pieces or of its
+  shifter, the SH rotation three copies of each exponent shift, the world
+  rotation two copies of each B operand (one per piece of G), and the
+  Wigner-D lanes two copies of their product selects and negations (one per
+  half of the product bits) and of each truncated group sum (one per piece
+  of its constant).
+
+The two halves of the position chain that the tile scheduler keeps
+(``bw_ggu_backproj`` and ``bw_ggu_extrinsic``) now also take the select of
+their first operands from registers, decoded from the phase of the next
+enabled cycle.
+
+The results are bit-identical (``make test-ggu``, 17,641 checks), because
+every multiply-add takes the same operands in the same order.
+
+We also tried a ``bw_ggu_mul`` in the form of the stage rule, with radix-4
+Booth rows reduced to carry-save form in the first cycle and one add in the
+second. With plain partial-product rows it gave 381,777 cells, with Booth
+rows 358,142 cells and -319 ps, and with the final add split at half width
+364,809 cells and -307 ps, the adds of 65 to 105 bits being the slowest
+paths of each run, against 346,821 cells and -175 ps with the multiplier of
+operand pieces on nearly the same RTL. It was bit-exact against random
+products but larger and not faster, so ``bw_ggu_mul`` keeps its partial
+products of operand pieces.
+
+``make synth-ggu-pipe`` now gives 354,905 cells and 46,928 registers. The
+layout estimate meets the clock with 40 ps to spare. At ideal clocks the paths
+from ports meet it by 355 ps, and the register-to-register paths miss by up
+to 200 ps, on 493 endpoints with a total negative slack of -21,594 ps. Before
+the copies of the truncated sums and of the SH shifts, which added 7,773
+cells, the worst path was a truncated band 3 group sum driving its constant
+products (-341 ps). Between runs on nearly the same RTL the worst path moved
+by up to 180 ps, so the groups below matter more than the single figure:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Worst (ps)
+     - What the stage holds
+   * - ``u_shrot.g_sum[*].product``
+     - -200
+     - a 41 by 12 SH product and its add
+   * - ``u_position.u_fma.s1_*``
+     - -177
+     - the 24 by 24 products of the shared multiply-add, from registers
+   * - ``u_cov.total``
+     - -140
+     - the exponent shift and the sum of three products
+   * - inside ``bw_fp32_exp`` and ``bw_fp32_recip``
+     - -131
+     - the library operators of the sigmoid
+   * - ``g_sh23.u_band3.g_lane[*]``, ``g_sh23.u_band2.g_lane[*]``
+     - -122
+     - a group sum of up to eleven products, and the sum of the constant
+       products
+   * - ``g_sh23.u_band2.g_product[*]``, ``g_sh23.u_band3.g_product[*]``
+     - -122
+     - the sum of the partial products of a 41 by 41 product
+   * - ``u_cov`` rounding
+     - -114
+     - the leading-zero count and alignment of a 166-bit sum
+   * - ``u_shrot.g_sum[*]`` sums
+     - -84
+     - four shifted products in one sum
+   * - ``u_rot.g_product[*]``
+     - -78
+     - partial products of R = G B
+
+Every remaining miss is a stage that holds a reduction and its carry-propagate
+add, a shift and an add, or a product and its add. Closing them needs one
+more cycle in the lanes, the SH rotation and the covariance, which moves the
+band and SH rotation phases that the stage loads depend on, and a sixth
+stage in the multiply-add, whose x and y chains of three dependent steps
+then no longer fit one stage.
+
+One pipeline splits as follows, from ``make synth-ggu-pipe
+SYN_KEEP="bw_ggu_mul bw_ggu_position bw_ggu_quat bw_ggu_norm bw_ggu_local
+bw_ggu_rot bw_ggu_cov bw_ggu_wigner bw_ggu_wigner_lane bw_ggu_shrot
+bw_fp32_exp bw_fp32_add bw_fp32_recip"``, whose per-module figures add up to
+366,841 cells because the kept boundaries stop some optimization:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Modules
+     - Cells
+     - Registers
+   * - wide multipliers (48)
+     - ``bw_ggu_mul``: 17 of 41 by 41 (band 2 and 3), 22 of 41 by 24 or
+       25 (lane constants), 3 of 41 by 41 (R), 3 of 82 by 23 (Sigma), 1 of
+       50 by 49 (B), 2 of the Newton step
+     - 160,584
+     - 12,047
+   * - operand selects and tables
+     - ``bw_ggu_wigner`` without lanes and products, ``bw_ggu_rot``,
+       ``bw_ggu_local``, ``bw_ggu_norm`` and ``bw_ggu_quat`` (ten 11 by 11
+       products with their shifts) without their ``bw_ggu_mul``
+     - 40,940
+     - 6,876
+   * - group sums and rounding
+     - ``bw_ggu_wigner_lane`` without products (six lanes), ``bw_ggu_shrot``
+       (21 products of 41 by 12 and the three colour sums)
+     - 80,505
+     - 7,732
+   * - FP32-class set
+     - ``bw_ggu_position`` (the shared multiply-add), ``bw_ggu_cov`` without
+       its products, ``bw_fp32_exp``, ``bw_fp32_add`` and ``bw_fp32_recip``
+     - 34,022
+     - 3,837
+   * - stage registers and control
+     - ``bw_ggu_pipe`` itself (stage data, SH loads, valids)
+     - 50,790
+     - 16,683
+
+The largest parts of the SH chain, synthesized alone so that their timing is
+not hidden behind the worst path of the pipeline:
 
 .. list-table::
    :header-rows: 1
@@ -539,30 +674,86 @@ synthesized alone:
      - Estimate (ps)
    * - band 3 (``bw_ggu_wigner``, eleven products, four lanes)
      - ``make synth-ggu-band3``
-     - 109,251
-     - 10,123
-     - -206
-     - +50
+     - 113,273
+     - 10,812
+     - -61
+     - +28
    * - SH rotation (``bw_ggu_shrot``, with the FP32 copies)
      - ``make synth-ggu-shrot``
-     - 51,388
-     - 5,209
-     - -334
-     - -13
+     - 54,972
+     - 5,419
+     - -161
+     - -38
 
-These parts of the fold are not built:
+The budget is 300,000 cells, and the pipeline is 54,905 over it. These parts
+of the fold are not built:
 
+* Sigma and the sigmoid on the multiply-add of the position chain. Sigma is
+  rounded once from the exact sum of three 105-bit products, which a
+  multiply-add that rounds to 48 bits at each step does not give, so it
+  keeps its own three 82 by 23 products and its own rounding. The
+  exponential and the reciprocal of the sigmoid are table and Newton blocks
+  of the common library, and only its add (1,211 cells) could move into the
+  free slot of phase 15;
 * the constants K applied by shifts and adds or folded into tables (they
-  are still 41-bit operands of general 41 by 48 products, eleven of them,
-  read from the lane tables, about a third of the recurrence);
-* position, Sigma and the sigmoid on one FP32-class operator set.
+  are 41-bit operands of 41 by 48 products, each split into a 41 by 24 and
+  a 41 by 25 product, read from the lane tables).
 
 The constants are irrational and differ from entry to entry, so shifts and
 adds do not help, and they can be folded into a table only if the
 specification moves the truncation of U, V' and W' behind the constant,
-which changes every D entry. Even then the 41 by 41 products of the
-recurrence alone (seventeen per pipeline) are about 70,000 cells, so we do
-not expect the budget to be met at these fraction widths.
+which changes every D entry. The multipliers alone are 160,584 cells and the
+stage registers and control 50,790, so the budget needs fewer or narrower
+multipliers, which the fraction widths of the SH target do not allow at the
+present schedule.
+
+The multipliers and the library operators issue in these phases of the stage
+their Gaussian is in (a result is written a fixed latency after its issue, as
+the Gaussian conversion specification gives):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operators
+     - Stage
+     - Phases
+   * - ten 11 by 11 (quaternion), exponential
+     - 1
+     - 0
+   * - shared reciprocal
+     - 1
+     - 3 (norm seed), 13 (sigmoid sum)
+   * - Newton step, 49 by 26 and 26 by 50
+     - 1
+     - 10 and 13
+   * - position multiply-add, 24 by 48
+     - 1 and 2
+     - stage 1: x and y chains in 0, 1, 5, 6, 10 and 11, the u_i in 12 to
+       14; stage 2: the v_i in 2 to 4 and the w_i in 7 to 9; 15 free
+   * - B, 50 by 49
+     - 2
+     - one entry a phase, entries 0 to 8
+   * - R, three 41 by 41
+     - 3
+     - 0 to 8
+   * - band 2, six 41 by 41
+     - 4
+     - 0 to 14, the first three also R_ik R_jk of Sigma in 0 to 5
+   * - Sigma, three 82 by 23 and three 11 by 11
+     - 4
+     - 0 to 5
+   * - band 2 constants, three pairs
+     - 4
+     - 4 after each issue
+   * - band 3, eleven 41 by 41
+     - 5 and 6
+     - 7 to 15, then 0 to 5
+   * - band 3 constants, eight pairs
+     - 5 and 6
+     - 4 after each issue
+   * - SH rotation, 21 of 41 by 12
+     - 6 and 7
+     - 14 and 15, then 0 to 12
 
 The worst register-to-register paths elsewhere, which do not depend on port
 budgets:

@@ -101,7 +101,7 @@ module bw_ggu_pipe #(
   reg [31:0] s1_negated_logit;
 
   bw_fp16_to_fp32 u_widen (
-      .a(in_item[194:179]),
+      .a(in_item[194:179]),  // row bits 127 to 112
       .y(logit)
   );
 

@@ -549,9 +549,9 @@ We then split every wide step of the pipeline over the 16 phases:
   because each needs 15 phases of issue and 6 or 7 cycles of latency, so the
   pipeline has eight stages.
 
-The schedule is in the Gaussian conversion specification. With the FP32 add
-latency of 4 the sigmoid ends in phase 0 of stage 2, where it is written
-directly.
+The schedule is in the Gaussian conversion specification. With the present
+latencies (exponential 9, add 4, reciprocal 6) the sigmoid ends in phase 3 of
+stage 2, where it is written directly.
 
 Every product of a band-1 and a band l - 1 entry that the entries of a phase
 need is now formed once in that phase and shared by the lanes. The table

@@ -49,7 +49,12 @@ module bw_smp_tagset (
   wire held1 = pin_q & (pin_slot_q == slot1);
   wire free0 = ~line_valid[slot0] | (~line_pending[slot0] & ~held0 & (line_refs[slot0] == {REF_W{1'b0}}));
   wire free1 = ~line_valid[slot1] | (~line_pending[slot1] & ~held1 & (line_refs[slot1] == {REF_W{1'b0}}));
-  wire lru_way = set_lru[set];
+  // The way used last is written into set_lru a cycle late, because the lookup decides it too late in
+  // its own cycle. A lookup of that set in the next cycle reads the pending way.
+  reg lru_pend;
+  reg [5:0] lru_pend_set;
+  reg lru_pend_way;
+  wire lru_way = (lru_pend & (lru_pend_set == set)) ? lru_pend_way : set_lru[set];
 
   reg victim_way;
   always @(*) begin
@@ -76,12 +81,14 @@ module bw_smp_tagset (
       line_valid   <= {SLOTS{1'b0}};
       line_pending <= {SLOTS{1'b0}};
       pin_q        <= 1'b0;
+      lru_pend     <= 1'b0;
       for (i = 0; i < SLOTS; i = i + 1) line_refs[i] <= {REF_W{1'b0}};
     end else begin
       if (invalidate) line_valid <= {SLOTS{1'b0}};
       else if (allocate) line_valid[use_slot] <= 1'b1;
 
       pin_q <= pin & ~clear_pins;
+      lru_pend <= use_valid;
       for (i = 0; i < SLOTS; i = i + 1) begin
         if (clear_pins) line_refs[i] <= {REF_W{1'b0}};
         else
@@ -100,7 +107,9 @@ module bw_smp_tagset (
       line_key[use_slot]  <= look_key;
       line_zero[use_slot] <= allocate_zero;
     end
-    if (use_valid) set_lru[set] <= ~use_slot[0];
+    lru_pend_set <= set;
+    lru_pend_way <= ~use_slot[0];
+    if (lru_pend) set_lru[lru_pend_set] <= lru_pend_way;
   end
 
   assign query_pending = line_pending[query_slot];

@@ -161,9 +161,14 @@ module bw_smp_tag #(
   // One miss per cycle, lowest group first.
   wire [3:0] miss_pick = miss & ~(miss - 4'd1);
   wire [1:0] pick_group = miss_pick[1] ? 2'd1 : miss_pick[2] ? 2'd2 : miss_pick[3] ? 2'd3 : 2'd0;
-  wire [26:0] pick_line = t_line[pick_group];
-  wire [35:0] line_end = {pick_line + 27'd1, 9'd0};
-  wire pick_inside = line_end <= {4'd0, map_bytes};
+  wire [3:0] lane_inside;
+  generate
+    for (g = 0; g < 4; g = g + 1) begin : g_inside
+      wire [35:0] line_end = {t_line[g] + 27'd1, 9'd0};
+      assign lane_inside[g] = line_end <= {4'd0, map_bytes};
+    end
+  endgenerate
+  wire pick_inside = lane_inside[pick_group];
 
   wire fill_push_ready;
   wire [3:0] acquire = t_valid ? (open & hit) : 4'd0;
@@ -267,8 +272,37 @@ module bw_smp_tag #(
   };
 
   // FILL REQUESTS
-  wire [39:0] pick_addr = map_base + {4'd0, pick_line, 9'd0};
-  wire [12:0] pick_spm = rb_base + {1'b0, victim_slot[7*pick_group+:7], pick_group, 3'd0};
+  // A fill request waits one cycle in a register before its queue, so that the lookup only loads
+  // that register and not every word of the queue.
+  // Every lane's line address and both of its region words are formed beside the lookup, so that
+  // the lookup result only selects among them.
+  wire [39:0] lane_addr[0:3];
+  wire [12:0] lane_spm [0:7];
+  generate
+    for (g = 0; g < 4; g = g + 1) begin : g_fill_addr
+      assign lane_addr[g] = map_base + {4'd0, t_line[g], 9'd0};
+      assign lane_spm[2*g] = rb_base + {1'b0, t_set[g], 1'b0, g[1:0], 3'd0};
+      assign lane_spm[2*g+1] = rb_base + {1'b0, t_set[g], 1'b1, g[1:0], 3'd0};
+    end
+  endgenerate
+  wire [39:0] pick_addr = lane_addr[pick_group];
+  wire [12:0] pick_spm = lane_spm[{pick_group, victim_slot[7*pick_group]}];
+  reg fill_stage_valid;
+  reg [FILL_W-1:0] fill_stage;
+  wire fill_queue_ready;
+
+  assign fill_push_ready = ~fill_stage_valid | fill_queue_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fill_stage_valid <= 1'b0;
+    else if (fill_push_ready) fill_stage_valid <= fill_push;
+  end
+
+  always @(posedge clk) begin
+    if (fill_push_ready) begin
+      fill_stage <= {t_tag[22], pick_addr, pick_spm, pick_group, victim_slot[7*pick_group+:7]};
+    end
+  end
 
   bw_smp_queue #(
       .W    (FILL_W),
@@ -277,9 +311,9 @@ module bw_smp_tag #(
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (1'b0),
-      .in_valid (fill_push),
-      .in_ready (fill_push_ready),
-      .in_data  ({t_tag[22], pick_addr, pick_spm, pick_group, victim_slot[7*pick_group+:7]}),
+      .in_valid (fill_stage_valid),
+      .in_ready (fill_queue_ready),
+      .in_data  (fill_stage),
       .out_valid(fill_head_valid),
       .out_ready(fill_req_ready & flight_ready),
       .out_data (fill_head),
@@ -313,6 +347,6 @@ module bw_smp_tag #(
   assign fault_range_bank = t_tag[22];
   assign fault_resp = fill_done_valid ? fill_done_resp : 2'b00;
   assign fault_resp_bank = flight_head[9];
-  assign busy = t_valid | fill_head_valid | flight_valid | (tagset_busy != 4'd0);
+  assign busy = t_valid | fill_stage_valid | fill_head_valid | flight_valid | (tagset_busy != 4'd0);
 
 endmodule

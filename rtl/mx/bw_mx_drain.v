@@ -38,10 +38,10 @@ module bw_mx_drain #(
   localparam ENTRIES = 4 * DIM;
   localparam EW = $clog2(ENTRIES);
   localparam integer LAST_POP = ENTRIES - 1;
-  localparam MADD_LAT = BW_FP32_MADD_LAT;
+  localparam FMA_LAT = BW_FP32_FMA_LAT;
   localparam MUL_LAT = BW_FP32_MUL_LAT;
   localparam OUT_LAT = 2;  // ReLU result, FP16 result
-  localparam LINE_LAT = MUL_LAT + MADD_LAT + OUT_LAT;
+  localparam LINE_LAT = MUL_LAT + FMA_LAT + OUT_LAT;
   localparam QDEPTH = 2;
   localparam integer DIM_LOW = DIM % 32;  // lane of part 1; the full array has one part
   localparam QW = DIM + 2 + BW_SPM_AW + DIM * 16;
@@ -367,14 +367,16 @@ module bw_mx_drain #(
     endcase
   end
 
+  // The scores are rounded on their own before the scale and bias, so the multiply by sigma or by
+  // one (exact) comes first. Every lane keeps its own copy of the factor, because one register
+  // for all lanes drives every partial product of the row.
   wire [DIM*32-1:0] mul_y;
   wire mul_valid;
-  reg [DIM*32-1:0] mul_scale;
+  wire [31:0] mul_factor = scores ? sigma : BW_MX_ONE;
   reg [DIM*32-1:0] mid_scale[0:MUL_LAT-1];
   reg [DIM*32-1:0] mid_bias[0:MUL_LAT-1];
 
   always @(posedge clk) begin
-    mul_scale <= {DIM{scores ? sigma : BW_MX_ONE}};
     if (advance) begin
       mid_scale[0] <= s0_scale;
       mid_bias[0]  <= s0_bias;
@@ -390,13 +392,17 @@ module bw_mx_drain #(
       /* verilator lint_off UNUSEDSIGNAL */
       wire lane_valid;  // every lane runs in step with lane 0
       /* verilator lint_on UNUSEDSIGNAL */
+      (* keep *) reg [31:0] lane_factor;
+
+      always @(posedge clk) lane_factor <= mul_factor;
+
       bw_fp32_mul u_mul (
           .clk(clk),
           .rst_n(rst_n),
           .en(advance),
           .in_valid(s0_valid),
           .a(s0_value[j*32+:32]),
-          .b(mul_scale[j*32+:32]),
+          .b(lane_factor),
           .out_valid(lane_valid),
           .y(mul_y[j*32+:32])
       );
@@ -407,16 +413,17 @@ module bw_mx_drain #(
   endgenerate
 
   // SCALE AND BIAS
-  wire [DIM*32-1:0] madd_y;
-  wire madd_valid;
+  // One fused multiply-add, rounded once. Without scale and bias it runs v 1 + (-0), which is v.
+  wire [DIM*32-1:0] fma_y;
+  wire fma_valid;
 
   generate
-    for (j = 0; j < DIM; j = j + 1) begin : g_madd
+    for (j = 0; j < DIM; j = j + 1) begin : g_fma
       wire lane_valid;
       /* verilator lint_off UNUSEDSIGNAL */
       wire lane_unused = lane_valid;  // every lane runs in step with lane 0
       /* verilator lint_on UNUSEDSIGNAL */
-      bw_fp32_madd u_madd (
+      bw_fp32_fma u_fma (
           .clk(clk),
           .rst_n(rst_n),
           .en(advance),
@@ -425,10 +432,10 @@ module bw_mx_drain #(
           .b(mid_scale[MUL_LAT-1][j*32+:32]),
           .c(mid_bias[MUL_LAT-1][j*32+:32]),
           .out_valid(lane_valid),
-          .y(madd_y[j*32+:32])
+          .y(fma_y[j*32+:32])
       );
       if (j == 0) begin : g_valid
-        assign madd_valid = lane_valid;
+        assign fma_valid = lane_valid;
       end
     end
   endgenerate
@@ -460,7 +467,7 @@ module bw_mx_drain #(
 
   generate
     for (j = 0; j < DIM; j = j + 1) begin : g_out
-      wire [31:0] v = madd_y[j*32+:32];
+      wire [31:0] v = fma_y[j*32+:32];
       wire is_nan = (v[30:23] == 8'hFF) && (v[22:0] != 23'd0);
       assign relu_in[j*32+:32] = (relu && v[31] && !is_nan) ? 32'd0 : v;
       bw_fp32_to_fp16 u_narrow (
@@ -475,7 +482,7 @@ module bw_mx_drain #(
       relu_valid <= 1'b0;
       out_valid  <= 1'b0;
     end else if (advance) begin
-      relu_valid <= madd_valid;
+      relu_valid <= fma_valid;
       out_valid  <= relu_valid;
     end
   end

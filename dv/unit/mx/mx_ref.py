@@ -3,6 +3,7 @@ import os
 import sys
 
 import numpy as np
+import softfloatpy as sf
 
 WORDS = 7168
 MEM_WORDS = 8192
@@ -107,6 +108,24 @@ def sigma_of(d):
     return np.float32(1 / np.sqrt(np.float64(d)))
 
 
+def _sf32(value):
+    return sf.Float32.from_bytes(int(value).to_bytes(4, "big"))
+
+
+def _fma_bits(a, b, c):
+    return int.from_bytes(sf.f32_mul_add(_sf32(a), _sf32(b), _sf32(c)).to_bytes(), "big")
+
+
+sf.set_rounding_mode(sf.RoundingMode.NEAR_EVEN)
+_fma_vector = np.frompyfunc(_fma_bits, 3, 1)
+
+
+def fma32(a, b, c):
+    """round32(a b + c) with one rounding, elementwise over broadcast float32 arrays."""
+    a, b, c = np.broadcast_arrays(*(np.asarray(x, np.float32).view(np.uint32) for x in (a, b, c)))
+    return np.asarray(_fma_vector(a, b, c), np.uint32).view(np.float32)
+
+
 def drain(spm, acc, p, rb, sb, relu, is_int, sigma=None):
     """acc: (P, N) float32 or int64; returns FP16 bit patterns (P, N)."""
     if is_int:
@@ -126,9 +145,7 @@ def drain(spm, acc, p, rb, sb, relu, is_int, sigma=None):
             bw = spm.read(rb, rb[1] - 2 * ow + ch // 16).view(np.float32)
             scale[ch] = sw[ch % 16]
             bias[ch] = bw[ch % 16]
-        with np.errstate(all="ignore"):
-            v = (v * scale[None, :]).astype(np.float32)
-            v = (v + bias[None, :]).astype(np.float32)
+        v = fma32(v, scale[None, :], bias[None, :])
     if relu:
         v = np.where(np.signbit(v) & ~np.isnan(v), np.float32(0), v).astype(np.float32)
     with np.errstate(all="ignore"):
@@ -415,6 +432,108 @@ def attn_case(rng, dim):
     return p, ra_len, rb_len, w_len
 
 
+def f16_of(value):
+    return np.float16(value).view(np.uint16)
+
+
+def drain_triples(rng, count):
+    """Accumulators x = hi + lo (exact sums of two FP16 values), scales and biases whose FP16
+    result differs between the fused drain and a rounded product followed by a rounded sum. The
+    first triple is the FP16 tie of the specification."""
+    triples = [(np.float16(1.0), np.float16(2.0**-11), np.float32(1.0), np.float32(2.0**-30))]
+    while len(triples) < count:
+        hi = np.float16(rng.uniform(0.5, 2.0) * rng.choice([-1, 1]))
+        lo = np.float16(np.float32(hi) * np.float32(2.0 ** -int(rng.integers(11, 14))) * rng.uniform(0.5, 1.0))
+        x = np.float32(hi) + np.float32(lo)
+        if np.float64(x) != np.float64(hi) + np.float64(lo):
+            continue
+        scale = np.float32(rng.uniform(0.5, 2.0))
+        product = np.float64(x) * np.float64(scale)
+        target = product * (1 + rng.uniform(-2.5, 0.5))
+        if abs(target) < 2.0**-8:
+            continue
+        step = 2.0 ** (np.floor(np.log2(abs(target))) - 10)
+        tie = (np.floor(target / step) + 0.5) * step
+        bias = np.float32(tie - product)
+        if rng.integers(0, 2):
+            bias = np.nextafter(bias, np.float32(rng.choice([-1, 1]) * np.inf), dtype=np.float32)
+        fused = f16_of(fma32(x, scale, bias)[()])
+        with np.errstate(all="ignore"):
+            unfused = f16_of(np.float32(np.float32(x * scale) + bias))
+        if fused != unfused:
+            triples.append((hi, lo, scale, bias))
+    return triples
+
+
+def drain_case(rng, mem, alloc):
+    """Directed drain operations: an FP16 GEMM whose row m and channel m meet at triple m, and an
+    INT8 7x7 convolution over 256 channels of one pixel whose INT32 sums lie above 2^24."""
+    ops = []
+    m = 32
+    triples = drain_triples(rng, m)
+    p = dict(mode=0, int8=0, sb=1, relu=0, kw=1, nw=1, m=m)
+    ra = (place(alloc, m), m)
+    rb = (place(alloc, 36), 36)
+    w = (place(alloc, m), m)
+    for row, (hi, lo, _, _) in enumerate(triples):
+        word = np.zeros(32, np.float16)
+        word[0], word[1] = hi, lo
+        mem[ra[0] + row] = word.view(np.uint8)
+    for k in range(32):
+        mem[rb[0] + k] = np.zeros(32, np.float16).view(np.uint8)
+    mem[rb[0] + 0] = np.ones(32, np.float16).view(np.uint8)
+    mem[rb[0] + 1] = np.ones(32, np.float16).view(np.uint8)
+    scale = np.array([t[2] for t in triples], np.float32)
+    bias = np.array([t[3] for t in triples], np.float32)
+    for half in range(2):
+        mem[rb[0] + 32 + half] = scale[16 * half:16 * half + 16].view(np.uint8)
+        mem[rb[0] + 34 + half] = bias[16 * half:16 * half + 16].view(np.uint8)
+    ops.append(dict(cls="gemm", p=p, ra=ra, rb=rb, w=w, skip=False, tag=0))
+
+    # Channel 0 sums 2^24 + 2^13 + 1, which rounds to the tie 2^24 + 2^13 in FP32, so with a
+    # scale of 2^-20 the output is 16 + 2^-7, a tie in FP16 that gives 0x4C00. The exact sum
+    # would give 0x4C01. Channel 1 sums 2^24 + 2^13 + 3 and gives 0x4C01. The others are random.
+    p = dict(mode=1, k=7, s2=0, pad=0, cw=4, ow=1, sb=1, relu=0, ring=0, wring=0, iw=7, ih=7,
+             ox0=0, oy0=0, tw=1, th=1)
+    terms = 49 * 256
+    ra = (place(alloc, 49 * 4), 49 * 4)
+    rb = (place(alloc, 49 * 4 * 32 + 4), 49 * 4 * 32 + 4)
+    w = (place(alloc, 1), 1)
+    acts = np.zeros(terms, np.int64)
+    acts[:1024] = -128
+    acts[1024:1026] = 64
+    acts[1026] = 1
+    acts[1027] = 3
+    acts[1028:] = rng.choice([-128, -127, 127, 5, 0], terms - 1028)
+    weights = rng.choice([-128, -127, 127, 3, -1], (terms, 32)).astype(np.int64)
+    weights[:, 0] = 0
+    weights[:1026, 0] = acts[:1026]
+    weights[1026, 0] = 1
+    weights[:, 1] = weights[:, 0]
+    weights[1026, 1] = 0
+    weights[1027, 1] = 1
+    for t in range(49):
+        for s in range(4):
+            chans = acts[(t * 4 + s) * 64:(t * 4 + s + 1) * 64]
+            mem[ra[0] + t * 4 + s] = chans.astype(np.int8).view(np.uint8)
+            for c in range(32):
+                lanes = np.zeros(64, np.int64)
+                lanes[0::2] = weights[(t * 4 + s) * 64 + 2 * c]
+                lanes[1::2] = weights[(t * 4 + s) * 64 + 2 * c + 1]
+                mem[rb[0] + (t * 4 + s) * 32 + c] = lanes.astype(np.int8).view(np.uint8)
+    scale = np.full(32, 2.0**-20, np.float32)
+    scale[2:] = rng.uniform(-1, 1, 30).astype(np.float32) * np.float32(2.0**-22)
+    bias = np.zeros(32, np.float32)
+    bias[2:] = rng.standard_normal(30).astype(np.float32)
+    base = rb[0] + rb[1] - 4
+    mem[base] = scale[:16].view(np.uint8)
+    mem[base + 1] = scale[16:].view(np.uint8)
+    mem[base + 2] = bias[:16].view(np.uint8)
+    mem[base + 3] = bias[16:].view(np.uint8)
+    ops.append(dict(cls="conv", p=p, ra=ra, rb=rb, w=w, skip=False, tag=1))
+    return ops
+
+
 def place(alloc, length):
     base = alloc[0]
     alloc[0] += length
@@ -488,6 +607,8 @@ def make_case(seed, dim, kind, n_ops):
     if kind in ("ring", "cold"):
         ops, ring, feed = ring_case(rng, mem, dim, n_ops, kind == "cold")
         return mem, ops, ring, feed
+    if kind == "drain":
+        return mem, drain_case(rng, mem, alloc), None, None
     if kind == "gemm1":
         # plain FP16 GEMMs of one K word, so every pass is one group and the drain sets the pace
         for i in range(n_ops):

@@ -10,7 +10,7 @@ MX_RUNS := 1:mixed:4:0:0:-1 2:mixed:4:30:20:-1 3:mixed:4:60:0:-1 4:conv:3:20:50:
 	10:attn:4:0:0:-1 11:attn:4:30:20:-1 12:attn:4:50:0:-1 13:deconv:4:0:0:-1 14:deconv:4:30:0:-1 \
 	15:deconv:4:60:20:-1 16:deconv:3:20:0:120 17:edge:4:20:0:-1 18:ring:3:0:0:-1 19:ring:3:40:20:-1 \
 	20:ring:4:60:0:-1 21:ring:2:20:50:-1 22:ring:4:30:0:-1 23:cold:3:0:0:-1 24:cold:4:40:20:-1 \
-	25:cold:2:20:0:-1
+	25:cold:2:20:0:-1 26:drain:2:0:0:-1 27:drain:2:40:20:-1
 
 .PHONY: test-mx perf-mx
 $(MX_BUILD)/dim8/tb_mx: $(MX_SOURCES)

@@ -58,8 +58,16 @@ module bw_dcache_cam_chk (
     input logic search_done,
     input logic [6:0] tree_min,
     input logic [5:0] tree_index,
-    input logic [447:0] distance_q
+    input logic [447:0] distance_q,
+    input logic commit_take,
+    input logic conv_done
 );
+  `include "bw_fp.vh"
+
+  // A committed depth reaches the queue after the reciprocal and the fused multiply-add.
+  localparam CONV_LAT = BW_FP32_RECIP_LAT + BW_FP32_FMA_LAT;
+  assert property (@(posedge clk) disable iff (!rst_n || flush) commit_take |-> ##CONV_LAT conv_done);
+
   // The lookup takes the smallest distance, and the lowest index among equals.
   integer j;
   always @(posedge clk) begin

@@ -13,7 +13,7 @@ module bw_fp32_recip (
   assign out_valid = 1'b0;
 endmodule
 
-module bw_fp32_madd (
+module bw_fp32_fma (
     input logic clk,
     input logic rst_n,
     input logic en,

@@ -37,7 +37,7 @@ module bw_dcache_cam #(
   // verilator lint_off WIDTHTRUNC
   localparam [5:0] RANK_LAST = ENTRIES - 1;  // at most 63
   // verilator lint_on WIDTHTRUNC
-  localparam CONV_LAT = BW_FP32_RECIP_LAT + BW_FP32_MADD_LAT;
+  localparam CONV_LAT = BW_FP32_RECIP_LAT + BW_FP32_FMA_LAT;
   localparam QUEUE_DEPTH = 1 << QUEUE_AW;
   localparam QUEUE_W = 17 + 12 + 1;  // seq, xi, null
   localparam [6:0] DIST_NONE = 7'h7F;
@@ -72,7 +72,7 @@ module bw_dcache_cam #(
       .y        (recip_value)
   );
 
-  bw_fp32_madd u_position (
+  bw_fp32_fma u_position (
       .clk      (clk),
       .rst_n    (rst_n),
       .en       (1'b1),

@@ -4,6 +4,7 @@ import os
 import sys
 
 import numpy as np
+import softfloatpy as sf
 
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "common"))
 import fp_ref  # noqa: E402
@@ -44,9 +45,15 @@ def signature(table, features, sig_k, channels):
     return sig
 
 
+def fma32_bits(a_bits, b_bits, c_bits):
+    """round32(a b + c) with one rounding."""
+    sf.set_rounding_mode(sf.RoundingMode.NEAR_EVEN)
+    operands = [sf.Float32.from_bytes(int(v).to_bytes(4, "big")) for v in (a_bits, b_bits, c_bits)]
+    return int.from_bytes(sf.f32_mul_add(*operands).to_bytes(), "big")
+
+
 def position(depth_bits, scale_bits, offset_bits):
-    r = f32(fp_ref.recip(depth_bits))
-    x = np.float32(np.float32(r * f32(scale_bits)) + f32(offset_bits))
+    x = f32(fma32_bits(fp_ref.recip(depth_bits), scale_bits, offset_bits))
     if np.isnan(x):
         return -2048
     if np.isinf(x):

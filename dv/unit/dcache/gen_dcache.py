@@ -5,7 +5,7 @@ import os
 
 import numpy as np
 
-from dcache_model import DepthCache, bits, signature
+from dcache_model import DepthCache, bits, f32, fma32_bits, fp_ref, signature
 
 ONE = 0x3C00
 MINUS_ONE = 0xBC00
@@ -58,6 +58,29 @@ def depth_for(x, rng):
     return np.float32(1.0) / np.float32(x) if x > 0 else np.float32(rng.uniform(0.5, 2.0))
 
 
+def split_positions(scale, offset, count, rng):
+    """Depths whose hypothesis position lies on the other side of an integer when the product
+    is rounded before the offset is added, one for each of `count` integers."""
+    depths = []
+    for k in rng.permutation(np.arange(8, 56)):
+        centre = np.float32(np.float32(scale) / np.float32(k - offset))
+        for direction in (np.float32(np.inf), np.float32(0)):
+            z = centre
+            for _ in range(256):
+                r = fp_ref.recip(bits(z))
+                fused = f32(fma32_bits(r, bits(scale), bits(offset)))
+                rounded = np.float32(np.float32(f32(r) * np.float32(scale)) + np.float32(offset))
+                if np.floor(np.float64(fused)) != np.floor(np.float64(rounded)):
+                    depths.append(z)
+                    break
+                z = np.nextafter(z, direction, dtype=np.float32)
+            if depths and depths[-1] == z:
+                break
+        if len(depths) == count:
+            return depths
+    raise ValueError("too few split positions")
+
+
 def build(seed):
     rng = np.random.default_rng(seed)
     phases = []
@@ -105,6 +128,17 @@ def build(seed):
         for j in range(8):
             feat = p.sig_features(j + 1, rng)
             p.add(feat, np.float32(2.0**-j))
+            p.add(feat, np.float32(1.0), commit_null=True)
+        phases.append(p)
+
+    # Positions that the fused multiply-add puts on the other side of an integer than a rounded
+    # product followed by a rounded sum would (D = 64, R = 8).
+    for scale, offset in [(37.37, -0.3), (101.9, 0.77)]:
+        p = Phase(0, 8, 32, 1, 0, 64, 3, np.float32(scale), np.float32(offset))
+        p.identity_table()
+        for j, depth in enumerate(split_positions(scale, offset, 8, rng)):
+            feat = p.sig_features(j + 1, rng)
+            p.add(feat, depth)
             p.add(feat, np.float32(1.0), commit_null=True)
         phases.append(p)
 

@@ -1,4 +1,4 @@
-// Delay lines standing in for the FP32 reciprocal and multiply-add in proofs.
+// Delay lines standing in for the FP32 reciprocal and fused multiply-add in proofs.
 
 // The cache control never looks at converted depths, so only the latency of
 // the real operators is kept and the result is left free.
@@ -25,7 +25,7 @@ module bw_fp32_recip (
   assign y = free_value;
 endmodule
 
-module bw_fp32_madd (
+module bw_fp32_fma (
     input  wire        clk,
     input  wire        rst_n,
     input  wire        en,
@@ -38,14 +38,14 @@ module bw_fp32_madd (
 );
   `include "bw_fp.vh"
 
-  reg [BW_FP32_MADD_LAT-1:0] valid_pipe;
+  reg [BW_FP32_FMA_LAT-1:0] valid_pipe;
   wire [31:0] free_value;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_pipe <= '0;
-    else if (en) valid_pipe <= {valid_pipe[BW_FP32_MADD_LAT-2:0], in_valid};
+    else if (en) valid_pipe <= {valid_pipe[BW_FP32_FMA_LAT-2:0], in_valid};
   end
 
-  assign out_valid = valid_pipe[BW_FP32_MADD_LAT-1];
+  assign out_valid = valid_pipe[BW_FP32_FMA_LAT-1];
   assign y = free_value;
 endmodule

@@ -265,11 +265,12 @@ module tb_smp;
       void'(win_start_q.pop_front());
       void'(win_due_q.pop_front());
     end
-    if ((!dc_win_valid || dc_win_ready) && windows_sent + (dc_win_valid && dc_win_ready) < lookups_done
+    // A window taken in this cycle has already left the queues above, so the next one is at the front.
+    if ((!dc_win_valid || dc_win_ready) && windows_sent < lookups_done
         && win_hit_q.size() > 0 && win_due_q.size() > 0 && win_due_q[0] <= cycle && !chance(pressure)) begin
       dc_win_valid <= 1'b1;
-      dc_win_hit <= win_hit_q[(dc_win_valid && dc_win_ready) ? 1 : 0];
-      dc_win_start <= win_start_q[(dc_win_valid && dc_win_ready) ? 1 : 0];
+      dc_win_hit <= win_hit_q[0];
+      dc_win_start <= win_start_q[0];
     end else if (dc_win_valid && dc_win_ready) begin
       dc_win_valid <= 1'b0;
     end

@@ -96,5 +96,25 @@ module bw_smp_tagset_chk (
   end
 endmodule
 
+module bw_smp_homo_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic in_valid,
+    input logic out_valid
+);
+  `include "bw_fp.vh"
+
+  // A tap leaves the homography after the operators of the projection in their written order:
+  // conversion, product, fused multiply-add, add, fused multiply-add, reciprocal, product, floor,
+  // conversion back, fraction and complement, weight product and FP16 register.
+  localparam LATENCY = BW_INT32_TO_FP32_LAT + BW_FP32_MUL_LAT + BW_FP32_FMA_LAT + BW_FP32_ADD_LAT +
+      BW_FP32_FMA_LAT + BW_FP32_RECIP_LAT + BW_FP32_MUL_LAT + 1 + BW_INT32_TO_FP32_LAT +
+      2 * BW_FP32_ADD_LAT + BW_FP32_MUL_LAT + 1;
+
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> ##LATENCY out_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> $past(in_valid, LATENCY));
+endmodule
+
 bind bw_smp bw_smp_chk u_bw_smp_chk (.*);
+bind bw_smp_homo bw_smp_homo_chk u_bw_smp_homo_chk (.*);
 bind bw_smp_tagset bw_smp_tagset_chk u_bw_smp_tagset_chk (.*);

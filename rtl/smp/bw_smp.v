@@ -104,7 +104,7 @@ module bw_smp (
   localparam TAG_W = 23;
   localparam ENTRY_W = 137;
   localparam INFO_W = 97;
-  localparam HOMO_DEPTH = 64;  // credits for the homography latency, about 45 cycles
+  localparam HOMO_DEPTH = 64;  // credits for the homography latency, about 40 cycles
   localparam HOMO_W = TAG_W + 17 + 17 + 1 + 64;
   localparam TAP_DEPTH = 1024;
 

@@ -25,15 +25,16 @@ module bw_smp_homo #(
 
   localparam L_MUL = BW_FP32_MUL_LAT;
   localparam L_ADD = BW_FP32_ADD_LAT;
-  localparam L_MADD = BW_FP32_MADD_LAT;
+  localparam L_FMA = BW_FP32_FMA_LAT;
   localparam L_RECIP = BW_FP32_RECIP_LAT;
   localparam L_CONV = BW_INT32_TO_FP32_LAT;
 
   // STAGE TIMES
   localparam T_S = L_CONV;  // tap coordinates in FP32
-  localparam T_E = T_S + L_MUL + 2 * L_ADD;
-  localparam T_Q0 = (T_E > T_S + L_MADD) ? T_E : T_S + L_MADD;
-  localparam T_R = T_Q0 + L_MADD + L_RECIP;
+  localparam T_P = T_S + L_MUL;  // first product of a row
+  localparam T_E = T_P + L_FMA + L_ADD;
+  localparam T_Q0 = (T_E > T_S + L_FMA) ? T_E : T_S + L_FMA;
+  localparam T_R = T_Q0 + L_FMA + L_RECIP;
   localparam T_U = T_R + L_MUL;
   localparam T_F = T_U + 1 + L_CONV;  // floor, then its conversion back to FP32
   localparam T_G = T_F + 2 * L_ADD;
@@ -95,7 +96,7 @@ module bw_smp_homo #(
   // INVERSE DEPTH
   wire [31:0] inv_raw;
   wire [31:0] inv_aligned;
-  bw_fp32_madd u_inv (
+  bw_fp32_fma u_inv (
       .clk      (clk),
       .rst_n    (rst_n),
       .en       (1'b1),
@@ -109,7 +110,7 @@ module bw_smp_homo #(
 
   bw_smp_delay #(
       .W(32),
-      .N(T_Q0 - T_S - L_MADD)
+      .N(T_Q0 - T_S - L_FMA)
   ) u_inv_delay (
       .clk(clk),
       .in (inv_raw),
@@ -117,12 +118,24 @@ module bw_smp_homo #(
   );
 
   // PROJECTED ROWS
+  // Y and the second column wait for the first product, which the second product is fused into.
+  wire [31:0] y_aligned;
+
+  bw_smp_delay #(
+      .W(32),
+      .N(L_MUL)
+  ) u_y_delay (
+      .clk(clk),
+      .in (y_fp),
+      .out(y_aligned)
+  );
+
   wire [95:0] q_value;
   genvar row;
   generate
     for (row = 0; row < 3; row = row + 1) begin : g_row
       wire [31:0] prod_x;
-      wire [31:0] prod_y;
+      wire [31:0] m1_aligned;
       wire [31:0] sum_xy;
       wire [31:0] m2_aligned;
       wire [31:0] e_raw;
@@ -140,31 +153,30 @@ module bw_smp_homo #(
           .y        (prod_x)
       );
 
-      bw_fp32_mul u_mul_y (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .en       (1'b1),
-          .in_valid (start_valid),
-          .a        (matrix[96*row+32+:32]),
-          .b        (y_fp),
-          .out_valid(),
-          .y        (prod_y)
+      bw_smp_delay #(
+          .W(32),
+          .N(L_MUL)
+      ) u_m1_delay (
+          .clk(clk),
+          .in (matrix[96*row+32+:32]),
+          .out(m1_aligned)
       );
 
-      bw_fp32_add u_add_xy (
+      bw_fp32_fma u_fma_y (
           .clk      (clk),
           .rst_n    (rst_n),
           .en       (1'b1),
           .in_valid (1'b1),
-          .a        (prod_x),
-          .b        (prod_y),
+          .a        (m1_aligned),
+          .b        (y_aligned),
+          .c        (prod_x),
           .out_valid(),
           .y        (sum_xy)
       );
 
       bw_smp_delay #(
           .W(32),
-          .N(L_MUL + L_ADD)
+          .N(L_MUL + L_FMA)
       ) u_m2_delay (
           .clk(clk),
           .in (matrix[96*row+64+:32]),
@@ -200,7 +212,7 @@ module bw_smp_homo #(
           .out(b_aligned)
       );
 
-      bw_fp32_madd u_q (
+      bw_fp32_fma u_q (
           .clk      (clk),
           .rst_n    (rst_n),
           .en       (1'b1),

@@ -4,6 +4,7 @@ import os
 import sys
 
 import numpy as np
+import softfloatpy as sf
 
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "common"))
 import fp_ref  # noqa: E402
@@ -18,8 +19,38 @@ def recip(x):
     return out.view(np.float32).reshape(x.shape)
 
 
-def madd(a, b, c):
-    return F32(F32(a) * F32(b)) + F32(c)
+def _fma_bits(a, b, c):
+    operands = [sf.Float32.from_bytes(int(v).to_bytes(4, "big")) for v in (a, b, c)]
+    return int.from_bytes(sf.f32_mul_add(*operands).to_bytes(), "big")
+
+
+sf.set_rounding_mode(sf.RoundingMode.NEAR_EVEN)
+_fma_vector = np.frompyfunc(_fma_bits, 3, 1)
+
+
+def fma(a, b, c):
+    """round32(a b + c) with one rounding, elementwise over broadcast float32 arrays."""
+    a, b, c = np.broadcast_arrays(*(np.asarray(x, np.float32).view(np.uint32) for x in (a, b, c)))
+    return np.asarray(_fma_vector(a, b, c), np.uint32).view(np.float32)
+
+
+def project(job, view, xs, ys, k):
+    """Sample positions (u, w) and the sign test of q_2 for pixels (xs, ys) at hypothesis k."""
+    m, b = job.homo_m[view], job.homo_b[view]
+    x = np.asarray(xs).astype(np.float32)
+    y = np.asarray(ys).astype(np.float32)
+    inv = fma(F32(k), job.invd_step, job.invd_base)
+    q = []
+    with np.errstate(all="ignore"):
+        for i in range(3):
+            e = fma(m[i, 1], y, (m[i, 0] * x).astype(np.float32))
+            e = (e + m[i, 2]).astype(np.float32)
+            q.append(fma(inv, b[i], e))
+        r = recip(q[2])
+        u = (q[0] * r).astype(np.float32)
+        w = (q[1] * r).astype(np.float32)
+        valid = (q[2] > 0) & ~np.isnan(u) & ~np.isnan(w)
+    return u, w, valid
 
 
 def fma16(h, f, c):
@@ -53,22 +84,9 @@ class Job:
         return self.channels // 32
 
 
-def sample_view(job, maps, view, xs, ys, k):
-    """Samples view `view` for pixels (xs, ys) at hypothesis k. Returns (n, C) float16."""
-    m, b = job.homo_m[view], job.homo_b[view]
-    x = xs.astype(np.float32)
-    y = ys.astype(np.float32)
-    inv = madd(F32(k), job.invd_step, job.invd_base)
-    q = []
-    for i in range(3):
-        e = ((m[i, 0] * x).astype(np.float32) + (m[i, 1] * y).astype(np.float32)).astype(np.float32)
-        e = (e + m[i, 2]).astype(np.float32)
-        q.append((F32(inv * b[i]) + e).astype(np.float32))
-    r = recip(q[2])
-    u = (q[0] * r).astype(np.float32)
-    w = (q[1] * r).astype(np.float32)
-    with np.errstate(invalid="ignore"):
-        valid = (q[2] > 0) & ~np.isnan(u) & ~np.isnan(w)
+def tap(job, view, xs, ys, k):
+    """Tap corner (x0, y0), the validity of the projection and the four FP16 weights."""
+    u, w, valid = project(job, view, xs, ys, k)
     x0 = floor_int(u)
     y0 = floor_int(w)
     with np.errstate(invalid="ignore"):
@@ -76,10 +94,17 @@ def sample_view(job, maps, view, xs, ys, k):
         fw = (w - np.where(valid, y0, 0).astype(np.float32)).astype(np.float32)
     gu = (F32(1) - fu).astype(np.float32)
     gw = (F32(1) - fw).astype(np.float32)
-    h00 = (gu * gw).astype(np.float16)
-    h10 = (fu * gw).astype(np.float16)
-    h01 = (gu * fw).astype(np.float16)
-    h11 = (fu * fw).astype(np.float16)
+    with np.errstate(all="ignore"):
+        h00 = (gu * gw).astype(np.float16)
+        h10 = (fu * gw).astype(np.float16)
+        h01 = (gu * fw).astype(np.float16)
+        h11 = (fu * fw).astype(np.float16)
+    return x0, y0, valid, (h00, h10, h01, h11)
+
+
+def sample_view(job, maps, view, xs, ys, k):
+    """Samples view `view` for pixels (xs, ys) at hypothesis k. Returns (n, C) float16."""
+    x0, y0, valid, (h00, h10, h01, h11) = tap(job, view, xs, ys, k)
 
     img = maps[view]  # (H, W, C) float16
     n = len(xs)

@@ -9,10 +9,20 @@ $(SMP_TB): $(SMP_SOURCES) rtl/include/bw_smp.vh
 	verilator $(VL_FLAGS) -j 2 -Wno-lint -Wno-style --top-module tb_smp -Mdir $(SMP_BUILD)/obj $(SMP_SOURCES) \
 	  -o tb_smp > $(SMP_BUILD)/build.log 2>&1 || (tail -30 $(SMP_BUILD)/build.log; exit 1)
 
+SMP_HOMO_SOURCES := $(shell cat rtl/common/common.f) rtl/smp/bw_smp_delay.v rtl/smp/bw_smp_floor.v \
+	rtl/smp/bw_smp_homo.v dv/unit/smp/tb_smp_homo.sv
+SMP_HOMO_TB := $(SMP_BUILD)/homo_obj/tb_smp_homo
+
+$(SMP_HOMO_TB): $(SMP_HOMO_SOURCES)
+	@mkdir -p $(SMP_BUILD)
+	verilator $(VL_FLAGS) -j 2 -Wno-lint -Wno-style --top-module tb_smp_homo -Mdir $(SMP_BUILD)/homo_obj \
+	  $(SMP_HOMO_SOURCES) -o tb_smp_homo > $(SMP_BUILD)/homo_build.log 2>&1 || (tail -30 $(SMP_BUILD)/homo_build.log; exit 1)
+
 # Functional cases on three seeds, with lane, fill and stream backpressure of 20, 0 and 50 percent, and one
-# run in the team simulator from a random two-state start
+# run in the team simulator from a random two-state start. The homography alone then takes 4,096 random
+# operand sets over eight jobs, half of them plane sweeps and half random matrices.
 .PHONY: test-smp
-test-smp: $(PY) $(SMP_TB)
+test-smp: $(PY) $(SMP_TB) $(SMP_HOMO_TB)
 	@pass=0; fail=0; \
 	for run in "1 20 40" "2 0 5" "3 50 120"; do set -- $$run; \
 	  $(PY) dv/unit/smp/gen_smp.py --seed $$1 --out $(SMP_BUILD)/case$$1 || exit 1; \
@@ -23,6 +33,10 @@ test-smp: $(PY) $(SMP_TB)
 	if $(call sim_run_rand,-Irtl/include $(SMP_SOURCES) +dir=$(SMP_BUILD)/case2 +seed=2 +pressure=20,tb_smp,2,bw_smp) \
 	     > $(SMP_BUILD)/run_sim.log 2>&1 && grep -q " 0 mismatches" $(SMP_BUILD)/run_sim.log; then pass=$$((pass+1)); \
 	else fail=$$((fail+1)); echo "simulator run failed, see $(SMP_BUILD)/run_sim.log"; fi; \
+	if $(PY) dv/unit/smp/gen_homo.py --seed 7 --out $(SMP_BUILD)/homo \
+	     && $(SMP_HOMO_TB) $(VL_RUN_FLAGS) +dir=$(SMP_BUILD)/homo +count=512 +gap=30 > $(SMP_BUILD)/homo.log 2>&1 \
+	     && grep -q " 0 mismatches" $(SMP_BUILD)/homo.log; then pass=$$((pass+1)); \
+	else fail=$$((fail+1)); echo "homography failed, see $(SMP_BUILD)/homo.log"; grep -m5 -E "FAIL|Error|Fatal" $(SMP_BUILD)/homo.log; fi; \
 	echo "smp: $$pass passed, $$fail failed"; test $$fail -eq 0
 
 # Throughput through the tap cache with fills at 200 cycles, one line every 16 cycles. Each row is

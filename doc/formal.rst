@@ -25,7 +25,7 @@ RTL.
   (``dv/unit/dcache/formal/ram_one_word.sv``). A property that depends on RAM
   data is asserted only when the read hit that word. Because the address is
   arbitrary, this covers every address.
-* ``bw_fp32_recip`` and ``bw_fp32_madd`` are replaced by valid pipelines of
+* ``bw_fp32_recip`` and ``bw_fp32_fma`` are replaced by valid pipelines of
   the real latency with free results (``fp_delay.sv``). The cache control
   never looks at converted depths.
 

@@ -246,12 +246,12 @@ constraints as ``make synth``:
      - +90
      - -7
    * - ``bw_dcache``
-     - 99,839
-     - 18,900
-     - 33,189
-     - -202
-     - -297
-     - +4
+     - 100,611
+     - 18,747
+     - 33,253
+     - -115
+     - -285
+     - +68
    * - ``bw_tile``
      - 906,463
      - 139,849
@@ -267,12 +267,12 @@ constraints as ``make synth``:
      - -280
      - +36
    * - ``bw_smp``
-     - 689,012
-     - 147,862
-     - 186,777
-     - -234
-     - -351
-     - +74
+     - 697,170
+     - 148,080
+     - 187,345
+     - -358
+     - -391
+     - +30
    * - ``bw_ggu_pipe`` (one of 32)
      - 353,766
      - 46,694
@@ -281,12 +281,12 @@ constraints as ``make synth``:
      - -494
      - -203
    * - ``bw_mx`` at ``DIM=8``
-     - 358,747
-     - 70,182
-     - 56,383
-     - -257
-     - +831
-     - +37
+     - 367,338
+     - 69,593
+     - 56,987
+     - -387
+     - +861
+     - +6
    * - ``bw_mx`` at ``DIM=32``
      - 3,300,683
      - 602,369
@@ -314,17 +314,30 @@ synth-mx-dim8`` at medium effort and with the memory limit at the default
 4,096 bits, which it passes. Its area includes two macros (the activation
 banks), because the weight banks of 4,096 bits stay in flops at this size.
 Every failing register-to-register path lies inside a shared FP block: the
-second stage of ``bw_fp16_mac`` in the elements (-257 ps, a shift decode of
-high fan-out ahead of a 25-bit add) and the first stage of ``bw_fp32_mul`` in
-the drain (-226 ps, the whole 24x24 product in one stage). The drain now
+second stage of ``bw_fp16_mac`` in the elements (-387 ps, a shift decode of
+high fan-out ahead of a 25-bit add), the first stage of ``bw_fp32_mul`` in
+the drain (-262 ps, the whole 24x24 product in one stage) and the second
+stage of ``bw_fp32_fma`` in the drain (-233 ps). The element paths moved
+between -237 and -387 ps over three runs in which the element's RTL did not
+change. The drain now
 registers its ReLU result and its FP16 result, because the narrowing and the
 write queue behind the scale and bias stage had failed by 382 ps at full size.
 The operand registers of every element are kept apart in synthesis, because
 joining the equal registers of a row had made one register drive the whole
 row.
 
+The drain rounds a score by sigma_d (or multiplies by one) on ``bw_fp32_mul``
+and then applies scale and bias on one ``bw_fp32_fma`` per lane, which is
+three cycles shorter than the unfused multiply-add. Every lane keeps its own
+register of that factor (``lane_factor``). With one register for all lanes
+the factor drove the partial products of every lane, and that path was the
+worst of the drain (-335 ps). It no longer fails, and the layout estimate
+(+6 ps) now ends in the first product stage of ``bw_fp32_mul``.
+
 The row at ``DIM=32`` is ``make synth-mx`` with ``SYN_KEEP=bw_mx_pe``, so that
-the element is built once for its 1,024 places. Its worst paths are the first
+the element is built once for its 1,024 places. It was taken before the drain
+moved to the fused multiply-add. A run after the change was stopped
+unfinished, so the row is not current. Its worst paths are the first
 stage of ``bw_fp32_mul`` inside the scale and bias multiply-add of the drain
 (-364 ps) and the second stage of ``bw_fp16_mac`` in the elements (-286 ps).
 It needed 2 GB and about six minutes of processor time, where the flat runs
@@ -618,17 +631,17 @@ budgets:
      - Start point
      - End point
    * - ``bw_smp``
-     - -234
-     - ``u_homo.g_row[*].u_b_delay``
-     - ``u_homo.g_row[*].u_q.u_mul.s1_product`` (24 by 24 product, first stage of ``bw_fp32_mul``)
+     - -358
+     - ``u_homo.u_comp_u.s4_y``
+     - ``u_homo.g_weight[*].u_mul.s1_product`` (24 by 24 product, first stage of ``bw_fp32_mul``)
    * - ``bw_smp``
-     - -191
-     - ``u_exec.g_channel[*].u_mac11.s1_shift``
-     - ``u_exec.g_channel[*].u_mac11.s2_far_sum`` (FP16 multiply-add, alignment and add)
+     - -297
+     - ``u_homo.u_recip.s1_seed``
+     - ``u_homo.u_recip.s2_error`` (reciprocal, the error product alone)
    * - ``bw_smp``
-     - -174
-     - ``u_homo.u_recip.s2_seed``
-     - ``u_homo.u_recip.s3_seed_error`` (reciprocal, T × R product alone)
+     - -260
+     - ``u_exec.g_channel[*].u_mac10.s1_shift``
+     - ``u_exec.g_channel[*].u_mac10.s2_near_mag`` (FP16 multiply-add, near path)
    * - ``bw_vec``
      - -313
      - ``u_chain.g_recip[*].u_recip.s2_seed``
@@ -642,41 +655,59 @@ budgets:
      - ``u_chain.g_exp[*].u_exp.s3_fine``
      - ``u_chain.g_exp[*].u_exp.s4_product`` (exponential table step)
    * - ``bw_dcache``
-     - -202
-     - ``g_cache.u_cam.u_recip.s1_seed``
-     - ``g_cache.u_cam.u_recip.s2_error`` (reciprocal, the error product alone)
+     - -115
+     - ``g_cache.u_hash.feature_q``
+     - ``g_cache.u_hash.u_dot...u_mac.s1_product`` (FP16 product, first stage)
    * - ``bw_dcache``
-     - -191
-     - ``g_cache.u_cam.u_recip.s2_seed``
+     - -115
+     - ``g_cache.u_cam.u_recip.s2_error``
      - ``g_cache.u_cam.u_recip.s3_seed_error`` (reciprocal, T × R product alone)
    * - ``bw_dcache``
-     - -173
-     - ``g_cache.u_hash.table_q``
-     - ``g_cache.u_hash.u_dot...u_mac.s1_product`` (FP16 product, first stage)
+     - -48
+     - ``g_cache.u_cam.u_position.s1_addend``
+     - ``g_cache.u_cam.u_position.s2_zeros`` (fused multiply-add, second stage)
    * - ``bw_mx`` (``DIM=8``)
-     - -335
-     - ``u_drain.mid_scale``
-     - ``u_drain.g_madd[*].u_madd.u_mul.s1_product`` (FP32 multiply, first stage)
-   * - ``bw_mx`` (``DIM=8``)
-     - -294
+     - -387
      - ``u_issue.u_array...u_pe.u_mac.s1_shift``
      - ``u_issue.u_array...u_pe.u_mac.s2_near_mag`` (FP16 multiply-add, second stage)
+   * - ``bw_mx`` (``DIM=8``)
+     - -262
+     - ``u_drain.s0_value``
+     - ``u_drain.g_mul[*].u_mul.s1_product`` (FP32 multiply, first stage)
+   * - ``bw_mx`` (``DIM=8``)
+     - -233
+     - ``u_drain.g_fma[*].u_fma.s1_addend``
+     - ``u_drain.g_fma[*].u_fma.s2_zeros`` (fused multiply-add, second stage)
 
 Most of these lie in the shared FP32 units (``bw_fp32_add``,
 ``bw_fp32_mul``, ``bw_fp16_mac``, ``bw_fp32_recip``), so a fix there serves
 every unit.
 
 The ``bw_smp`` and ``bw_dcache`` rows were taken with ``make synth-smp`` and
-``make synth-dcache`` at the default effort. Every failing register-to-register
+``make synth-dcache`` at the default effort, after the homography and the
+committed position moved to ``bw_fp32_fma``. Every failing register-to-register
 path of both units lies inside a shared FP operator (``bw_fp32_mul``,
-``bw_fp16_mac``, ``bw_fp32_add``, ``bw_fp32_recip``), apart from one LRU update
-in the tap-cache tags of ``bw_smp`` (-30 ps). The failing paths from inputs
-start at ``job_cfg``, the write notices or ``spm_req_ready``, under the
+``bw_fp16_mac``, ``bw_fp32_add``, ``bw_fp32_recip``, ``bw_fp32_fma``). The
+failing paths from inputs start at ``job_cfg`` or ``commit_depth``, under the
 unit-alone port budget.
+
+The tap-cache tags had paths of their own from the lookup set (``t_set``)
+through the hit, the miss pick and the victim to every slot of the tables.
+The LRU bit missed by 30 ps. With only that bit written a cycle late, the
+same lookup missed by up to 140 ps into the pending, zero and key tables and
+by 91 ps into the fill queue. The lookup now writes an allocation into the
+slot tables and the LRU bits a cycle after it (``upd_*``, ``lru_pend``), and a
+lookup of the same set in the next cycle reads the pending line through a
+bypass, so every lookup sees the tables as before. A fill request waits a
+cycle in a register in front of its queue, and the line addresses, region
+words and range checks of all four groups are formed beside the lookup, which
+only selects among them. None of these paths fails now. ``make perf-smp``
+gives the same rates as before (0.959, 0.958, 0.776, 0.499 and 0.962 slices
+per cycle).
 
 These misses come from the difference between the two timing models, not from
 the depth of the stages. Synthesis sizes each stage against its own layout
-estimate, which meets the clock in both units (by 74 ps and 4 ps), and builds carry chains as
+estimate, which meets the clock in both units (by 30 ps and 68 ps), and builds carry chains as
 ripple adders wherever that estimate allows. The fan-out based report then
 times the same chains about 10 percent slower. Splitting a stage only moves
 the miss. After the reciprocal's last product and add were split, its worst
@@ -694,8 +725,11 @@ bits), so that the next BILINEAR loads while the current one runs. The bank
 also travels with each tap as the operation's name, so the next operation's
 taps can follow the current one's into the pipeline. The queue behind the
 homography holds 64 taps, because every slice takes a homography slot and the
-homography takes about 45 cycles. With 32 slots ``make perf-smp`` fell to 0.64
-slices per cycle. It is a ``bw_ram_1r1w`` of 64 by 122 bits, so it takes two
+homography takes 41 cycles at the present operator latencies (a multiply, a
+fused multiply-add, an add and a second fused multiply-add per row, then the
+reciprocal, the two products of the division, the floor and the weights).
+With 32 slots and the former latency of 45 cycles ``make perf-smp`` fell to
+0.64 slices per cycle. It is a ``bw_ram_1r1w`` of 64 by 122 bits, so it takes two
 macros. The tap queue holds 1,024 entries of 137 bits in eight macros (two copies
 of four, as in every macro-backed ``bw_ram_1r1w``). With 512
 entries the sample row of ``make perf-smp`` ran at 0.889 slices per cycle,

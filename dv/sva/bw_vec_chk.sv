@@ -2,7 +2,10 @@ module bw_vec_chk #(
     parameter WQ_DEPTH = 16,
     parameter WQ_CW = 5,
     parameter CQ_DEPTH = 4,
-    parameter CQ_CW = 3
+    parameter CQ_CW = 3,
+    parameter SLOTS = 32,
+    parameter JW = 5,
+    parameter ACC_SPACING = 6
 ) (
     input logic             clk,
     input logic             rst_n,
@@ -24,6 +27,8 @@ module bw_vec_chk #(
     input logic             cq_push,
     input logic [CQ_CW-1:0] cq_count,
     input logic             acc_read_clash,
+    input logic             acc_enter,       // an accumulating beat reads its slot
+    input logic [   JW-1:0] acc_slot,
     input logic             result_clash
 );
 
@@ -87,6 +92,22 @@ module bw_vec_chk #(
   a_acc_one_read :
   assert property (@(posedge clk) disable iff (!rst_n) !acc_read_clash);
 
+  // Two beats of one slot enter the multiply-add at least ACC_SPACING cycles apart, so the later
+  // one reads the sum that the earlier one wrote back.
+  logic [3:0] acc_gap[SLOTS];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int j = 0; j < SLOTS; j++) acc_gap[j] <= 4'd0;
+    end else begin
+      for (int j = 0; j < SLOTS; j++) begin
+        if (acc_enter && (acc_slot == j)) acc_gap[j] <= 4'(ACC_SPACING - 1);
+        else if (acc_gap[j] != 4'd0) acc_gap[j] <= acc_gap[j] - 4'd1;
+      end
+    end
+  end
+  a_acc_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) acc_enter |-> acc_gap[acc_slot] == 4'd0);
+
   // SHORT PATH
   // A short beat and a chain result that is not a sum never leave in the same cycle.
   a_short_alone :
@@ -102,7 +123,10 @@ bind bw_vec bw_vec_chk #(
     .WQ_DEPTH(BW_VEC_WQ_DEPTH),
     .WQ_CW(WQ_CW),
     .CQ_DEPTH(BW_VEC_CQ_DEPTH),
-    .CQ_CW(CQ_CW)
+    .CQ_CW(CQ_CW),
+    .SLOTS(BW_VEC_SLOTS),
+    .JW(JW),
+    .ACC_SPACING(BW_VEC_ACC_SPACING)
 ) u_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -124,5 +148,7 @@ bind bw_vec bw_vec_chk #(
     .cq_push(u_out.cq_push),
     .cq_count(cq_count),
     .acc_read_clash(pre_acc && rd_acc),
+    .acc_enter(pre_acc),
+    .acc_slot(chain_pre_tag[BW_VEC_T_J+:JW]),
     .result_clash(short_valid && chain_valid && !o_accumulates)
 );

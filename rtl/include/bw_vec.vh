@@ -22,6 +22,7 @@ localparam BW_VEC_R_RSVD = 122;  // 6 bits
 localparam [31:0] BW_VEC_GELU_SCALE = 32'h3FD9_DB23;  // 1.702
 localparam [31:0] BW_VEC_ONE = 32'h3F80_0000;
 localparam [31:0] BW_VEC_NEG_INF = 32'hFF80_0000;
+localparam [31:0] BW_VEC_NEG_ZERO = 32'h8000_0000;
 
 // STEP CONFIGURATION CARRIED BY EVERY BEAT
 localparam BW_VEC_C_SRC = 0;  // 3 bits
@@ -91,6 +92,7 @@ localparam [1:0] BW_VEC_M2_SB = 2'd2;
 localparam [1:0] BW_VEC_M3_BYP = 2'd0;
 localparam [1:0] BW_VEC_M3_GAMMA = 2'd1;
 localparam [1:0] BW_VEC_M3_INVC = 2'd2;
+localparam [1:0] BW_VEC_M3_FUSE = 2'd3;  // the kept value, fused into the accumulator
 
 // DESTINATIONS OF A BEAT
 localparam [3:0] BW_VEC_DST_NONE = 4'd0;
@@ -153,16 +155,17 @@ localparam [4:0] BW_VEC_P_ST9 = 5'd25;
 localparam [4:0] BW_VEC_P_END = 5'd26;
 
 localparam BW_VEC_ADD_LAT = BW_FP32_ADD_LAT;
+localparam BW_VEC_FMA_LAT = BW_FP32_FMA_LAT;
 localparam BW_VEC_MUL_LAT = BW_FP32_MUL_LAT;
 localparam BW_VEC_ROOT_LAT = (BW_FP32_RECIP_LAT > BW_FP32_RSQRT_LAT) ? BW_FP32_RECIP_LAT :
     BW_FP32_RSQRT_LAT;  // reciprocal and root stage
 localparam BW_VEC_GROUP = 4;  // accumulator slots of a context, each a pixel or a pixel pair
 localparam BW_VEC_CONTEXTS = 8;
 localparam BW_VEC_SLOTS = BW_VEC_GROUP * BW_VEC_CONTEXTS;
-localparam BW_VEC_ACC_SPACING = BW_VEC_ADD_LAT + 2;  // accumulator RAM read a cycle ahead
+localparam BW_VEC_ACC_SPACING = BW_VEC_FMA_LAT + 2;  // accumulator RAM read a cycle ahead
 localparam BW_VEC_EXP_LAT = BW_FP32_EXP_LAT;
-localparam BW_VEC_CHAIN_LAT = 3 * BW_VEC_MUL_LAT + 3 * BW_VEC_ADD_LAT + BW_VEC_EXP_LAT +
-    BW_VEC_ROOT_LAT + 1;
+localparam BW_VEC_CHAIN_LAT = 2 * BW_VEC_FMA_LAT + BW_VEC_EXP_LAT + BW_VEC_ADD_LAT +
+    BW_VEC_ROOT_LAT + BW_VEC_MUL_LAT + 1;
 localparam BW_VEC_WQ_DEPTH = 64;  // entries of one or two words
 localparam BW_VEC_CQ_DEPTH = 32;  // entries of one or two commits
 // verilator lint_on UNUSEDPARAM

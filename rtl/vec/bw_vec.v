@@ -372,11 +372,12 @@ module bw_vec (
 
   // CHAIN
   wire chain_pre_valid;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [BW_VEC_TAG_W-1:0] chain_pre_tag;  // only its slot and destination
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [BW_VEC_TAG_W-1:0] chain_pre_tag;
   wire chain_busy;
   wire param_we;
+  wire [1023:0] f3_a;
+  wire [1023:0] sum_y;
+  wire [31:0] acc_use;
 
   bw_vec_chain #(
       .TW(BW_VEC_TAG_W),
@@ -403,8 +404,12 @@ module bw_vec (
       .param_addr(res_tag[BW_VEC_T_S+:3]),
       .param_quarter(res_tag[BW_VEC_T_H+:2]),
       .param_data(res_y[511:0]),
+      .acc_old(acc_old),
+      .acc_use(acc_use),
       .pre_valid(chain_pre_valid),
       .pre_tag(chain_pre_tag),
+      .f3_a(f3_a),
+      .sum_y(sum_y),
       .out_valid(chain_valid),
       .out_tag(chain_tag),
       .out_y(chain_y),
@@ -437,18 +442,18 @@ module bw_vec (
       .flush(aborting),
       .pair(cur_pair),
       .pre_acc(pre_acc),
+      .pre_max(pre_dst == BW_VEC_DST_MAX),
+      .pre_tsb(chain_pre_tag[BW_VEC_C_TSB]),
+      .pre_first(chain_pre_tag[BW_VEC_T_FIRST]),
+      .pre_last(chain_pre_tag[BW_VEC_T_LAST]),
       .pre_j(chain_pre_tag[BW_VEC_T_J+:JW]),
+      .pre_mask(chain_pre_tag[BW_VEC_T_MASK+:32]),
       .read_acc(rd_acc),
       .read_j(rd_acc_j),
-      .in_valid(o_accumulates),
-      .in_max(o_dst == BW_VEC_DST_MAX),
-      .in_tsb(chain_tag[BW_VEC_C_TSB]),
-      .in_first(chain_tag[BW_VEC_T_FIRST]),
-      .in_last(chain_tag[BW_VEC_T_LAST]),
-      .in_j(o_j),
-      .in_mask(chain_tag[BW_VEC_T_MASK+:32]),
-      .in_y(chain_y),
+      .in_v(f3_a),
+      .sum_y(sum_y),
       .acc_old(acc_old),
+      .acc_use(acc_use),
       .wb_valid(acc_wb_valid),
       .wb_last(wb_last),
       .wb_j(wb_j),

@@ -1,5 +1,4 @@
 // Accumulators of the vector unit with their write-back and the reduction tree behind them.
-/* verilator lint_off PINCONNECTEMPTY */  // the adders run without valids
 module bw_vec_acc #(
     parameter SLOTS = 32,
     parameter JW = 5
@@ -8,19 +7,19 @@ module bw_vec_acc #(
     input  wire          rst_n,
     input  wire          flush,
     input  wire          pair,
-    input  wire          pre_acc,        // an accumulating beat leaves the chain next cycle
+    input  wire          pre_acc,        // an accumulating beat enters the multiply-add next cycle
+    input  wire          pre_max,
+    input  wire          pre_tsb,
+    input  wire          pre_first,
+    input  wire          pre_last,
     input  wire [JW-1:0] pre_j,
+    input  wire [  31:0] pre_mask,
     input  wire          read_acc,       // a beat reads an accumulator as data next cycle
     input  wire [JW-1:0] read_j,
-    input  wire          in_valid,       // an accumulating beat at the end of the chain
-    input  wire          in_max,
-    input  wire          in_tsb,
-    input  wire          in_first,
-    input  wire          in_last,
-    input  wire [JW-1:0] in_j,
-    input  wire [  31:0] in_mask,
-    input  wire [1023:0] in_y,
+    input  wire [1023:0] in_v,           // the beat's value beside the multiply-add
+    input  wire [1023:0] sum_y,          // the multiply-add's result, FMA_LAT cycles later
     output wire [1023:0] acc_old,
+    output reg  [  31:0] acc_use,        // lanes that add to what they hold
     output wire          wb_valid,
     output wire          wb_last,
     output wire [JW-1:0] wb_j,
@@ -34,27 +33,15 @@ module bw_vec_acc #(
   `include "bw_fp.vh"
   `include "bw_vec.vh"
 
-  // The RAM is read a cycle before its beat leaves the chain. Beats that read an accumulator as
-  // data issue only when the pipeline has drained, so the two reads never meet.
+  localparam LAT = BW_VEC_FMA_LAT;
+
+  // The RAM is read a cycle before its beat enters the multiply-add, which takes the held value
+  // as its addend. Beats that read an accumulator as data issue only when the pipeline has
+  // drained, so the two reads never meet.
   reg [31:0] acc_mask[0:SLOTS-1];
-  wire [1023:0] acc_sum;
-  reg [1023:0] acc_max;
-  wire [1023:0] acc_max_wb;
-  wire [1023:0] acc_in_wb;
-  wire [1023:0] acc_old_wb;
-  reg [BW_VEC_ADD_LAT-1:0] acc_valid;
-  wire [JW+3:0] acc_ctl_wb;  // {tree to sb, max, last, first, j}
-  wire [31:0] acc_bmask_wb;
-  wire wb_first = acc_ctl_wb[JW];
-  wire wb_max = acc_ctl_wb[JW+2];
-  wire wb_tsb = acc_ctl_wb[JW+3];
   reg [1023:0] wb_value;
   reg [31:0] wb_mask;
   integer i;
-
-  assign wb_valid = acc_valid[BW_VEC_ADD_LAT-1];
-  assign wb_j = acc_ctl_wb[JW-1:0];
-  assign wb_last = acc_ctl_wb[JW+1];
 
   bw_ram_1r1w #(
       .DEPTH(SLOTS),
@@ -84,42 +71,81 @@ module bw_vec_acc #(
     end
   endfunction
 
-  // SUM AND MAXIMUM
-  bw_vec_lanes_add u_add (
-      .clk(clk),
-      .rst_n(rst_n),
-      .a(acc_old),
-      .b(in_y),
-      .y(acc_sum)
-  );
+  // HELD LANES
+  // A lane adds to the accumulator only when it already holds a value, so the first entry of a
+  // lane takes -0 as its addend, which returns the entry or its rounded product.
+  reg f_valid;
+  reg f_max;
+  reg f_tsb;
+  reg f_first;
+  reg f_last;
+  reg [JW-1:0] f_j;
+  reg [31:0] f_mask;
+  reg [31:0] f_held;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) acc_valid <= {BW_VEC_ADD_LAT{1'b0}};
-    else if (flush) acc_valid <= {BW_VEC_ADD_LAT{1'b0}};
-    else acc_valid <= {acc_valid[BW_VEC_ADD_LAT-2:0], in_valid};
+    if (!rst_n) f_valid <= 1'b0;
+    else if (flush) f_valid <= 1'b0;
+    else f_valid <= pre_acc;
   end
 
+  always @(posedge clk) begin
+    f_max <= pre_max;
+    f_tsb <= pre_tsb;
+    f_first <= pre_first;
+    f_last <= pre_last;
+    f_j <= pre_j;
+    f_mask <= pre_mask;
+    f_held <= pre_first ? 32'd0 : acc_mask[pre_j];
+    acc_use <= (pre_acc && !pre_max && !pre_first) ? (pre_mask & acc_mask[pre_j]) : 32'd0;
+  end
+
+  // Lanes outside the beat keep their value, and maxima are taken here beside the multiply-add.
+  reg [1023:0] hold;
+  reg [  31:0] take;
+
   always @(*) begin
-    for (i = 0; i < 32; i = i + 1) acc_max[i*32+:32] = fmax(acc_old[i*32+:32], in_y[i*32+:32]);
+    for (i = 0; i < 32; i = i + 1) begin
+      if (!f_mask[i]) hold[i*32+:32] = acc_old[i*32+:32];
+      else if (f_held[i]) hold[i*32+:32] = fmax(acc_old[i*32+:32], in_v[i*32+:32]);
+      else hold[i*32+:32] = in_v[i*32+:32];
+      take[i] = f_mask[i] && !f_max;
+    end
+  end
+
+  reg [LAT-1:0] acc_valid;
+  wire [1023:0] hold_wb;
+  wire [31:0] take_wb;
+  wire [JW+3:0] acc_ctl_wb;  // {tree to sb, max, last, first, j}
+  wire [31:0] acc_bmask_wb;
+  wire wb_first = acc_ctl_wb[JW];
+  wire wb_max = acc_ctl_wb[JW+2];
+  wire wb_tsb = acc_ctl_wb[JW+3];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) acc_valid <= {LAT{1'b0}};
+    else if (flush) acc_valid <= {LAT{1'b0}};
+    else acc_valid <= {acc_valid[LAT-2:0], f_valid};
   end
 
   bw_vec_delay #(
-      .W(3072 + JW + 4 + 32),
-      .N(BW_VEC_ADD_LAT)
-  ) u_operands (
+      .W(1024 + 32 + JW + 4 + 32),
+      .N(LAT)
+  ) u_held (
       .clk(clk),
-      .d  ({acc_old, acc_max, in_y, in_tsb, in_max, in_last, in_first, in_j, in_mask}),
-      .q  ({acc_old_wb, acc_max_wb, acc_in_wb, acc_ctl_wb, acc_bmask_wb})
+      .d  ({hold, take, f_tsb, f_max, f_last, f_first, f_j, f_mask}),
+      .q  ({hold_wb, take_wb, acc_ctl_wb, acc_bmask_wb})
   );
+
+  assign wb_valid = acc_valid[LAT-1];
+  assign wb_j = acc_ctl_wb[JW-1:0];
+  assign wb_last = acc_ctl_wb[JW+1];
 
   // WRITE-BACK
   always @(*) begin
     wb_mask = wb_first ? acc_bmask_wb : (acc_mask[wb_j] | acc_bmask_wb);
-    for (i = 0; i < 32; i = i + 1) begin
-      if (!acc_bmask_wb[i]) wb_value[i*32+:32] = acc_old_wb[i*32+:32];
-      else if (wb_first || !acc_mask[wb_j][i]) wb_value[i*32+:32] = acc_in_wb[i*32+:32];
-      else wb_value[i*32+:32] = wb_max ? acc_max_wb[i*32+:32] : acc_sum[i*32+:32];
-    end
+    for (i = 0; i < 32; i = i + 1)
+    wb_value[i*32+:32] = take_wb[i] ? sum_y[i*32+:32] : hold_wb[i*32+:32];
   end
 
   always @(posedge clk) begin
@@ -148,6 +174,6 @@ module bw_vec_acc #(
       .busy(tree_busy)
   );
 
-  assign busy = (|acc_valid) || tree_busy;
+  assign busy = f_valid || (|acc_valid) || tree_busy;
 
 endmodule

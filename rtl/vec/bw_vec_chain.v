@@ -10,7 +10,7 @@ module bw_vec_chain #(
     input wire in_valid,
     input wire [TW-1:0] in_tag,
     input wire [1023:0] in_x,
-    input wire [511:0] hyp_index,  // FP32 hypothesis indices of the beat one cycle after in_x
+    input wire [511:0] hyp_index,  // FP32 hypothesis indices of the beat, beside in_x
     input wire [32*SLOTS-1:0] sa_lo,
     input wire [32*SLOTS-1:0] sa_hi,
     input wire [32*SLOTS-1:0] sb_lo,
@@ -25,8 +25,12 @@ module bw_vec_chain #(
     input wire [2:0] param_addr,
     input wire [1:0] param_quarter,
     input wire [511:0] param_data,
-    output wire pre_valid,
+    input wire [1023:0] acc_old,
+    input wire [31:0] acc_use,  // lanes whose addend is the accumulator
+    output wire pre_valid,  // a beat enters the last multiply-add next cycle
     output wire [TW-1:0] pre_tag,
+    output wire [1023:0] f3_a,
+    output wire [1023:0] sum_y,
     output wire out_valid,
     output wire [TW-1:0] out_tag,
     output reg [1023:0] out_y,
@@ -40,14 +44,12 @@ module bw_vec_chain #(
   `include "bw_vec.vh"
 
   localparam LAST = BW_VEC_CHAIN_LAT;
-  localparam C_A1 = BW_VEC_MUL_LAT;
-  localparam C_E = C_A1 + BW_VEC_ADD_LAT;
+  localparam C_E = BW_VEC_FMA_LAT;
   localparam C_A2 = C_E + BW_VEC_EXP_LAT;
   localparam C_R = C_A2 + BW_VEC_ADD_LAT;
   localparam C_M2 = C_R + BW_VEC_ROOT_LAT;
-  localparam C_M3 = C_M2 + BW_VEC_MUL_LAT;
-  localparam C_A3 = C_M3 + BW_VEC_MUL_LAT;
-  localparam C_O = C_A3 + BW_VEC_ADD_LAT;
+  localparam C_F3 = C_M2 + BW_VEC_MUL_LAT;
+  localparam C_O = C_F3 + BW_VEC_FMA_LAT;
 
   // TAG AND VALID PIPELINE
   // A beat that uses no stage and accumulates nothing leaves by its own port one cycle after it
@@ -76,8 +78,8 @@ module bw_vec_chain #(
     short_y   <= in_tag[BW_VEC_C_RELU] ? relu(in_x) : in_x;
   end
 
-  assign pre_valid = valid_pipe[LAST-1];
-  assign pre_tag = tag_pipe[LAST-1];
+  assign pre_valid = valid_pipe[C_F3-1];
+  assign pre_tag = tag_pipe[C_F3-1];
   assign out_valid = valid_pipe[LAST];
   assign out_tag = tag_pipe[LAST];
   assign busy = (|valid_pipe) || short_valid;
@@ -115,11 +117,50 @@ module bw_vec_chain #(
     halves = {{16{hi}}, {16{lo}}};
   endfunction
 
-  // INPUT REGISTER
-  reg [1023:0] x0;
-  reg [  31:0] in_window;
+  // INPUT REGISTERS
+  // The operands of the first multiply-add are selected ahead of their registers, so the
+  // multiply-add reads registers alone.
+  wire [2:0] in_m1 = in_tag[BW_VEC_C_M1+:3];
+  wire [2:0] in_a1 = in_tag[BW_VEC_C_A1+:3];
+  wire in_neg = (in_tag[BW_VEC_C_E+:2] == BW_VEC_E_NEG);
+  wire [BW_VEC_JW-1:0] in_j = in_tag[BW_VEC_T_J+:BW_VEC_JW];
+  wire [31:0] sa_lo_in = slot(sa_lo, in_j);
+  wire [31:0] sa_hi_in = slot(sa_hi, in_j);
+  reg [31:0] f1_b_in;
+  reg [1023:0] f1_c_in;
 
-  always @(posedge clk) x0 <= in_x;
+  always @(*) begin
+    case (in_m1)
+      BW_VEC_M1_GELU: f1_b_in = BW_VEC_GELU_SCALE;
+      BW_VEC_M1_INVC: f1_b_in = inv_c;
+      BW_VEC_M1_INVN: f1_b_in = inv_n;
+      BW_VEC_M1_STEP: f1_b_in = invd_step;
+      default: f1_b_in = BW_VEC_ONE;
+    endcase
+    f1_b_in[31] = f1_b_in[31] ^ in_neg;
+    case (in_a1)
+      BW_VEC_A1_SUBA: f1_c_in = negate(halves(sa_lo_in, sa_hi_in));
+      BW_VEC_A1_BASE: f1_c_in = broadcast(invd_base);
+      BW_VEC_A1_EPS: f1_c_in = broadcast(epsilon);
+      BW_VEC_A1_SUBV: f1_c_in = negate(vreg);
+      default: f1_c_in = broadcast(BW_VEC_NEG_ZERO);
+    endcase
+  end
+
+  reg [1023:0] x0;
+  reg [1023:0] f1_a;
+  reg [31:0] f1_b;
+  reg [1023:0] f1_c;
+  reg [1:0] none0;
+  reg [31:0] in_window;
+
+  always @(posedge clk) begin
+    x0 <= in_x;
+    f1_a <= (in_m1 == BW_VEC_M1_STEP) ? {hyp_index, hyp_index} : in_x;
+    f1_b <= f1_b_in;
+    f1_c <= f1_c_in;
+    none0 <= {sa_hi_in == BW_VEC_NEG_INF, sa_lo_in == BW_VEC_NEG_INF};
+  end
 
   integer l;
   always @(*) begin
@@ -137,118 +178,61 @@ module bw_vec_chain #(
       .q  (window_e)
   );
 
-  genvar g;
-
-  // FIRST MULTIPLY
-  wire [2:0] m1_op = tag_pipe[0][BW_VEC_C_M1+:3];
-  wire [1023:0] m1_a = (m1_op == BW_VEC_M1_STEP) ? {hyp_index, hyp_index} : x0;
-  reg [31:0] m1_scalar;
-
-  always @(*) begin
-    case (m1_op)
-      BW_VEC_M1_GELU: m1_scalar = BW_VEC_GELU_SCALE;
-      BW_VEC_M1_INVC: m1_scalar = inv_c;
-      BW_VEC_M1_INVN: m1_scalar = inv_n;
-      default: m1_scalar = invd_step;
-    endcase
-  end
-
-  wire [1023:0] m1_product;
-  wire [1023:0] x0_a1;
-  wire [1023:0] x0_e;
-
-  bw_vec_lanes_mul u_m1 (
-      .clk(clk),
-      .rst_n(rst_n),
-      .a(m1_a),
-      .b(broadcast(m1_scalar)),
-      .y(m1_product)
-  );
-
-  bw_vec_delay #(
-      .W(1024),
-      .N(C_A1)
-  ) u_x0_a1 (
-      .clk(clk),
-      .d  (x0),
-      .q  (x0_a1)
-  );
-
-  bw_vec_delay #(
-      .W(1024),
-      .N(C_E - C_A1)
-  ) u_x0_e (
-      .clk(clk),
-      .d  (x0_a1),
-      .q  (x0_e)
-  );
-
-  wire [1023:0] v_a1 = (tag_pipe[C_A1][BW_VEC_C_M1+:3] == BW_VEC_M1_BYP) ? x0_a1 : m1_product;
-
-  // FIRST ADD
-  wire [2:0] a1_op = tag_pipe[C_A1][BW_VEC_C_A1+:3];
-  wire [BW_VEC_JW-1:0] j_a1 = tag_pipe[C_A1][BW_VEC_T_J+:BW_VEC_JW];
-  wire [31:0] sa_lo_a1 = slot(sa_lo, j_a1);
-  wire [31:0] sa_hi_a1 = slot(sa_hi, j_a1);
-  reg [1023:0] a1_b;
-
-  always @(*) begin
-    case (a1_op)
-      BW_VEC_A1_SUBA: a1_b = negate(halves(sa_lo_a1, sa_hi_a1));
-      BW_VEC_A1_BASE: a1_b = broadcast(invd_base);
-      BW_VEC_A1_EPS: a1_b = broadcast(epsilon);
-      default: a1_b = negate(vreg);
-    endcase
-  end
-
   // No score in window leaves the maximum at -inf, and the whole pixel is written as +0.
   wire [1:0] none_m2;
 
   bw_vec_delay #(
       .W(2),
-      .N(C_M2 - C_A1)
+      .N(C_M2)
   ) u_none (
       .clk(clk),
-      .d  ({sa_hi_a1 == BW_VEC_NEG_INF, sa_lo_a1 == BW_VEC_NEG_INF}),
+      .d  (none0),
       .q  (none_m2)
   );
 
-  wire [1023:0] a1_sum;
-  wire [1023:0] m1_bypass;
+  genvar g;
 
-  bw_vec_lanes_add u_a1 (
+  // FIRST MULTIPLY-ADD
+  // A step with no first multiply or add runs x 1 + (-0), which returns x, and the sigmoid's
+  // negation rides on the sign of that 1, so the exponential reads the multiply-add alone.
+  wire [1023:0] f1_y;
+  wire [1023:0] x0_e;
+
+  bw_vec_lanes_fma u_f1 (
       .clk(clk),
       .rst_n(rst_n),
-      .a(v_a1),
-      .b(a1_b),
-      .y(a1_sum)
+      .a(f1_a),
+      .b(broadcast(f1_b)),
+      .c(f1_c),
+      .y(f1_y)
   );
 
   bw_vec_delay #(
       .W(1024),
-      .N(BW_VEC_ADD_LAT)
-  ) u_m1_bypass (
+      .N(C_E)
+  ) u_x0_e (
       .clk(clk),
-      .d  (v_a1),
-      .q  (m1_bypass)
+      .d  (x0),
+      .q  (x0_e)
   );
 
-  wire [1023:0] v_e = (tag_pipe[C_E][BW_VEC_C_A1+:3] == BW_VEC_A1_BYP) ? m1_bypass : a1_sum;
-  wire [1023:0] keep_e = tag_pipe[C_E][BW_VEC_C_KEEP] ? v_e : x0_e;
-  wire [1023:0] keep_m2;
+  wire [BW_VEC_CFG_W-1:0] cfg_e = tag_pipe[C_E][BW_VEC_CFG_W-1:0];
+  wire f1_on = (cfg_e[BW_VEC_C_M1+:3] != BW_VEC_M1_BYP) ||
+      (cfg_e[BW_VEC_C_A1+:3] != BW_VEC_A1_BYP) || (cfg_e[BW_VEC_C_E+:2] != BW_VEC_E_BYP);
+  wire [1023:0] v_e = f1_on ? f1_y : x0_e;
+  wire [1023:0] keep_e = cfg_e[BW_VEC_C_KEEP] ? v_e : x0_e;
+  wire [1023:0] keep_m2_early;
 
   bw_vec_delay #(
       .W(1024),
-      .N(C_M2 - C_E)
+      .N(C_M2 - 1 - C_E)
   ) u_keep (
       .clk(clk),
       .d  (keep_e),
-      .q  (keep_m2)
+      .q  (keep_m2_early)
   );
 
   // EXPONENTIAL
-  wire [1:0] e_op = tag_pipe[C_E][BW_VEC_C_E+:2];
-  wire [1023:0] e_a = (e_op == BW_VEC_E_NEG) ? negate(v_e) : v_e;
   wire [1023:0] e_y;
   wire [1023:0] a1_bypass;
 
@@ -259,7 +243,7 @@ module bw_vec_chain #(
           .rst_n(rst_n),
           .en(1'b1),
           .in_valid(1'b0),
-          .a(e_a[g*32+:32]),
+          .a(f1_y[g*32+:32]),
           .out_valid(),
           .y(e_y[g*32+:32])
       );
@@ -284,13 +268,14 @@ module bw_vec_chain #(
   end
 
   // ONE PLUS
+  // Only the sigmoid adds one, always to an exponential, so the adder reads the exponential alone.
   wire [1023:0] a2_sum;
   wire [1023:0] e_bypass;
 
   bw_vec_lanes_add u_a2 (
       .clk(clk),
       .rst_n(rst_n),
-      .a(v_a2),
+      .a(e_y),
       .b(broadcast(BW_VEC_ONE)),
       .y(a2_sum)
   );
@@ -376,22 +361,38 @@ module bw_vec_chain #(
       .q  (a2_bypass)
   );
 
-  wire [1:0] r_op = tag_pipe[C_M2][BW_VEC_C_R+:2];
-  wire [1023:0] v_m2 = (r_op == BW_VEC_R_RECIP) ? r_y :
-      ((r_op == BW_VEC_R_RSQRT) ? {992'd0, root_y_late} : a2_bypass);
+  // MULTIPLY
+  // The selects of both operands are registered a cycle ahead, one copy per lane, to keep the
+  // decode and its fan-out out of the product stage.
+  wire [1:0] r_op_early = tag_pipe[C_M2-1][BW_VEC_C_R+:2];
+  wire [1:0] m2_op_early = tag_pipe[C_M2-1][BW_VEC_C_M2+:2];
+  wire [BW_VEC_JW-1:0] j_m2_early = tag_pipe[C_M2-1][BW_VEC_T_J+:BW_VEC_JW];
+  (* keep *) reg [31:0] m2_recip;
+  (* keep *) reg [31:0] m2_root;
+  reg [1023:0] m2_b;
 
-  // SECOND MULTIPLY
-  wire [1:0] m2_op = tag_pipe[C_M2][BW_VEC_C_M2+:2];
-  wire [BW_VEC_JW-1:0] j_m2 = tag_pipe[C_M2][BW_VEC_T_J+:BW_VEC_JW];
-  wire [1023:0] m2_b = (m2_op == BW_VEC_M2_KEEP) ? keep_m2 : halves(
-      slot(sb_lo, j_m2), slot(sb_hi, j_m2)
-  );
+  always @(posedge clk) begin
+    m2_recip <= {32{r_op_early == BW_VEC_R_RECIP}};
+    m2_root <= {32{r_op_early == BW_VEC_R_RSQRT}};
+    m2_b <= (m2_op_early == BW_VEC_M2_KEEP) ? keep_m2_early : halves(
+        slot(sb_lo, j_m2_early), slot(sb_hi, j_m2_early)
+    );
+  end
+
+  reg [1023:0] v_m2;
+  always @(*) begin
+    for (l = 0; l < 32; l = l + 1) begin
+      if (m2_recip[l]) v_m2[l*32+:32] = r_y[l*32+:32];
+      else if (m2_root[l]) v_m2[l*32+:32] = (l == 0) ? root_y_late : 32'd0;
+      else v_m2[l*32+:32] = a2_bypass[l*32+:32];
+    end
+  end
+
   wire [1023:0] m2_product;
-
   wire [1023:0] r_bypass;
-  wire zzero_m2 = tag_pipe[C_M2][BW_VEC_C_ZZERO] && (keep_m2[30:0] == 31'd0);
+  wire zzero_m2 = tag_pipe[C_M2][BW_VEC_C_ZZERO] && (m2_b[30:0] == 31'd0);
   wire znone_m2 = tag_pipe[C_M2][BW_VEC_C_ZNONE];
-  wire [1:0] zero_m3;
+  wire [1:0] zero_f3;
 
   bw_vec_delay #(
       .W(2),
@@ -399,7 +400,7 @@ module bw_vec_chain #(
   ) u_zero (
       .clk(clk),
       .d  ({zzero_m2 || (znone_m2 && none_m2[1]), zzero_m2 || (znone_m2 && none_m2[0])}),
-      .q  (zero_m3)
+      .q  (zero_f3)
   );
 
   bw_vec_lanes_mul u_m2 (
@@ -419,14 +420,19 @@ module bw_vec_chain #(
       .q  (r_bypass)
   );
 
-  wire [1023:0] m3_pick = (tag_pipe[C_M3][BW_VEC_C_M2+:2] == BW_VEC_M2_BYP) ? r_bypass : m2_product;
-  wire [1023:0] v_m3 = {
-    zero_m3[1] ? 512'd0 : m3_pick[1023:512], zero_m3[0] ? 512'd0 : m3_pick[511:0]
-  };
+  wire [1023:0] keep_f3_early;
+
+  bw_vec_delay #(
+      .W(1024),
+      .N(BW_VEC_MUL_LAT)
+  ) u_keep_f3 (
+      .clk(clk),
+      .d  (keep_m2_early),
+      .q  (keep_f3_early)
+  );
 
   // PARAMETERS
   wire [511:0] param_q[0:3];
-  wire [1023:0] beta_a3;
 
   generate
     for (g = 0; g < 4; g = g + 1) begin : g_param
@@ -438,69 +444,71 @@ module bw_vec_chain #(
           .wr_en  (param_we && (param_quarter == g)),
           .wr_addr(param_addr),
           .wr_data(param_data),
-          .rd_en  (valid_pipe[C_M3-1]),
-          .rd_addr(tag_pipe[C_M3-1][BW_VEC_T_S+:3]),
+          .rd_en  (valid_pipe[C_F3-2]),
+          .rd_addr(tag_pipe[C_F3-2][BW_VEC_T_S+:3]),
           .rd_data(param_q[g])
       );
     end
   endgenerate
 
-  bw_vec_delay #(
-      .W(1024),
-      .N(BW_VEC_MUL_LAT)
-  ) u_beta (
-      .clk(clk),
-      .d  ({param_q[3], param_q[2]}),
-      .q  (beta_a3)
-  );
+  // LAST MULTIPLY-ADD
+  // Every operand comes from a register, apart from the accumulator lanes, which the RAM drives.
+  // Sums take this multiply-add with a factor of one, and products that the arithmetic fuses into
+  // their sum take the kept value as the second factor.
+  wire [BW_VEC_CFG_W-1:0] cfg_f3_early = tag_pipe[C_F3-1][BW_VEC_CFG_W-1:0];
+  wire [1:0] m3_op_early = cfg_f3_early[BW_VEC_C_M3+:2];
+  (* keep *) reg [31:0] f3_product;
+  reg [1023:0] f3_b;
+  reg [1023:0] f3_c;
 
-  // THIRD MULTIPLY
-  wire [1:0] m3_op = tag_pipe[C_M3][BW_VEC_C_M3+:2];
-  wire [1023:0] m3_b = (m3_op == BW_VEC_M3_GAMMA) ? {param_q[1], param_q[0]} : broadcast(inv_c);
-  wire [1023:0] m3_product;
-  wire [1023:0] m2_bypass;
+  always @(posedge clk) begin
+    f3_product <= {32{cfg_f3_early[BW_VEC_C_M2+:2] != BW_VEC_M2_BYP}};
+    case (m3_op_early)
+      BW_VEC_M3_GAMMA: f3_b <= {param_q[1], param_q[0]};
+      BW_VEC_M3_INVC: f3_b <= broadcast(inv_c);
+      BW_VEC_M3_FUSE: f3_b <= keep_f3_early;
+      default: f3_b <= broadcast(BW_VEC_ONE);
+    endcase
+    f3_c <= cfg_f3_early[BW_VEC_C_A3] ? {param_q[3], param_q[2]} : broadcast(BW_VEC_NEG_ZERO);
+  end
 
-  bw_vec_lanes_mul u_m3 (
-      .clk(clk),
-      .rst_n(rst_n),
-      .a(v_m3),
-      .b(m3_b),
-      .y(m3_product)
-  );
+  reg [1023:0] v_f3;
+  reg [1023:0] f3_c_lanes;
+  always @(*) begin
+    for (l = 0; l < 32; l = l + 1) begin
+      v_f3[l*32+:32] = f3_product[l] ? m2_product[l*32+:32] : r_bypass[l*32+:32];
+      if (zero_f3[l/16]) v_f3[l*32+:32] = 32'd0;
+      f3_c_lanes[l*32+:32] = acc_use[l] ? acc_old[l*32+:32] : f3_c[l*32+:32];
+    end
+  end
 
-  bw_vec_delay #(
-      .W(1024),
-      .N(BW_VEC_MUL_LAT)
-  ) u_m2_bypass (
-      .clk(clk),
-      .d  (v_m3),
-      .q  (m2_bypass)
-  );
-
-  wire [1023:0] v_a3 = (tag_pipe[C_A3][BW_VEC_C_M3+:2] == BW_VEC_M3_BYP) ? m2_bypass : m3_product;
-
-  // LAST ADD
-  wire [1023:0] a3_sum;
+  wire [1023:0] f3_y;
   wire [1023:0] m3_bypass;
 
-  bw_vec_lanes_add u_a3 (
+  bw_vec_lanes_fma u_f3 (
       .clk(clk),
       .rst_n(rst_n),
-      .a(v_a3),
-      .b(beta_a3),
-      .y(a3_sum)
+      .a(v_f3),
+      .b(f3_b),
+      .c(f3_c_lanes),
+      .y(f3_y)
   );
 
   bw_vec_delay #(
       .W(1024),
-      .N(BW_VEC_ADD_LAT)
+      .N(BW_VEC_FMA_LAT)
   ) u_m3_bypass (
       .clk(clk),
-      .d  (v_a3),
+      .d  (v_f3),
       .q  (m3_bypass)
   );
 
-  wire [1023:0] v_o = tag_pipe[C_O][BW_VEC_C_A3] ? a3_sum : m3_bypass;
+  assign f3_a  = v_f3;
+  assign sum_y = f3_y;
+
+  wire [BW_VEC_CFG_W-1:0] cfg_o = tag_pipe[C_O][BW_VEC_CFG_W-1:0];
+  wire [1023:0] v_o = ((cfg_o[BW_VEC_C_M3+:2] != BW_VEC_M3_BYP) || cfg_o[BW_VEC_C_A3]) ? f3_y :
+      m3_bypass;
 
   // OUTPUT REGISTER WITH RELU
 

@@ -61,7 +61,7 @@ module bw_vec_feed (
   input wire [JW-1:0] chain_j;
   input wire [1023:0] chain_y;
   output reg [1023:0] in_x;
-  output wire [511:0] hyp_index;  // one cycle after in_x
+  output wire [511:0] hyp_index;  // beside in_x
   output wire [32*SLOTS-1:0] sa_lo_all;
   output wire [32*SLOTS-1:0] sa_hi_all;
   output wire [32*SLOTS-1:0] sb_lo_all;
@@ -171,8 +171,7 @@ module bw_vec_feed (
   end
 
   // HYPOTHESIS INDEX
-  // The conversion starts ahead of the chain's first stage by its latency, from the read delay
-  // line.
+  // The conversion starts ahead of the chain's input by its latency, from the read delay line.
   generate
     for (l = 0; l < 16; l = l + 1) begin : g_index
       bw_int32_to_fp32 u_index (

@@ -107,7 +107,7 @@ module bw_vec_issue (
   output wire [BW_SPM_AW-1:0] spmb_req_addr;
   output wire rd_valid_last;
   output wire [BW_VEC_TAG_W-1:0] rd_tag_last;
-  output wire [4:0] rd_hyp_word;  // word of the beat BW_INT32_TO_FP32_LAT cycles ahead
+  output wire [4:0] rd_hyp_word;  // word of the beat BW_INT32_TO_FP32_LAT cycles before the chain
   output wire rd_acc;  // a beat reads an accumulator as data next cycle
   output wire [JW-1:0] rd_acc_j;
   output wire feeding;  // beats between the pick and the chain
@@ -309,7 +309,7 @@ module bw_vec_issue (
 
   assign rd_valid_last = rd_valid[RD-1];
   assign rd_tag_last = rd_tag[RD-1];
-  assign rd_hyp_word = rd_tag[RD-BW_INT32_TO_FP32_LAT][BW_VEC_T_S+:5];
+  assign rd_hyp_word = rd_tag[RD-1-BW_INT32_TO_FP32_LAT][BW_VEC_T_S+:5];
   assign rd_acc = rd_valid[RD-2] && (rd_tag[RD-2][BW_VEC_C_SRC+:3] == BW_VEC_SRC_ACC);
   assign rd_acc_j = rd_tag[RD-2][BW_VEC_T_J+:JW];
   assign rd_outstanding = (rd_port_a != {RD{1'b0}}) || (rd_port_b != {RD{1'b0}});

@@ -84,7 +84,7 @@ module bw_vec_step (
       BW_VEC_P_LN3: begin
         c_a1   = BW_VEC_A1_SUBA;
         c_keep = 1'b1;
-        c_m2   = BW_VEC_M2_KEEP;
+        c_m3   = BW_VEC_M3_FUSE;
         c_tsb  = 1'b1;
       end
       BW_VEC_P_LN4: begin
@@ -136,7 +136,7 @@ module bw_vec_step (
         c_m1 = BW_VEC_M1_STEP;
         c_a1 = BW_VEC_A1_BASE;
         c_r  = BW_VEC_R_RECIP;
-        c_m2 = BW_VEC_M2_KEEP;
+        c_m3 = BW_VEC_M3_FUSE;
       end
       BW_VEC_P_EX2: begin
         c_src = BW_VEC_SRC_SA;
@@ -150,7 +150,7 @@ module bw_vec_step (
       BW_VEC_P_ST3: begin
         c_a1   = BW_VEC_A1_SUBV;
         c_keep = 1'b1;
-        c_m2   = BW_VEC_M2_KEEP;
+        c_m3   = BW_VEC_M3_FUSE;
       end
       BW_VEC_P_ST4: begin
         c_src = BW_VEC_SRC_SA;
@@ -168,7 +168,7 @@ module bw_vec_step (
         c_src  = BW_VEC_SRC_RB;
         c_a1   = BW_VEC_A1_SUBA;
         c_keep = 1'b1;
-        c_m2   = BW_VEC_M2_KEEP;
+        c_m3   = BW_VEC_M3_FUSE;
         c_tsb  = 1'b1;
       end
       BW_VEC_P_ST8: begin

@@ -2,6 +2,7 @@ rtl/vec/bw_vec_inv_rom.v
 rtl/vec/bw_vec_delay.v
 rtl/vec/bw_vec_lanes_add.v
 rtl/vec/bw_vec_lanes_mul.v
+rtl/vec/bw_vec_lanes_fma.v
 rtl/vec/bw_vec_tree.v
 rtl/vec/bw_vec_acc.v
 rtl/vec/bw_vec_out.v

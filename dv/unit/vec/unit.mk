@@ -5,10 +5,11 @@ VEC_SOURCES := $(shell cat rtl/common/common.f rtl/vec/vec.f) dv/sva/bw_vec_chk.
 VEC_BUILD := $(BUILD)/vec
 # seed : kind : operations : scratchpad stall percent : issue gap percent : commit stall percent : abort cycle
 # The inverse runs take means over 1 to 256 pixels (by seed) to read every entry of the 1/n table.
+# The fused runs hold LayerNorm over equal channels and the sums of products on random operands.
 VEC_RUNS := 1:mixed:8:0:0:0:-1 2:mixed:8:30:20:30:-1 3:norm:5:50:0:0:-1 4:act:6:20:10:0:-1 \
 	5:reduce:8:30:0:60:-1 6:fault:9:20:20:20:-1 7:fault:9:40:0:40:-1 8:mixed:4:10:0:10:120 \
 	9:reduce:4:20:0:80:120 10:reduce:4:20:0:80:100 12:inverse:0:0:0:0:-1 13:inverse:0:10:0:0:-1 \
-	14:inverse:0:0:0:0:-1 15:inverse:0:10:0:0:-1
+	14:inverse:0:0:0:0:-1 15:inverse:0:10:0:0:-1 16:fused:0:0:0:0:-1 17:fused:0:20:10:20:-1
 
 # The unit tests run in the team simulator, which compiles the unit in seconds. Coverage needs
 # Verilator, so a build with coverage flags (or VEC_ENGINE=vl) takes that path.

@@ -3,6 +3,7 @@ import os
 import sys
 
 import numpy as np
+import softfloatpy as sf
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, "..", "common"))
@@ -44,6 +45,19 @@ def mul(a, b):
         return canon((f(a) * f(b)).astype(np.float32).view(np.uint32))
 
 
+def _sf32(bits):
+    return sf.Float32.from_bytes(int(bits).to_bytes(4, "big"))
+
+
+def fma(a, b, c):
+    """r32(a b + c) with one rounding, lane by lane, from softfloat."""
+    a, b, c = np.broadcast_arrays(np.atleast_1d(np.asarray(a, np.uint32)), np.asarray(b, np.uint32),
+                                  np.asarray(c, np.uint32))
+    out = [int.from_bytes(sf.f32_mul_add(_sf32(x), _sf32(y), _sf32(z)).to_bytes(), "big")
+           for x, y, z in zip(a.ravel(), b.ravel(), c.ravel())]
+    return canon(np.array(out, np.uint32).reshape(a.shape))
+
+
 def fn(func, a):
     a = np.atleast_1d(np.asarray(a, np.uint32))
     return np.array([func(int(x)) for x in a], np.uint32)
@@ -77,12 +91,24 @@ def lanes_then_tree(words, masks=None, lanes=32, op="add"):
                 continue
             v = int(word[lane])
             if acc[lane] is None:
-                acc[lane] = v
+                acc[lane] = int(canon(v)) if op == "add" else v
             elif op == "add":
                 acc[lane] = int(add(acc[lane], v))
             else:
                 acc[lane] = fmax(acc[lane], v)
     return tree(acc, op)
+
+
+def lanes_then_tree_fused(a_words, b_words, masks=None, lanes=32):
+    """R_L(a, b): each lane starts with its first rounded product and fuses the later ones."""
+    acc = [None] * 32
+    for w, (wa, wb) in enumerate(zip(a_words, b_words)):
+        for lane in range(lanes):
+            if masks is not None and not masks[w][lane]:
+                continue
+            x, y = int(wa[lane]), int(wb[lane])
+            acc[lane] = int(mul(x, y)) if acc[lane] is None else int(fma(x, y, acc[lane])[0])
+    return tree(acc)
 
 
 def tree(acc, op="add"):
@@ -152,15 +178,14 @@ def run_norm(spm, op, job):
         x = [rd16(spm, ra, pix * cw + s) for s in range(cw)]
         if p["mode"] == 1:
             for s in range(cw):
-                wr16(spm, w, pix * cw + s, add(mul(x[s], gam[s]), bet[s]))
+                wr16(spm, w, pix * cw + s, fma(x[s], gam[s], bet[s]))
             continue
         mu = int(mul(lanes_then_tree(x), inv(c)))
         d = [sub(xs, bcast(mu)) for xs in x]
-        q = [mul(ds, ds) for ds in d]
-        var = int(mul(lanes_then_tree(q), inv(c)))
-        r = fp_ref.rsqrt(int(add(var, job["eps"])))
+        q = lanes_then_tree_fused(d, d)
+        r = fp_ref.rsqrt(int(fma(q, inv(c), job["eps"])[0]))
         for s in range(cw):
-            y = add(mul(mul(d[s], bcast(r)), gam[s]), bet[s])
+            y = fma(mul(d[s], bcast(r)), gam[s], bet[s])
             wr16(spm, w, pix * cw + s, y)
 
 
@@ -201,14 +226,14 @@ def run_reduce(spm, op, job, commits, seq0):
         d = 16 * cw
         dk = []
         for k in range(d):
-            t = mul(int(np.float32(k).view(np.uint32)), job["step"])
-            dk.append(fp_ref.recip(int(add(t, job["base"]))))
+            t = fma(int(np.float32(k).view(np.uint32)), job["step"], job["base"])
+            dk.append(fp_ref.recip(int(t[0])))
         dk = np.array(dk, np.uint32)
         out = np.zeros(16, np.uint32)
         lanes = [False] * 16
         for pix in range(npix):
-            q = [mul(rd32(spm, ra, pix * cw + s)[:16], dk[16 * s:16 * s + 16]) for s in range(cw)]
-            depth = lanes_then_tree(q, lanes=16)
+            prob = [rd32(spm, ra, pix * cw + s)[:16] for s in range(cw)]
+            depth = lanes_then_tree_fused(prob, [dk[16 * s:16 * s + 16] for s in range(cw)], lanes=16)
             out[pix % 16] = depth
             lanes[pix % 16] = True
             if pix % 16 == 15 or pix == npix - 1:
@@ -229,19 +254,19 @@ def run_reduce(spm, op, job, commits, seq0):
             mean = mul(a, bcast(inv(npix)))
             for xp in x:
                 dv = sub(xp, mean)
-                qv = mul(dv, dv)
+                first = mul(dv, dv)
                 for lane in range(32):
-                    t_acc[lane] = int(qv[lane]) if t_acc[lane] is None else int(add(t_acc[lane], qv[lane]))
+                    if t_acc[lane] is None:
+                        t_acc[lane] = int(first[lane])
+                    else:
+                        t_acc[lane] = int(fma(dv[lane], dv[lane], t_acc[lane])[0])
         var = int(mul(mul(tree(t_acc), inv(npix)), inv(c)))
         nw = (npix + 15) // 16
         dwords = [rd32(spm, rb, i) for i in range(nw)]
         masks = [[16 * i + lane < npix for lane in range(32)] for i in range(nw)]
         dmean = int(mul(lanes_then_tree(dwords, masks, lanes=16), inv(npix)))
-        q = []
-        for dw in dwords:
-            dv = sub(dw, bcast(dmean, 16))
-            q.append(mul(dv, dv))
-        vv = int(mul(lanes_then_tree(q, masks, lanes=16), inv(npix)))
+        e = [sub(dw, bcast(dmean, 16)) for dw in dwords]
+        vv = int(mul(lanes_then_tree_fused(e, e, masks, lanes=16), inv(npix)))
         std = 0 if (vv & 0x7FFFFFFF) == 0 else int(mul(vv, fp_ref.rsqrt(vv)))
         word = np.zeros(16, np.uint32)
         word[0], word[1], word[2] = var, dmean, std
@@ -265,7 +290,7 @@ def run_reduce(spm, op, job, commits, seq0):
         return
     for s in range(cw):
         x = [rd16(spm, ra, pix * cw + s) for pix in range(npix)]
-        a = x[0].copy()
+        a = x[0].copy() if func == 1 else canon(x[0])
         for xp in x[1:]:
             a = add(a, xp) if func != 1 else np.array([fmax(u, v) for u, v in zip(a, xp)], np.uint32)
         if func == 2:
@@ -454,13 +479,47 @@ def inverse_ops(rng, alloc, mem, first):
     return ops
 
 
+def fused_ops(rng, alloc, mem):
+    """LayerNorm over pixels whose channels are all equal (a variance of zero or a few ulp), folded
+    BatchNorm, and the sums of products of the expectation and the statistics on random operands."""
+    def place(length):
+        base = alloc[0]
+        alloc[0] += length
+        return (base, length)
+
+    ops = []
+    for cw, pix in ((3, 4), (1, 3), (2, 2)):
+        op = dict(cls="norm", skip=False, seqf=False, p=dict(mode=0, cw=cw, pix=pix))
+        op["ra"], op["rb"], op["w"] = place(cw * pix), place(4 * cw), place(cw * pix)
+        vals = np.repeat(rng.standard_normal(pix) * 3, 32 * cw).astype(np.float16).reshape(cw * pix, 32)
+        mem[op["ra"][0]:op["ra"][0] + cw * pix] = vals.view(np.uint8).reshape(cw * pix, 64)
+        mem[op["rb"][0]:op["rb"][0] + 4 * cw] = f32_words(rng, 4 * cw)
+        ops.append(op)
+    for cls_func in (3, 4, 3, 4):
+        op = gen_op(rng, "reduce", alloc, mem)
+        while op["p"]["func"] != cls_func:
+            op = gen_op(rng, "reduce", alloc, mem)
+        ops.append(op)
+    op = dict(cls="norm", skip=False, seqf=False, p=dict(mode=1, cw=2, pix=3))
+    op["ra"], op["rb"], op["w"] = place(6), place(8), place(6)
+    mem[op["ra"][0]:op["ra"][0] + 6] = f16_words(rng, 6, 8.0)
+    mem[op["rb"][0]:op["rb"][0] + 8] = f32_words(rng, 8, 4.0)
+    ops.append(op)
+    return ops
+
+
 def make_case(seed, kind, n_ops):
     rng = np.random.default_rng(seed)
     mem = np.zeros((MEM_WORDS, 64), np.uint8)
     alloc = [0]
     ops = []
-    if kind in ("perf", "inverse"):
-        ops = perf_ops(rng, alloc, mem) if kind == "perf" else inverse_ops(rng, alloc, mem, 1 + 64 * (seed % 4))
+    if kind in ("perf", "inverse", "fused"):
+        if kind == "perf":
+            ops = perf_ops(rng, alloc, mem)
+        elif kind == "fused":
+            ops = fused_ops(rng, alloc, mem)
+        else:
+            ops = inverse_ops(rng, alloc, mem, 1 + 64 * (seed % 4))
         n_ops = 0
         for i, op in enumerate(ops):
             op["tag"] = i % 8

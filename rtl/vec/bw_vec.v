@@ -196,6 +196,12 @@ module bw_vec (
   reg [BW_SPM_AW-1:0] rb_len;
   reg [BW_SPM_AW-1:0] w_base;
   reg [BW_SPM_AW-1:0] w_len;
+  reg [BW_SPM_AW-1:0] ra_limit;
+  reg [BW_SPM_AW-1:0] ra_limit_b;
+  reg [BW_SPM_AW-1:0] rb_limit;
+  reg [BW_SPM_AW-1:0] rb_limit_b;
+  reg [BW_SPM_AW-1:0] w_limit;
+  reg [BW_SPM_AW-1:0] w_limit_b;
   reg fault;
 
   wire [31:0] inv_cw_value;
@@ -210,6 +216,27 @@ module bw_vec (
       .n(cur_pixels[8:0]),
       .value(inv_n_value)
   );
+
+  // RANGE LIMITS
+  // Words of each range that lie inside the scratchpad, and the same less the distance to the
+  // second word of a beat, taken once per operation.
+  function [BW_SPM_AW-1:0] limit(input [BW_SPM_AW-1:0] base, input [BW_SPM_AW-1:0] len);
+    reg [BW_SPM_AW:0] room;
+    begin
+      room = BW_SPM_WORDS - {1'b0, base};
+      limit = (base >= BW_SPM_WORDS) ? {BW_SPM_AW{1'b0}} :
+          (({1'b0, len} < room) ? len : room[BW_SPM_AW-1:0]);
+    end
+  endfunction
+
+  function [BW_SPM_AW-1:0] less(input [BW_SPM_AW-1:0] value, input [BW_SPM_AW-1:0] step);
+    less = (value > step) ? value - step : {BW_SPM_AW{1'b0}};
+  endfunction
+
+  wire [BW_SPM_AW-1:0] ra_room = limit(ra_base, ra_len);
+  wire [BW_SPM_AW-1:0] rb_room = limit(rb_base, rb_len);
+  wire [BW_SPM_AW-1:0] w_room = limit(w_base, w_len);
+  wire [BW_SPM_AW-1:0] cw_words = {{(BW_SPM_AW - 5) {1'b0}}, cur_cw};
 
   reg [31:0] invd_base;
   reg [31:0] invd_step;
@@ -284,11 +311,14 @@ module bw_vec (
       .pixels(cur_pixels),
       .dwords(cur_dwords),
       .ra_base(ra_base),
-      .ra_len(ra_len),
       .rb_base(rb_base),
-      .rb_len(rb_len),
       .w_base(w_base),
-      .w_len(w_len),
+      .ra_limit(ra_limit),
+      .ra_limit_b(ra_limit_b),
+      .rb_limit(rb_limit),
+      .rb_limit_b(rb_limit_b),
+      .w_limit(w_limit),
+      .w_limit_b(w_limit_b),
       .wq_count(wq_count),
       .cq_count(cq_count),
       .w_release(w_release),
@@ -584,6 +614,12 @@ module bw_vec (
             invd_base <= job_cfg[BW_JOB_INVD_BASE+:32];
             invd_step <= job_cfg[BW_JOB_INVD_STEP+:32];
             epsilon <= job_cfg[BW_JOB_EPSILON+:32];
+            ra_limit <= ra_room;
+            ra_limit_b <= less(ra_room, cw_words);
+            rb_limit <= rb_room;
+            rb_limit_b <= less(rb_room, cw_words);
+            w_limit <= w_room;
+            w_limit_b <= less(w_room, cur_pair ? cw_words : {{(BW_SPM_AW - 1) {1'b0}}, 1'b1});
             null_count <= 13'd0;
             if (cur_commits) state <= ST_NULLS;
             else if (cur_skip || cur_illegal) state <= ST_RETIRE;

@@ -13,11 +13,14 @@ module bw_vec_issue (
     pixels,
     dwords,
     ra_base,
-    ra_len,
+    ra_limit,
+    ra_limit_b,
     rb_base,
-    rb_len,
+    rb_limit,
+    rb_limit_b,
     w_base,
-    w_len,
+    w_limit,
+    w_limit_b,
     wq_count,
     cq_count,
     w_release,
@@ -80,11 +83,14 @@ module bw_vec_issue (
   input wire [12:0] pixels;
   input wire [2:0] dwords;
   input wire [BW_SPM_AW-1:0] ra_base;
-  input wire [BW_SPM_AW-1:0] ra_len;
+  input wire [BW_SPM_AW-1:0] ra_limit;
+  input wire [BW_SPM_AW-1:0] ra_limit_b;
   input wire [BW_SPM_AW-1:0] rb_base;
-  input wire [BW_SPM_AW-1:0] rb_len;
+  input wire [BW_SPM_AW-1:0] rb_limit;
+  input wire [BW_SPM_AW-1:0] rb_limit_b;
   input wire [BW_SPM_AW-1:0] w_base;
-  input wire [BW_SPM_AW-1:0] w_len;
+  input wire [BW_SPM_AW-1:0] w_limit;
+  input wire [BW_SPM_AW-1:0] w_limit_b;
   input wire [WQ_CW-1:0] wq_count;
   input wire [CQ_CW-1:0] cq_count;
   input wire w_release;  // a reserved write entry was pushed
@@ -228,11 +234,14 @@ module bw_vec_issue (
           .pixels(pixels),
           .dwords(dwords),
           .ra_base(ra_base),
-          .ra_len(ra_len),
           .rb_base(rb_base),
-          .rb_len(rb_len),
           .w_base(w_base),
-          .w_len(w_len),
+          .ra_limit(ra_limit),
+          .ra_limit_b(ra_limit_b),
+          .rb_limit(rb_limit),
+          .rb_limit_b(rb_limit_b),
+          .w_limit(w_limit),
+          .w_limit_b(w_limit_b),
           .hold(hold),
           .busy(inflight[c] != 7'd0),
           .issue(seq_issue[c]),

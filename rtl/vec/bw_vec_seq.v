@@ -14,11 +14,14 @@ module bw_vec_seq #(
     pixels,
     dwords,
     ra_base,
-    ra_len,
     rb_base,
-    rb_len,
     w_base,
-    w_len,
+    ra_limit,
+    ra_limit_b,
+    rb_limit,
+    rb_limit_b,
+    w_limit,
+    w_limit_b,
     hold,
     busy,
     issue,
@@ -58,11 +61,14 @@ module bw_vec_seq #(
   input wire [12:0] pixels;
   input wire [2:0] dwords;
   input wire [BW_SPM_AW-1:0] ra_base;
-  input wire [BW_SPM_AW-1:0] ra_len;
   input wire [BW_SPM_AW-1:0] rb_base;
-  input wire [BW_SPM_AW-1:0] rb_len;
   input wire [BW_SPM_AW-1:0] w_base;
-  input wire [BW_SPM_AW-1:0] w_len;
+  input wire [BW_SPM_AW-1:0] ra_limit;  // words of the range inside the scratchpad
+  input wire [BW_SPM_AW-1:0] ra_limit_b;  // the same less the pixel's words, for a pair's second
+  input wire [BW_SPM_AW-1:0] rb_limit;
+  input wire [BW_SPM_AW-1:0] rb_limit_b;
+  input wire [BW_SPM_AW-1:0] w_limit;
+  input wire [BW_SPM_AW-1:0] w_limit_b;  // the same less the step to the second word
   input wire hold;
   input wire busy;  // beats of this context in flight
   input wire issue;
@@ -108,7 +114,7 @@ module bw_vec_seq #(
   reg [1:0] cnt_h;
   reg [12:0] cnt_p;
   reg [19:0] cnt_pw;  // cnt_p words
-  reg [19:0] cnt_gw;  // cnt_g words
+  reg [19:0] group_offset;  // group_words plus the words of the slots before cnt_g
   reg [12:0] group_base;
   reg [19:0] group_words;
   reg [4:0] slice;
@@ -199,7 +205,7 @@ module bw_vec_seq #(
       L_GROUP: begin
         b_j = FIRST_J + {1'b0, cnt_g};
         b_p = slot_pixel;
-        b_offset = group_words + cnt_gw + {15'd0, cnt_s};
+        b_offset = group_offset + {15'd0, cnt_s};
         b_woffset = b_offset;
         b_first = (cnt_s == 5'd0);
         b_last = s_last;
@@ -248,17 +254,19 @@ module bw_vec_seq #(
   wire [12:0] b_p_last = b_pair ? b_p + 13'd1 : b_p;
 
   wire [BW_SPM_AW-1:0] b_base = b_from_rb ? rb_base : ra_base;
-  wire [BW_SPM_AW-1:0] b_len = b_from_rb ? rb_len : ra_len;
-  wire [19:0] b_top = {7'd0, b_base} + b_offset;
-  wire [19:0] b_top_b = b_top + cw_words;
+  wire [BW_SPM_AW-1:0] b_limit = b_from_rb ? rb_limit : ra_limit;
+  wire [BW_SPM_AW-1:0] b_limit_b = b_from_rb ? rb_limit_b : ra_limit_b;
+  wire [BW_SPM_AW-1:0] b_top = b_base + b_offset[BW_SPM_AW-1:0];
+  wire [BW_SPM_AW-1:0] b_top_b = b_top + cw_words[BW_SPM_AW-1:0];
   wire b_read = (c_src == BW_VEC_SRC_RA) || (c_src == BW_VEC_SRC_RB);
   wire b_read_b = b_read && b_pair;
-  wire b_read_ok = (b_offset < {7'd0, b_len}) && (b_top < BW_SPM_WORDS);
-  wire b_read_ok_b = ((b_offset + cw_words) < {7'd0, b_len}) && (b_top_b < BW_SPM_WORDS);
-  wire [19:0] b_wstep = pair ? cw_words : 20'd1;
-  wire [19:0] b_wtop = {7'd0, w_base} + b_woffset;
-  wire b_wok0 = (b_woffset < {7'd0, w_len}) && (b_wtop < BW_SPM_WORDS);
-  wire b_wok1 = ((b_woffset + b_wstep) < {7'd0, w_len}) && ((b_wtop + b_wstep) < BW_SPM_WORDS);
+  // The range checks compare the offset with limits taken once per operation, which keeps the
+  // address adders out of the request's valid.
+  wire b_read_ok = b_offset < {7'd0, b_limit};
+  wire b_read_ok_b = b_offset < {7'd0, b_limit_b};
+  wire [BW_SPM_AW-1:0] b_wtop = w_base + b_woffset[BW_SPM_AW-1:0];
+  wire b_wok0 = b_woffset < {7'd0, w_limit};
+  wire b_wok1 = b_woffset < {7'd0, w_limit_b};
   wire b_flush = (b_p_last[3:0] == 4'd15) || ((b_p_last + 13'd1) >= pixels);
   wire b_outpix = (c_dst == BW_VEC_DST_OUTPIX);
   wire b_writes = (c_dst == BW_VEC_DST_WR) || (c_dst == BW_VEC_DST_WR2) || (b_outpix && b_flush);
@@ -274,7 +282,7 @@ module bw_vec_seq #(
     b_read_b && !b_read_ok_b,
     b_read && !b_read_ok,
     b_pair,
-    b_wtop[BW_SPM_AW-1:0],
+    b_wtop,
     b_w1,
     b_w0,
     b_flush,
@@ -289,9 +297,9 @@ module bw_vec_seq #(
 
   assign ready = (loop != L_NONE) && !(wait_drain && busy) && !hold;
   assign beat_port = b_read && b_read_ok;
-  assign beat_addr = b_top[BW_SPM_AW-1:0];
+  assign beat_addr = b_top;
   assign beat_port_b = b_read_b && b_read_ok_b;
-  assign beat_addr_b = b_top_b[BW_SPM_AW-1:0];
+  assign beat_addr_b = b_top_b;
   // Every result beat of a pixel waits for queue room, flush or not, which keeps the flush decode
   // out of the issue path.
   assign beat_writes = (c_dst == BW_VEC_DST_WR) || (c_dst == BW_VEC_DST_WR2) || b_outpix;
@@ -318,7 +326,7 @@ module bw_vec_seq #(
       cnt_h <= 2'd0;
       cnt_p <= 13'd0;
       cnt_pw <= 20'd0;
-      cnt_gw <= 20'd0;
+      group_offset <= 20'd0;
       group_base <= 13'd0;
       group_words <= 20'd0;
       slice <= 5'd0;
@@ -328,7 +336,7 @@ module bw_vec_seq #(
       cnt_h <= 2'd0;
       cnt_p <= 13'd0;
       cnt_pw <= 20'd0;
-      cnt_gw <= 20'd0;
+      group_offset <= first_words;
       group_base <= first_pixel;
       group_words <= first_words;
       slice <= 5'd0;
@@ -364,12 +372,12 @@ module bw_vec_seq #(
             end
             L_GROUP: begin
               if (g_last) begin
-                cnt_g  <= 3'd0;
-                cnt_gw <= 20'd0;
-                cnt_s  <= cnt_s + 5'd1;
+                cnt_g <= 3'd0;
+                group_offset <= group_words;
+                cnt_s <= cnt_s + 5'd1;
               end else begin
-                cnt_g  <= cnt_g + 3'd1;
-                cnt_gw <= cnt_gw + slot_words;
+                cnt_g <= cnt_g + 3'd1;
+                group_offset <= group_offset + slot_words;
               end
             end
             L_POST:  cnt_g <= cnt_g + 3'd1;
@@ -382,7 +390,7 @@ module bw_vec_seq #(
         end else begin
           cnt_s <= 5'd0;
           cnt_g <= 3'd0;
-          cnt_gw <= 20'd0;
+          group_offset <= group_words;
           cnt_h <= 2'd0;
           cnt_p <= 13'd0;
           cnt_pw <= 20'd0;
@@ -426,8 +434,9 @@ module bw_vec_seq #(
             BW_VEC_P_LN5, BW_VEC_P_SM4, BW_VEC_P_RC2, BW_VEC_P_EX2: begin
               wait_drain <= 1'b0;
               if (group_more) begin
-                group_base  <= group_base + stride;
-                group_words <= group_words + stride_words;
+                group_base   <= group_base + stride;
+                group_words  <= group_words + stride_words;
+                group_offset <= group_words + stride_words;
                 case (step)
                   BW_VEC_P_LN5: step <= BW_VEC_P_LN1;
                   BW_VEC_P_SM4: step <= BW_VEC_P_SM1;

@@ -276,7 +276,7 @@ module bw_vec_seq #(
   wire b_w1 = b_two && b_wok1;
   wire b_wfault = (b_writes && !b_wok0) || (b_two && !b_wok1);
 
-  assign beat_tag = {
+  wire [BW_VEC_TAG_W-1:0] gen_tag = {
     b_wfault,
     cnt_h,
     b_read_b && !b_read_ok_b,
@@ -295,25 +295,69 @@ module bw_vec_seq #(
     beat_cfg
   };
 
-  assign ready = (loop != L_NONE) && !(wait_drain && busy) && !hold;
-  assign beat_port = b_read && b_read_ok;
-  assign beat_addr = b_top;
-  assign beat_port_b = b_read_b && b_read_ok_b;
-  assign beat_addr_b = b_top_b;
-  // Every result beat of a pixel waits for queue room, flush or not, which keeps the flush decode
-  // out of the issue path.
-  assign beat_writes = (c_dst == BW_VEC_DST_WR) || (c_dst == BW_VEC_DST_WR2) || b_outpix;
-  assign beat_commits = b_commits;
-  assign beat_accumulates = (c_dst == BW_VEC_DST_ACC) || (c_dst == BW_VEC_DST_MAX);
-  assign beat_slot = b_j;
-  assign stats_step = (step == BW_VEC_P_ST9) && !wait_drain && !busy;
-  assign outpix_step = b_outpix && (loop == L_POST);
-  assign outpix_end = outpix_step && b_end;
-  assign group_end = b_end && ((step == BW_VEC_P_LN5) || (step == BW_VEC_P_SM4) ||
-                               (step == BW_VEC_P_RC2) ||
-                               (step == BW_VEC_P_EX2));
-  assign params_done = (step != BW_VEC_P_PARAM) && !wait_drain;
-  assign done = (step == BW_VEC_P_END);
+  // OFFER
+  // Each sequencer offers its next beat from registers, and its counters run one beat ahead of
+  // the offer, so the pick among the sequencers sees no step decode and no address add. The
+  // first beat after a step change carries the wait for the pipeline to drain.
+  wire gen_valid = (loop != L_NONE);
+  reg offer_valid;
+  wire advance = gen_valid && (!offer_valid || issue);
+  reg offer_drain;
+  reg [BW_VEC_TAG_W-1:0] offer_tag;
+  reg offer_port;
+  reg [BW_SPM_AW-1:0] offer_addr;
+  reg offer_port_b;
+  reg [BW_SPM_AW-1:0] offer_addr_b;
+  reg offer_writes;
+  reg offer_commits;
+  reg offer_accumulates;
+  reg offer_outpix;
+  reg offer_outpix_end;
+  reg offer_group_end;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) offer_valid <= 1'b0;
+    else if (start) offer_valid <= 1'b0;
+    else if (advance) offer_valid <= 1'b1;
+    else if (issue) offer_valid <= 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (advance) begin
+      offer_drain <= wait_drain;
+      offer_tag <= gen_tag;
+      offer_port <= b_read && b_read_ok;
+      offer_addr <= b_top;
+      offer_port_b <= b_read_b && b_read_ok_b;
+      offer_addr_b <= b_top_b;
+      // Every result beat of a pixel waits for queue room, flush or not, which keeps the flush
+      // decode out of the issue path.
+      offer_writes <= (c_dst == BW_VEC_DST_WR) || (c_dst == BW_VEC_DST_WR2) || b_outpix;
+      offer_commits <= b_commits;
+      offer_accumulates <= (c_dst == BW_VEC_DST_ACC) || (c_dst == BW_VEC_DST_MAX);
+      offer_outpix <= b_outpix && (loop == L_POST);
+      offer_outpix_end <= b_outpix && (loop == L_POST) && b_end;
+      offer_group_end <= b_end && ((step == BW_VEC_P_LN5) || (step == BW_VEC_P_SM4) ||
+                                   (step == BW_VEC_P_RC2) || (step == BW_VEC_P_EX2));
+    end
+  end
+
+  assign ready = offer_valid && !(offer_drain && busy) && !hold;
+  assign beat_tag = offer_tag;
+  assign beat_port = offer_port;
+  assign beat_addr = offer_addr;
+  assign beat_port_b = offer_port_b;
+  assign beat_addr_b = offer_addr_b;
+  assign beat_writes = offer_writes;
+  assign beat_commits = offer_commits;
+  assign beat_accumulates = offer_accumulates;
+  assign beat_slot = offer_tag[BW_VEC_T_J+:BW_VEC_JW];
+  assign outpix_step = offer_outpix;
+  assign outpix_end = offer_outpix_end;
+  assign group_end = offer_group_end;
+  assign stats_step = (step == BW_VEC_P_ST9) && !wait_drain && !busy && !offer_valid;
+  assign params_done = (step != BW_VEC_P_PARAM) && !wait_drain && !(offer_valid && offer_drain);
+  assign done = (step == BW_VEC_P_END) && !offer_valid;
   assign w_ok = b_wok0;
 
   // STEP ORDER
@@ -355,9 +399,10 @@ module bw_vec_seq #(
         endcase
       end
     end else begin
-      if (wait_drain && !busy) wait_drain <= 1'b0;
+      if (wait_drain && !busy && !offer_valid) wait_drain <= 1'b0;
       if (stats_ack) step <= BW_VEC_P_END;
-      if (issue) begin
+      if (advance) begin
+        wait_drain <= 1'b0;
         if (!b_end) begin
           case (loop)
             L_ELEM, L_PARAM: begin

@@ -180,7 +180,8 @@ module bw_vec_seq #(
   wire [31:0] depth_mask = (depth_left >= 13'd16) ? 32'h0000_FFFF :
       ((32'd1 << depth_left[3:0]) - 32'd1);
   wire [31:0] data_mask = fmt32 ? 32'h0000_FFFF : 32'hFFFF_FFFF;
-  wire [12:0] slot_pixel = group_base + ({10'd0, cnt_g} << pair);
+  reg [12:0] slot_pixel;  // first pixel of slot cnt_g
+  wire [12:0] slot_step = pair ? 13'd2 : 13'd1;
 
   always @(*) begin
     b_j = {BW_VEC_JW{1'b0}};
@@ -371,6 +372,7 @@ module bw_vec_seq #(
       cnt_p <= 13'd0;
       cnt_pw <= 20'd0;
       group_offset <= 20'd0;
+      slot_pixel <= 13'd0;
       group_base <= 13'd0;
       group_words <= 20'd0;
       slice <= 5'd0;
@@ -381,6 +383,7 @@ module bw_vec_seq #(
       cnt_p <= 13'd0;
       cnt_pw <= 20'd0;
       group_offset <= first_words;
+      slot_pixel <= first_pixel;
       group_base <= first_pixel;
       group_words <= first_words;
       slice <= 5'd0;
@@ -419,13 +422,18 @@ module bw_vec_seq #(
               if (g_last) begin
                 cnt_g <= 3'd0;
                 group_offset <= group_words;
+                slot_pixel <= group_base;
                 cnt_s <= cnt_s + 5'd1;
               end else begin
                 cnt_g <= cnt_g + 3'd1;
                 group_offset <= group_offset + slot_words;
+                slot_pixel <= slot_pixel + slot_step;
               end
             end
-            L_POST:  cnt_g <= cnt_g + 3'd1;
+            L_POST: begin
+              cnt_g <= cnt_g + 3'd1;
+              slot_pixel <= slot_pixel + slot_step;
+            end
             L_COLUMN: begin
               cnt_p  <= cnt_p + 13'd1;
               cnt_pw <= cnt_pw + {15'd0, cw};
@@ -436,6 +444,7 @@ module bw_vec_seq #(
           cnt_s <= 5'd0;
           cnt_g <= 3'd0;
           group_offset <= group_words;
+          slot_pixel <= group_base;
           cnt_h <= 2'd0;
           cnt_p <= 13'd0;
           cnt_pw <= 20'd0;
@@ -482,6 +491,7 @@ module bw_vec_seq #(
                 group_base   <= group_base + stride;
                 group_words  <= group_words + stride_words;
                 group_offset <= group_words + stride_words;
+                slot_pixel   <= group_base + stride;
                 case (step)
                   BW_VEC_P_LN5: step <= BW_VEC_P_LN1;
                   BW_VEC_P_SM4: step <= BW_VEC_P_SM1;

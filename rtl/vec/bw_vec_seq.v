@@ -132,7 +132,22 @@ module bw_vec_seq #(
   wire slice_more = ({1'b0, slice} + 6'd1) < {1'b0, cw};
   wire s_last = ({1'b0, cnt_s} + 6'd1) >= {1'b0, cw};
   wire g_last = ({1'b0, cnt_g} + 4'd1) >= group_size;
-  wire p_last = (cnt_p + 13'd1) >= pixels;
+  // The pixel count less one and less two, taken at the start of an operation, keep the
+  // increments out of the pair and flush decodes.
+  reg [12:0] pixels_less1;
+  reg [12:0] pixels_less2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pixels_less1 <= 13'd0;
+      pixels_less2 <= 13'd0;
+    end else if (start) begin
+      pixels_less1 <= pixels - 13'd1;
+      pixels_less2 <= pixels - 13'd2;
+    end
+  end
+
+  wire p_last = cnt_p >= pixels_less1;
   wire dw_last = ({1'b0, cnt_s} + 6'd1) >= {3'd0, dwords};
 
   reg [2:0] loop;
@@ -249,10 +264,9 @@ module bw_vec_seq #(
   end
 
   // The second pixel of a pair is the next one, cw words further on.
-  wire b_pair = pair && b_group && ((b_p + 13'd1) < pixels);
+  wire b_pair = pair && b_group && (b_p < pixels_less1);
   wire [31:0] beat_mask = (pair && b_group && (loop == L_GROUP)) ?
       {b_pair ? 16'hFFFF : 16'h0000, 16'hFFFF} : b_mask;
-  wire [12:0] b_p_last = b_pair ? b_p + 13'd1 : b_p;
 
   wire [BW_SPM_AW-1:0] b_base = b_from_rb ? rb_base : ra_base;
   wire [BW_SPM_AW-1:0] b_limit = b_from_rb ? rb_limit : ra_limit;
@@ -268,7 +282,9 @@ module bw_vec_seq #(
   wire [BW_SPM_AW-1:0] b_wtop = w_base + b_woffset[BW_SPM_AW-1:0];
   wire b_wok0 = b_woffset < {7'd0, w_limit};
   wire b_wok1 = b_woffset < {7'd0, w_limit_b};
-  wire b_flush = (b_p_last[3:0] == 4'd15) || ((b_p_last + 13'd1) >= pixels);
+  // A pair starts at an even pixel, so its second pixel ends a word when the first is 14 of 16.
+  wire b_flush = b_pair ? ((b_p[3:0] == 4'd14) || (b_p >= pixels_less2)) :
+      ((b_p[3:0] == 4'd15) || (b_p >= pixels_less1));
   wire b_outpix = (c_dst == BW_VEC_DST_OUTPIX);
   wire b_writes = (c_dst == BW_VEC_DST_WR) || (c_dst == BW_VEC_DST_WR2) || (b_outpix && b_flush);
   wire b_two = (c_dst == BW_VEC_DST_WR2) || ((c_dst == BW_VEC_DST_WR) && b_pair);

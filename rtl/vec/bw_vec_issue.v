@@ -178,6 +178,7 @@ module bw_vec_issue (
   // Group k of an operation runs on context k mod NC, so the contexts write their results in
   // turn, and a context's dependent steps wait for its own beats only.
   reg [2:0] acc_wait[0:SLOTS-1];
+  reg [SLOTS-1:0] acc_free;  // acc_wait at or below one
   reg [CB-1:0] oldest;  // context of the oldest group in progress
   reg [CB-1:0] post_turn;  // context whose pixels are written next
   reg params_ok;
@@ -267,7 +268,7 @@ module bw_vec_issue (
 
       // A beat enters an accumulator no sooner than the previous one's sum has been written back.
       wire acc_clear = !seq_accumulates[c] ||
-          (!(rq_valid && rq_accumulates && (rq_slot == slot)) && (acc_wait[slot] <= 3'd1));
+          (!(rq_valid && rq_accumulates && (rq_slot == slot)) && acc_free[slot]);
       assign candidate[c] = run && seq_ready[c] && acc_clear && (!seq_writes[c] || wq_room) &&
           (!seq_commits[c] || cq_room);
       assign seq_issue[c] = load_beat && (pick == c);
@@ -328,11 +329,16 @@ module bw_vec_issue (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (i = 0; i < SLOTS; i = i + 1) acc_wait[i] <= 3'd0;
+      acc_free <= {SLOTS{1'b1}};
     end else begin
       for (i = 0; i < SLOTS; i = i + 1) begin
-        if (rq_done && rq_accumulates && (rq_slot == i[JW-1:0]))
+        if (rq_done && rq_accumulates && (rq_slot == i[JW-1:0])) begin
           acc_wait[i] <= BW_VEC_ACC_SPACING - 1;
-        else if (acc_wait[i] != 3'd0) acc_wait[i] <= acc_wait[i] - 3'd1;
+          acc_free[i] <= ((BW_VEC_ACC_SPACING - 1) <= 1);
+        end else if (acc_wait[i] != 3'd0) begin
+          acc_wait[i] <= acc_wait[i] - 3'd1;
+          acc_free[i] <= (acc_wait[i] <= 3'd2);
+        end
       end
     end
   end

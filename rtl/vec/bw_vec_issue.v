@@ -288,7 +288,10 @@ module bw_vec_issue (
     end
   end
 
-  assign load_beat = rq_free && (candidate != {NC{1'b0}}) && !aborting;
+  // The abort input stays out of the pick, which only the registered run state gates. A beat
+  // picked in the cycle of an abort makes its reads, which the abort waits for, and never enters
+  // the chain.
+  assign load_beat = rq_free && (candidate != {NC{1'b0}});
   assign stats_write = run && seq_stats[0] && (wq_taken < BW_VEC_WQ_DEPTH);
   assign stats_ok = seq_w_ok[0];
   assign all_done = &seq_done;

@@ -363,7 +363,8 @@ module bw_vec_chain #(
 
   // MULTIPLY
   // The selects of both operands are registered a cycle ahead, one copy per lane, to keep the
-  // decode and its fan-out out of the product stage.
+  // decode and its fan-out out of the product stage. A step without a product here multiplies by
+  // one, which returns its value, so the last multiply-add reads the multiplier alone.
   wire [1:0] r_op_early = tag_pipe[C_M2-1][BW_VEC_C_R+:2];
   wire [1:0] m2_op_early = tag_pipe[C_M2-1][BW_VEC_C_M2+:2];
   wire [BW_VEC_JW-1:0] j_m2_early = tag_pipe[C_M2-1][BW_VEC_T_J+:BW_VEC_JW];
@@ -373,10 +374,12 @@ module bw_vec_chain #(
 
   always @(posedge clk) begin
     m2_recip <= {32{r_op_early == BW_VEC_R_RECIP}};
-    m2_root <= {32{r_op_early == BW_VEC_R_RSQRT}};
-    m2_b <= (m2_op_early == BW_VEC_M2_KEEP) ? keep_m2_early : halves(
-        slot(sb_lo, j_m2_early), slot(sb_hi, j_m2_early)
-    );
+    m2_root  <= {32{r_op_early == BW_VEC_R_RSQRT}};
+    case (m2_op_early)
+      BW_VEC_M2_KEEP: m2_b <= keep_m2_early;
+      BW_VEC_M2_SB: m2_b <= halves(slot(sb_lo, j_m2_early), slot(sb_hi, j_m2_early));
+      default: m2_b <= broadcast(BW_VEC_ONE);
+    endcase
   end
 
   reg [1023:0] v_m2;
@@ -389,7 +392,6 @@ module bw_vec_chain #(
   end
 
   wire [1023:0] m2_product;
-  wire [1023:0] r_bypass;
   wire zzero_m2 = tag_pipe[C_M2][BW_VEC_C_ZZERO] && (m2_b[30:0] == 31'd0);
   wire znone_m2 = tag_pipe[C_M2][BW_VEC_C_ZNONE];
   wire [1:0] zero_f3;
@@ -409,15 +411,6 @@ module bw_vec_chain #(
       .a(v_m2),
       .b(m2_b),
       .y(m2_product)
-  );
-
-  bw_vec_delay #(
-      .W(1024),
-      .N(BW_VEC_MUL_LAT)
-  ) u_r_bypass (
-      .clk(clk),
-      .d  (v_m2),
-      .q  (r_bypass)
   );
 
   wire [1023:0] keep_f3_early;
@@ -457,12 +450,10 @@ module bw_vec_chain #(
   // their sum take the kept value as the second factor.
   wire [BW_VEC_CFG_W-1:0] cfg_f3_early = tag_pipe[C_F3-1][BW_VEC_CFG_W-1:0];
   wire [1:0] m3_op_early = cfg_f3_early[BW_VEC_C_M3+:2];
-  (* keep *) reg [31:0] f3_product;
   reg [1023:0] f3_b;
   reg [1023:0] f3_c;
 
   always @(posedge clk) begin
-    f3_product <= {32{cfg_f3_early[BW_VEC_C_M2+:2] != BW_VEC_M2_BYP}};
     case (m3_op_early)
       BW_VEC_M3_GAMMA: f3_b <= {param_q[1], param_q[0]};
       BW_VEC_M3_INVC: f3_b <= broadcast(inv_c);
@@ -476,8 +467,7 @@ module bw_vec_chain #(
   reg [1023:0] f3_c_lanes;
   always @(*) begin
     for (l = 0; l < 32; l = l + 1) begin
-      v_f3[l*32+:32] = f3_product[l] ? m2_product[l*32+:32] : r_bypass[l*32+:32];
-      if (zero_f3[l/16]) v_f3[l*32+:32] = 32'd0;
+      v_f3[l*32+:32] = zero_f3[l/16] ? 32'd0 : m2_product[l*32+:32];
       f3_c_lanes[l*32+:32] = acc_use[l] ? acc_old[l*32+:32] : f3_c[l*32+:32];
     end
   end

@@ -91,7 +91,7 @@ def lanes_then_tree(words, masks=None, lanes=32, op="add"):
                 continue
             v = int(word[lane])
             if acc[lane] is None:
-                acc[lane] = int(canon(v)) if op == "add" else v
+                acc[lane] = int(canon(v))
             elif op == "add":
                 acc[lane] = int(add(acc[lane], v))
             else:
@@ -290,7 +290,7 @@ def run_reduce(spm, op, job, commits, seq0):
         return
     for s in range(cw):
         x = [rd16(spm, ra, pix * cw + s) for pix in range(npix)]
-        a = x[0].copy() if func == 1 else canon(x[0])
+        a = canon(x[0])
         for xp in x[1:]:
             a = add(a, xp) if func != 1 else np.array([fmax(u, v) for u, v in zip(a, xp)], np.uint32)
         if func == 2:

@@ -239,12 +239,12 @@ constraints as ``make synth``:
      - -165
      - +17
    * - ``bw_vec``
-     - 1,080,118
-     - 214,703
-     - 204,289
-     - -313
-     - +90
-     - -7
+     - 1,070,954
+     - 195,066
+     - 199,348
+     - -394
+     - +123
+     - -31
    * - ``bw_dcache``
      - 99,839
      - 18,900
@@ -497,24 +497,65 @@ the synthesis tool's count the lane register files are still about half of
 its gates.
 
 The vector unit streams one beat a cycle through a chain of stages, each
-with 32 FP32 lanes: three adds, three multiplies, the exponential, and the
-reciprocal beside one root, all of them the shared blocks. Every stage of the
-chain carries 1,024 bits, and a stage that a step does not use delays them in
-registers. Beats that use no stage and accumulate nothing leave by a short
-path beside the chain. The 32 accumulators of 1,024 bits are a RAM, and the
-eight step sequencers, the result queue (64 entries of 1,103 bits, a RAM) and
-the commit queue (32 entries of 83 bits) come on top, so ``bw_vec`` holds
-about 215,000 register bits and 1.08 million cells (``make synth-vec``). The
-worst failing paths are inside the shared reciprocal, exponential, root and
-adder. Of the unit's own logic, the operand selects in front of the
-exponential and the first two multipliers end in the first product stage of
-those blocks (-237, -67 and -56 ps), and the selection of a beat among the
-sequencers misses by 49 ps. With registers right in front of the multipliers
-the bare product stage still missed by up to 299 ps, and the extra cycle of
-chain latency took LayerNorm below its throughput target, so the selects stay
-where they are. Between runs of the same flow on nearly the same RTL these
-figures moved by 100 to 300 ps, so the table gives the last run only, which
-was taken at the default (medium) effort.
+with 32 FP32 lanes: a fused multiply-add, the exponential, an add, the
+reciprocal beside one root, a multiply and a second fused multiply-add, all of
+them the shared blocks. The second multiply-add is also the accumulator adder.
+It takes the accumulator, read from its RAM a cycle ahead, as its addend, so
+every sum of products fuses each product into its lane. With a multiply-add
+at each end in place of a multiply and an add, the chain takes 34 cycles,
+where it would take 42 at the present latencies. Every stage of the chain carries 1,024 bits, and a stage
+that a step does not use delays them in registers. Beats that use no stage
+and accumulate nothing leave by a short path beside the chain. The 32
+accumulators of 1,024 bits are a RAM, and the eight step sequencers, the
+result queue (64 entries of 1,103 bits, a RAM) and the commit queue (32
+entries of 83 bits) come on top, so ``bw_vec`` holds about 195,000 register
+bits and 1.07 million cells (``make synth-vec``). The ``bw_vec`` row of the
+whole-block table above is from before this change.
+
+Before this change the operand selects in front of the exponential and the
+first two multipliers ended in the first product stage of those blocks
+(-237, -67 and -56 ps), and the selection of a beat among the sequencers
+missed by 49 ps. We took the unit's own logic out of those paths:
+
+* The operands of the first multiply-add are selected ahead of its input
+  registers, and the hypothesis index now arrives beside the read data. A step
+  with no first multiply or add runs x times one plus -0 there, so the
+  exponential reads the multiply-add alone, and a step with no product in the
+  multiplier multiplies by one, so the last multiply-add reads the multiplier
+  alone.
+* The operands of the multiplier and of the last multiply-add come from
+  registers loaded a cycle ahead, and the selects that remain are kept as one
+  register per lane. Only the accumulator lanes reach the last multiply-add
+  straight from the RAM, through one select.
+* Each step sequencer offers its next beat from registers and runs its
+  counters one beat ahead. The range limits and pixel counts that a beat is
+  checked against are registered once per operation, the word offset and
+  first pixel of a slot are kept in registers, and the accumulator spacing is
+  read from one registered bit per slot, so the pick among the sequencers
+  sees neither the step decode nor the address adders. The abort input gates
+  the registered run state only, because through the pick it had reached the
+  sequencer counters (-311 ps under the unit-alone port budget).
+
+The last complete run of ``make synth-vec`` (the row above) was taken before
+two later changes: the multiply by one, which removed a 1,024-bit delay
+beside the multiplier, and the merge of the retimed FP library (the
+multiplier in four stages) with the final fused multiply-add. A run after
+that merge had not finished when these notes were written. In the last run
+the selection of a beat among the sequencers and the operand selects in front
+of the exponential and the first multiply-add no longer fail. The paths that
+still touch the unit's own registers are the per-lane select registers in
+front of the multiplier (-236 ps), where the bare product stage read from the
+operand register misses by 220 ps on its own, and one select in front of the
+last multiply-add (-6 ps). Every other failing path lies inside a shared
+block: the second stage of the fused multiply-add (-394 ps in the last
+multiply-add, -264 ps in the first), the exponential (-375 ps in its table
+step, -223 ps in its first stage read straight from the multiply-add's output
+register) and the reciprocal (-347 ps). The worst path from an input has
++123 ps, and the layout estimate misses the clock by 31 ps, in the
+reciprocal.
+Between runs of the same flow on nearly the same RTL these figures moved by
+up to 200 ps, so the table gives the last run only, which was taken at the
+default (medium) effort.
 
 Failing paths
 -------------
@@ -633,17 +674,17 @@ budgets:
      - ``u_homo.u_recip.s2_seed``
      - ``u_homo.u_recip.s3_seed_error`` (reciprocal, T × R product alone)
    * - ``bw_vec``
-     - -313
-     - ``u_chain.g_recip[*].u_recip.s2_seed``
-     - ``u_chain.g_recip[*].u_recip.s3_seed_error`` (reciprocal, seed error product)
+     - -394
+     - ``u_chain.u_f3.g_lane[*].u_fma.s1_subtract``
+     - ``u_chain.u_f3.g_lane[*].u_fma.s2_magnitude`` (fused multiply-add, second stage)
    * - ``bw_vec``
-     - -237
-     - ``u_chain.tag_pipe``
-     - ``u_chain.g_exp[*].u_exp.s1_scaled`` (operand select and the exponential's first product)
-   * - ``bw_vec``
-     - -218
+     - -375
      - ``u_chain.g_exp[*].u_exp.s3_fine``
      - ``u_chain.g_exp[*].u_exp.s4_product`` (exponential table step)
+   * - ``bw_vec``
+     - -347
+     - ``u_chain.g_recip[*].u_recip.s2_seed``
+     - ``u_chain.g_recip[*].u_recip.s3_seed_error`` (reciprocal, seed error product)
    * - ``bw_dcache``
      - -202
      - ``g_cache.u_cam.u_recip.s1_seed``

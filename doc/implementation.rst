@@ -239,12 +239,12 @@ constraints as ``make synth``:
      - -165
      - +17
    * - ``bw_vec``
-     - 1,070,954
-     - 195,066
-     - 199,348
-     - -394
-     - +123
-     - -31
+     - 1,312,496
+     - 219,074
+     - 231,221
+     - -200
+     - -5
+     - +34
    * - ``bw_dcache``
      - 99,839
      - 18,900
@@ -508,8 +508,8 @@ that a step does not use delays them in registers. Beats that use no stage
 and accumulate nothing leave by a short path beside the chain. The 32
 accumulators of 1,024 bits are a RAM, and the eight step sequencers, the
 result queue (64 entries of 1,103 bits, a RAM) and the commit queue (32
-entries of 83 bits) come on top, so ``bw_vec`` holds about 195,000 register
-bits and 1.07 million cells (``make synth-vec``). The ``bw_vec`` row of the
+entries of 83 bits) come on top, so ``bw_vec`` holds about 219,000 register
+bits and 1.31 million cells (``make synth-vec``). The ``bw_vec`` row of the
 whole-block table above is from before this change.
 
 Before this change the operand selects in front of the exponential and the
@@ -536,23 +536,17 @@ missed by 49 ps. We took the unit's own logic out of those paths:
   the registered run state only, because through the pick it had reached the
   sequencer counters (-311 ps under the unit-alone port budget).
 
-The last complete run of ``make synth-vec`` (the row above) was taken before
-two later changes: the multiply by one, which removed a 1,024-bit delay
-beside the multiplier, and the merge of the retimed FP library (the
-multiplier in four stages) with the final fused multiply-add. A run after
-that merge had not finished when these notes were written. In the last run
-the selection of a beat among the sequencers and the operand selects in front
-of the exponential and the first multiply-add no longer fail. The paths that
-still touch the unit's own registers are the per-lane select registers in
-front of the multiplier (-236 ps), where the bare product stage read from the
-operand register misses by 220 ps on its own, and one select in front of the
-last multiply-add (-6 ps). Every other failing path lies inside a shared
-block: the second stage of the fused multiply-add (-394 ps in the last
-multiply-add, -264 ps in the first), the exponential (-375 ps in its table
-step, -223 ps in its first stage read straight from the multiply-add's output
-register) and the reciprocal (-347 ps). The worst path from an input has
-+123 ps, and the layout estimate misses the clock by 31 ps, in the
-reciprocal.
+After these changes no failing register-to-register path starts or ends in
+the unit's own logic. Every failing path lies inside a shared block: the
+second stage of the four-stage multiplier (-200 ps), a late stage of the
+exponential (-189 ps), the root (-147 ps), the second stage of the fused
+multiply-add (-131 ps in the last multiply-add, -117 ps in the first) and the
+last stage of the reciprocal (-119 ps). The layout estimate meets the clock
+with 34 ps to spare. The only failing path from an input (-5 ps) runs from
+``spmw_req_ready`` into the address of the result queue's RAM, under the
+unit-alone port budget. The retimed library's carry-save operators took the
+unit from 1.07 to 1.31 million cells. The run before that library was merged
+had failed by 394 ps, in the second stage of the earlier fused multiply-add.
 Between runs of the same flow on nearly the same RTL these figures moved by
 up to 200 ps, so the table gives the last run only, which was taken at the
 default (medium) effort.
@@ -674,17 +668,17 @@ budgets:
      - ``u_homo.u_recip.s2_seed``
      - ``u_homo.u_recip.s3_seed_error`` (reciprocal, T × R product alone)
    * - ``bw_vec``
-     - -394
-     - ``u_chain.u_f3.g_lane[*].u_fma.s1_subtract``
-     - ``u_chain.u_f3.g_lane[*].u_fma.s2_magnitude`` (fused multiply-add, second stage)
+     - -200
+     - ``u_chain.u_m2.g_lane[*].u_mul.s1_product_sum``
+     - ``u_chain.u_m2.g_lane[*].u_mul.s2_product`` (multiplier, second stage)
    * - ``bw_vec``
-     - -375
-     - ``u_chain.g_exp[*].u_exp.s3_fine``
-     - ``u_chain.g_exp[*].u_exp.s4_product`` (exponential table step)
+     - -189
+     - ``u_chain.g_exp[*].u_exp.s7_refined_sum``
+     - ``u_chain.g_exp[*].u_exp.s8_half_up`` (exponential, refinement)
    * - ``bw_vec``
-     - -347
-     - ``u_chain.g_recip[*].u_recip.s2_seed``
-     - ``u_chain.g_recip[*].u_recip.s3_seed_error`` (reciprocal, seed error product)
+     - -147
+     - ``u_chain.u_rsqrt.s2_product_sum``
+     - ``u_chain.u_rsqrt.s3_error`` (root, error product)
    * - ``bw_dcache``
      - -202
      - ``g_cache.u_cam.u_recip.s1_seed``

@@ -196,6 +196,12 @@ module bw_vec (
   reg [BW_SPM_AW-1:0] rb_len;
   reg [BW_SPM_AW-1:0] w_base;
   reg [BW_SPM_AW-1:0] w_len;
+  reg [BW_SPM_AW-1:0] ra_limit;
+  reg [BW_SPM_AW-1:0] ra_limit_b;
+  reg [BW_SPM_AW-1:0] rb_limit;
+  reg [BW_SPM_AW-1:0] rb_limit_b;
+  reg [BW_SPM_AW-1:0] w_limit;
+  reg [BW_SPM_AW-1:0] w_limit_b;
   reg fault;
 
   wire [31:0] inv_cw_value;
@@ -210,6 +216,27 @@ module bw_vec (
       .n(cur_pixels[8:0]),
       .value(inv_n_value)
   );
+
+  // RANGE LIMITS
+  // Words of each range that lie inside the scratchpad, and the same less the distance to the
+  // second word of a beat, taken once per operation.
+  function [BW_SPM_AW-1:0] limit(input [BW_SPM_AW-1:0] base, input [BW_SPM_AW-1:0] len);
+    reg [BW_SPM_AW:0] room;
+    begin
+      room = BW_SPM_WORDS - {1'b0, base};
+      limit = (base >= BW_SPM_WORDS) ? {BW_SPM_AW{1'b0}} :
+          (({1'b0, len} < room) ? len : room[BW_SPM_AW-1:0]);
+    end
+  endfunction
+
+  function [BW_SPM_AW-1:0] less(input [BW_SPM_AW-1:0] value, input [BW_SPM_AW-1:0] step);
+    less = (value > step) ? value - step : {BW_SPM_AW{1'b0}};
+  endfunction
+
+  wire [BW_SPM_AW-1:0] ra_room = limit(ra_base, ra_len);
+  wire [BW_SPM_AW-1:0] rb_room = limit(rb_base, rb_len);
+  wire [BW_SPM_AW-1:0] w_room = limit(w_base, w_len);
+  wire [BW_SPM_AW-1:0] cw_words = {{(BW_SPM_AW - 5) {1'b0}}, cur_cw};
 
   reg [31:0] invd_base;
   reg [31:0] invd_step;
@@ -284,11 +311,14 @@ module bw_vec (
       .pixels(cur_pixels),
       .dwords(cur_dwords),
       .ra_base(ra_base),
-      .ra_len(ra_len),
       .rb_base(rb_base),
-      .rb_len(rb_len),
       .w_base(w_base),
-      .w_len(w_len),
+      .ra_limit(ra_limit),
+      .ra_limit_b(ra_limit_b),
+      .rb_limit(rb_limit),
+      .rb_limit_b(rb_limit_b),
+      .w_limit(w_limit),
+      .w_limit_b(w_limit_b),
       .wq_count(wq_count),
       .cq_count(cq_count),
       .w_release(w_release),
@@ -372,11 +402,12 @@ module bw_vec (
 
   // CHAIN
   wire chain_pre_valid;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [BW_VEC_TAG_W-1:0] chain_pre_tag;  // only its slot and destination
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [BW_VEC_TAG_W-1:0] chain_pre_tag;
   wire chain_busy;
   wire param_we;
+  wire [1023:0] f3_a;
+  wire [1023:0] sum_y;
+  wire [31:0] acc_use;
 
   bw_vec_chain #(
       .TW(BW_VEC_TAG_W),
@@ -403,8 +434,12 @@ module bw_vec (
       .param_addr(res_tag[BW_VEC_T_S+:3]),
       .param_quarter(res_tag[BW_VEC_T_H+:2]),
       .param_data(res_y[511:0]),
+      .acc_old(acc_old),
+      .acc_use(acc_use),
       .pre_valid(chain_pre_valid),
       .pre_tag(chain_pre_tag),
+      .f3_a(f3_a),
+      .sum_y(sum_y),
       .out_valid(chain_valid),
       .out_tag(chain_tag),
       .out_y(chain_y),
@@ -437,18 +472,18 @@ module bw_vec (
       .flush(aborting),
       .pair(cur_pair),
       .pre_acc(pre_acc),
+      .pre_max(pre_dst == BW_VEC_DST_MAX),
+      .pre_tsb(chain_pre_tag[BW_VEC_C_TSB]),
+      .pre_first(chain_pre_tag[BW_VEC_T_FIRST]),
+      .pre_last(chain_pre_tag[BW_VEC_T_LAST]),
       .pre_j(chain_pre_tag[BW_VEC_T_J+:JW]),
+      .pre_mask(chain_pre_tag[BW_VEC_T_MASK+:32]),
       .read_acc(rd_acc),
       .read_j(rd_acc_j),
-      .in_valid(o_accumulates),
-      .in_max(o_dst == BW_VEC_DST_MAX),
-      .in_tsb(chain_tag[BW_VEC_C_TSB]),
-      .in_first(chain_tag[BW_VEC_T_FIRST]),
-      .in_last(chain_tag[BW_VEC_T_LAST]),
-      .in_j(o_j),
-      .in_mask(chain_tag[BW_VEC_T_MASK+:32]),
-      .in_y(chain_y),
+      .in_v(f3_a),
+      .sum_y(sum_y),
       .acc_old(acc_old),
+      .acc_use(acc_use),
       .wb_valid(acc_wb_valid),
       .wb_last(wb_last),
       .wb_j(wb_j),
@@ -579,6 +614,12 @@ module bw_vec (
             invd_base <= job_cfg[BW_JOB_INVD_BASE+:32];
             invd_step <= job_cfg[BW_JOB_INVD_STEP+:32];
             epsilon <= job_cfg[BW_JOB_EPSILON+:32];
+            ra_limit <= ra_room;
+            ra_limit_b <= less(ra_room, cw_words);
+            rb_limit <= rb_room;
+            rb_limit_b <= less(rb_room, cw_words);
+            w_limit <= w_room;
+            w_limit_b <= less(w_room, cur_pair ? cw_words : {{(BW_SPM_AW - 1) {1'b0}}, 1'b1});
             null_count <= 13'd0;
             if (cur_commits) state <= ST_NULLS;
             else if (cur_skip || cur_illegal) state <= ST_RETIRE;

@@ -13,11 +13,14 @@ module bw_vec_issue (
     pixels,
     dwords,
     ra_base,
-    ra_len,
+    ra_limit,
+    ra_limit_b,
     rb_base,
-    rb_len,
+    rb_limit,
+    rb_limit_b,
     w_base,
-    w_len,
+    w_limit,
+    w_limit_b,
     wq_count,
     cq_count,
     w_release,
@@ -80,11 +83,14 @@ module bw_vec_issue (
   input wire [12:0] pixels;
   input wire [2:0] dwords;
   input wire [BW_SPM_AW-1:0] ra_base;
-  input wire [BW_SPM_AW-1:0] ra_len;
+  input wire [BW_SPM_AW-1:0] ra_limit;
+  input wire [BW_SPM_AW-1:0] ra_limit_b;
   input wire [BW_SPM_AW-1:0] rb_base;
-  input wire [BW_SPM_AW-1:0] rb_len;
+  input wire [BW_SPM_AW-1:0] rb_limit;
+  input wire [BW_SPM_AW-1:0] rb_limit_b;
   input wire [BW_SPM_AW-1:0] w_base;
-  input wire [BW_SPM_AW-1:0] w_len;
+  input wire [BW_SPM_AW-1:0] w_limit;
+  input wire [BW_SPM_AW-1:0] w_limit_b;
   input wire [WQ_CW-1:0] wq_count;
   input wire [CQ_CW-1:0] cq_count;
   input wire w_release;  // a reserved write entry was pushed
@@ -107,7 +113,7 @@ module bw_vec_issue (
   output wire [BW_SPM_AW-1:0] spmb_req_addr;
   output wire rd_valid_last;
   output wire [BW_VEC_TAG_W-1:0] rd_tag_last;
-  output wire [4:0] rd_hyp_word;  // word of the beat BW_INT32_TO_FP32_LAT cycles ahead
+  output wire [4:0] rd_hyp_word;  // word of the beat BW_INT32_TO_FP32_LAT cycles before the chain
   output wire rd_acc;  // a beat reads an accumulator as data next cycle
   output wire [JW-1:0] rd_acc_j;
   output wire feeding;  // beats between the pick and the chain
@@ -172,6 +178,7 @@ module bw_vec_issue (
   // Group k of an operation runs on context k mod NC, so the contexts write their results in
   // turn, and a context's dependent steps wait for its own beats only.
   reg [2:0] acc_wait[0:SLOTS-1];
+  reg [SLOTS-1:0] acc_free;  // acc_wait at or below one
   reg [CB-1:0] oldest;  // context of the oldest group in progress
   reg [CB-1:0] post_turn;  // context whose pixels are written next
   reg params_ok;
@@ -228,11 +235,14 @@ module bw_vec_issue (
           .pixels(pixels),
           .dwords(dwords),
           .ra_base(ra_base),
-          .ra_len(ra_len),
           .rb_base(rb_base),
-          .rb_len(rb_len),
           .w_base(w_base),
-          .w_len(w_len),
+          .ra_limit(ra_limit),
+          .ra_limit_b(ra_limit_b),
+          .rb_limit(rb_limit),
+          .rb_limit_b(rb_limit_b),
+          .w_limit(w_limit),
+          .w_limit_b(w_limit_b),
           .hold(hold),
           .busy(inflight[c] != 7'd0),
           .issue(seq_issue[c]),
@@ -258,7 +268,7 @@ module bw_vec_issue (
 
       // A beat enters an accumulator no sooner than the previous one's sum has been written back.
       wire acc_clear = !seq_accumulates[c] ||
-          (!(rq_valid && rq_accumulates && (rq_slot == slot)) && (acc_wait[slot] <= 3'd1));
+          (!(rq_valid && rq_accumulates && (rq_slot == slot)) && acc_free[slot]);
       assign candidate[c] = run && seq_ready[c] && acc_clear && (!seq_writes[c] || wq_room) &&
           (!seq_commits[c] || cq_room);
       assign seq_issue[c] = load_beat && (pick == c);
@@ -278,7 +288,10 @@ module bw_vec_issue (
     end
   end
 
-  assign load_beat = rq_free && (candidate != {NC{1'b0}}) && !aborting;
+  // The abort input stays out of the pick, which only the registered run state gates. A beat
+  // picked in the cycle of an abort makes its reads, which the abort waits for, and never enters
+  // the chain.
+  assign load_beat = rq_free && (candidate != {NC{1'b0}});
   assign stats_write = run && seq_stats[0] && (wq_taken < BW_VEC_WQ_DEPTH);
   assign stats_ok = seq_w_ok[0];
   assign all_done = &seq_done;
@@ -309,7 +322,7 @@ module bw_vec_issue (
 
   assign rd_valid_last = rd_valid[RD-1];
   assign rd_tag_last = rd_tag[RD-1];
-  assign rd_hyp_word = rd_tag[RD-BW_INT32_TO_FP32_LAT][BW_VEC_T_S+:5];
+  assign rd_hyp_word = rd_tag[RD-1-BW_INT32_TO_FP32_LAT][BW_VEC_T_S+:5];
   assign rd_acc = rd_valid[RD-2] && (rd_tag[RD-2][BW_VEC_C_SRC+:3] == BW_VEC_SRC_ACC);
   assign rd_acc_j = rd_tag[RD-2][BW_VEC_T_J+:JW];
   assign rd_outstanding = (rd_port_a != {RD{1'b0}}) || (rd_port_b != {RD{1'b0}});
@@ -319,11 +332,16 @@ module bw_vec_issue (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (i = 0; i < SLOTS; i = i + 1) acc_wait[i] <= 3'd0;
+      acc_free <= {SLOTS{1'b1}};
     end else begin
       for (i = 0; i < SLOTS; i = i + 1) begin
-        if (rq_done && rq_accumulates && (rq_slot == i[JW-1:0]))
+        if (rq_done && rq_accumulates && (rq_slot == i[JW-1:0])) begin
           acc_wait[i] <= BW_VEC_ACC_SPACING - 1;
-        else if (acc_wait[i] != 3'd0) acc_wait[i] <= acc_wait[i] - 3'd1;
+          acc_free[i] <= ((BW_VEC_ACC_SPACING - 1) <= 1);
+        end else if (acc_wait[i] != 3'd0) begin
+          acc_wait[i] <= acc_wait[i] - 3'd1;
+          acc_free[i] <= (acc_wait[i] <= 3'd2);
+        end
       end
     end
   end

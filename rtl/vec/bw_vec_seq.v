@@ -14,11 +14,14 @@ module bw_vec_seq #(
     pixels,
     dwords,
     ra_base,
-    ra_len,
     rb_base,
-    rb_len,
     w_base,
-    w_len,
+    ra_limit,
+    ra_limit_b,
+    rb_limit,
+    rb_limit_b,
+    w_limit,
+    w_limit_b,
     hold,
     busy,
     issue,
@@ -58,11 +61,14 @@ module bw_vec_seq #(
   input wire [12:0] pixels;
   input wire [2:0] dwords;
   input wire [BW_SPM_AW-1:0] ra_base;
-  input wire [BW_SPM_AW-1:0] ra_len;
   input wire [BW_SPM_AW-1:0] rb_base;
-  input wire [BW_SPM_AW-1:0] rb_len;
   input wire [BW_SPM_AW-1:0] w_base;
-  input wire [BW_SPM_AW-1:0] w_len;
+  input wire [BW_SPM_AW-1:0] ra_limit;  // words of the range inside the scratchpad
+  input wire [BW_SPM_AW-1:0] ra_limit_b;  // the same less the pixel's words, for a pair's second
+  input wire [BW_SPM_AW-1:0] rb_limit;
+  input wire [BW_SPM_AW-1:0] rb_limit_b;
+  input wire [BW_SPM_AW-1:0] w_limit;
+  input wire [BW_SPM_AW-1:0] w_limit_b;  // the same less the step to the second word
   input wire hold;
   input wire busy;  // beats of this context in flight
   input wire issue;
@@ -108,7 +114,7 @@ module bw_vec_seq #(
   reg [1:0] cnt_h;
   reg [12:0] cnt_p;
   reg [19:0] cnt_pw;  // cnt_p words
-  reg [19:0] cnt_gw;  // cnt_g words
+  reg [19:0] group_offset;  // group_words plus the words of the slots before cnt_g
   reg [12:0] group_base;
   reg [19:0] group_words;
   reg [4:0] slice;
@@ -126,7 +132,22 @@ module bw_vec_seq #(
   wire slice_more = ({1'b0, slice} + 6'd1) < {1'b0, cw};
   wire s_last = ({1'b0, cnt_s} + 6'd1) >= {1'b0, cw};
   wire g_last = ({1'b0, cnt_g} + 4'd1) >= group_size;
-  wire p_last = (cnt_p + 13'd1) >= pixels;
+  // The pixel count less one and less two, taken at the start of an operation, keep the
+  // increments out of the pair and flush decodes.
+  reg [12:0] pixels_less1;
+  reg [12:0] pixels_less2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pixels_less1 <= 13'd0;
+      pixels_less2 <= 13'd0;
+    end else if (start) begin
+      pixels_less1 <= pixels - 13'd1;
+      pixels_less2 <= pixels - 13'd2;
+    end
+  end
+
+  wire p_last = cnt_p >= pixels_less1;
   wire dw_last = ({1'b0, cnt_s} + 6'd1) >= {3'd0, dwords};
 
   reg [2:0] loop;
@@ -174,7 +195,8 @@ module bw_vec_seq #(
   wire [31:0] depth_mask = (depth_left >= 13'd16) ? 32'h0000_FFFF :
       ((32'd1 << depth_left[3:0]) - 32'd1);
   wire [31:0] data_mask = fmt32 ? 32'h0000_FFFF : 32'hFFFF_FFFF;
-  wire [12:0] slot_pixel = group_base + ({10'd0, cnt_g} << pair);
+  reg [12:0] slot_pixel;  // first pixel of slot cnt_g
+  wire [12:0] slot_step = pair ? 13'd2 : 13'd1;
 
   always @(*) begin
     b_j = {BW_VEC_JW{1'b0}};
@@ -199,7 +221,7 @@ module bw_vec_seq #(
       L_GROUP: begin
         b_j = FIRST_J + {1'b0, cnt_g};
         b_p = slot_pixel;
-        b_offset = group_words + cnt_gw + {15'd0, cnt_s};
+        b_offset = group_offset + {15'd0, cnt_s};
         b_woffset = b_offset;
         b_first = (cnt_s == 5'd0);
         b_last = s_last;
@@ -242,24 +264,27 @@ module bw_vec_seq #(
   end
 
   // The second pixel of a pair is the next one, cw words further on.
-  wire b_pair = pair && b_group && ((b_p + 13'd1) < pixels);
+  wire b_pair = pair && b_group && (b_p < pixels_less1);
   wire [31:0] beat_mask = (pair && b_group && (loop == L_GROUP)) ?
       {b_pair ? 16'hFFFF : 16'h0000, 16'hFFFF} : b_mask;
-  wire [12:0] b_p_last = b_pair ? b_p + 13'd1 : b_p;
 
   wire [BW_SPM_AW-1:0] b_base = b_from_rb ? rb_base : ra_base;
-  wire [BW_SPM_AW-1:0] b_len = b_from_rb ? rb_len : ra_len;
-  wire [19:0] b_top = {7'd0, b_base} + b_offset;
-  wire [19:0] b_top_b = b_top + cw_words;
+  wire [BW_SPM_AW-1:0] b_limit = b_from_rb ? rb_limit : ra_limit;
+  wire [BW_SPM_AW-1:0] b_limit_b = b_from_rb ? rb_limit_b : ra_limit_b;
+  wire [BW_SPM_AW-1:0] b_top = b_base + b_offset[BW_SPM_AW-1:0];
+  wire [BW_SPM_AW-1:0] b_top_b = b_top + cw_words[BW_SPM_AW-1:0];
   wire b_read = (c_src == BW_VEC_SRC_RA) || (c_src == BW_VEC_SRC_RB);
   wire b_read_b = b_read && b_pair;
-  wire b_read_ok = (b_offset < {7'd0, b_len}) && (b_top < BW_SPM_WORDS);
-  wire b_read_ok_b = ((b_offset + cw_words) < {7'd0, b_len}) && (b_top_b < BW_SPM_WORDS);
-  wire [19:0] b_wstep = pair ? cw_words : 20'd1;
-  wire [19:0] b_wtop = {7'd0, w_base} + b_woffset;
-  wire b_wok0 = (b_woffset < {7'd0, w_len}) && (b_wtop < BW_SPM_WORDS);
-  wire b_wok1 = ((b_woffset + b_wstep) < {7'd0, w_len}) && ((b_wtop + b_wstep) < BW_SPM_WORDS);
-  wire b_flush = (b_p_last[3:0] == 4'd15) || ((b_p_last + 13'd1) >= pixels);
+  // The range checks compare the offset with limits taken once per operation, which keeps the
+  // address adders out of the request's valid.
+  wire b_read_ok = b_offset < {7'd0, b_limit};
+  wire b_read_ok_b = b_offset < {7'd0, b_limit_b};
+  wire [BW_SPM_AW-1:0] b_wtop = w_base + b_woffset[BW_SPM_AW-1:0];
+  wire b_wok0 = b_woffset < {7'd0, w_limit};
+  wire b_wok1 = b_woffset < {7'd0, w_limit_b};
+  // A pair starts at an even pixel, so its second pixel ends a word when the first is 14 of 16.
+  wire b_flush = b_pair ? ((b_p[3:0] == 4'd14) || (b_p >= pixels_less2)) :
+      ((b_p[3:0] == 4'd15) || (b_p >= pixels_less1));
   wire b_outpix = (c_dst == BW_VEC_DST_OUTPIX);
   wire b_writes = (c_dst == BW_VEC_DST_WR) || (c_dst == BW_VEC_DST_WR2) || (b_outpix && b_flush);
   wire b_two = (c_dst == BW_VEC_DST_WR2) || ((c_dst == BW_VEC_DST_WR) && b_pair);
@@ -268,13 +293,13 @@ module bw_vec_seq #(
   wire b_w1 = b_two && b_wok1;
   wire b_wfault = (b_writes && !b_wok0) || (b_two && !b_wok1);
 
-  assign beat_tag = {
+  wire [BW_VEC_TAG_W-1:0] gen_tag = {
     b_wfault,
     cnt_h,
     b_read_b && !b_read_ok_b,
     b_read && !b_read_ok,
     b_pair,
-    b_wtop[BW_SPM_AW-1:0],
+    b_wtop,
     b_w1,
     b_w0,
     b_flush,
@@ -287,25 +312,69 @@ module bw_vec_seq #(
     beat_cfg
   };
 
-  assign ready = (loop != L_NONE) && !(wait_drain && busy) && !hold;
-  assign beat_port = b_read && b_read_ok;
-  assign beat_addr = b_top[BW_SPM_AW-1:0];
-  assign beat_port_b = b_read_b && b_read_ok_b;
-  assign beat_addr_b = b_top_b[BW_SPM_AW-1:0];
-  // Every result beat of a pixel waits for queue room, flush or not, which keeps the flush decode
-  // out of the issue path.
-  assign beat_writes = (c_dst == BW_VEC_DST_WR) || (c_dst == BW_VEC_DST_WR2) || b_outpix;
-  assign beat_commits = b_commits;
-  assign beat_accumulates = (c_dst == BW_VEC_DST_ACC) || (c_dst == BW_VEC_DST_MAX);
-  assign beat_slot = b_j;
-  assign stats_step = (step == BW_VEC_P_ST9) && !wait_drain && !busy;
-  assign outpix_step = b_outpix && (loop == L_POST);
-  assign outpix_end = outpix_step && b_end;
-  assign group_end = b_end && ((step == BW_VEC_P_LN5) || (step == BW_VEC_P_SM4) ||
-                               (step == BW_VEC_P_RC2) ||
-                               (step == BW_VEC_P_EX2));
-  assign params_done = (step != BW_VEC_P_PARAM) && !wait_drain;
-  assign done = (step == BW_VEC_P_END);
+  // OFFER
+  // Each sequencer offers its next beat from registers, and its counters run one beat ahead of
+  // the offer, so the pick among the sequencers sees no step decode and no address add. The
+  // first beat after a step change carries the wait for the pipeline to drain.
+  wire gen_valid = (loop != L_NONE);
+  reg offer_valid;
+  wire advance = gen_valid && (!offer_valid || issue);
+  reg offer_drain;
+  reg [BW_VEC_TAG_W-1:0] offer_tag;
+  reg offer_port;
+  reg [BW_SPM_AW-1:0] offer_addr;
+  reg offer_port_b;
+  reg [BW_SPM_AW-1:0] offer_addr_b;
+  reg offer_writes;
+  reg offer_commits;
+  reg offer_accumulates;
+  reg offer_outpix;
+  reg offer_outpix_end;
+  reg offer_group_end;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) offer_valid <= 1'b0;
+    else if (start) offer_valid <= 1'b0;
+    else if (advance) offer_valid <= 1'b1;
+    else if (issue) offer_valid <= 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (advance) begin
+      offer_drain <= wait_drain;
+      offer_tag <= gen_tag;
+      offer_port <= b_read && b_read_ok;
+      offer_addr <= b_top;
+      offer_port_b <= b_read_b && b_read_ok_b;
+      offer_addr_b <= b_top_b;
+      // Every result beat of a pixel waits for queue room, flush or not, which keeps the flush
+      // decode out of the issue path.
+      offer_writes <= (c_dst == BW_VEC_DST_WR) || (c_dst == BW_VEC_DST_WR2) || b_outpix;
+      offer_commits <= b_commits;
+      offer_accumulates <= (c_dst == BW_VEC_DST_ACC) || (c_dst == BW_VEC_DST_MAX);
+      offer_outpix <= b_outpix && (loop == L_POST);
+      offer_outpix_end <= b_outpix && (loop == L_POST) && b_end;
+      offer_group_end <= b_end && ((step == BW_VEC_P_LN5) || (step == BW_VEC_P_SM4) ||
+                                   (step == BW_VEC_P_RC2) || (step == BW_VEC_P_EX2));
+    end
+  end
+
+  assign ready = offer_valid && !(offer_drain && busy) && !hold;
+  assign beat_tag = offer_tag;
+  assign beat_port = offer_port;
+  assign beat_addr = offer_addr;
+  assign beat_port_b = offer_port_b;
+  assign beat_addr_b = offer_addr_b;
+  assign beat_writes = offer_writes;
+  assign beat_commits = offer_commits;
+  assign beat_accumulates = offer_accumulates;
+  assign beat_slot = offer_tag[BW_VEC_T_J+:BW_VEC_JW];
+  assign outpix_step = offer_outpix;
+  assign outpix_end = offer_outpix_end;
+  assign group_end = offer_group_end;
+  assign stats_step = (step == BW_VEC_P_ST9) && !wait_drain && !busy && !offer_valid;
+  assign params_done = (step != BW_VEC_P_PARAM) && !wait_drain && !(offer_valid && offer_drain);
+  assign done = (step == BW_VEC_P_END) && !offer_valid;
   assign w_ok = b_wok0;
 
   // STEP ORDER
@@ -318,7 +387,8 @@ module bw_vec_seq #(
       cnt_h <= 2'd0;
       cnt_p <= 13'd0;
       cnt_pw <= 20'd0;
-      cnt_gw <= 20'd0;
+      group_offset <= 20'd0;
+      slot_pixel <= 13'd0;
       group_base <= 13'd0;
       group_words <= 20'd0;
       slice <= 5'd0;
@@ -328,7 +398,8 @@ module bw_vec_seq #(
       cnt_h <= 2'd0;
       cnt_p <= 13'd0;
       cnt_pw <= 20'd0;
-      cnt_gw <= 20'd0;
+      group_offset <= first_words;
+      slot_pixel <= first_pixel;
       group_base <= first_pixel;
       group_words <= first_words;
       slice <= 5'd0;
@@ -347,9 +418,10 @@ module bw_vec_seq #(
         endcase
       end
     end else begin
-      if (wait_drain && !busy) wait_drain <= 1'b0;
+      if (wait_drain && !busy && !offer_valid) wait_drain <= 1'b0;
       if (stats_ack) step <= BW_VEC_P_END;
-      if (issue) begin
+      if (advance) begin
+        wait_drain <= 1'b0;
         if (!b_end) begin
           case (loop)
             L_ELEM, L_PARAM: begin
@@ -364,15 +436,20 @@ module bw_vec_seq #(
             end
             L_GROUP: begin
               if (g_last) begin
-                cnt_g  <= 3'd0;
-                cnt_gw <= 20'd0;
-                cnt_s  <= cnt_s + 5'd1;
+                cnt_g <= 3'd0;
+                group_offset <= group_words;
+                slot_pixel <= group_base;
+                cnt_s <= cnt_s + 5'd1;
               end else begin
-                cnt_g  <= cnt_g + 3'd1;
-                cnt_gw <= cnt_gw + slot_words;
+                cnt_g <= cnt_g + 3'd1;
+                group_offset <= group_offset + slot_words;
+                slot_pixel <= slot_pixel + slot_step;
               end
             end
-            L_POST:  cnt_g <= cnt_g + 3'd1;
+            L_POST: begin
+              cnt_g <= cnt_g + 3'd1;
+              slot_pixel <= slot_pixel + slot_step;
+            end
             L_COLUMN: begin
               cnt_p  <= cnt_p + 13'd1;
               cnt_pw <= cnt_pw + {15'd0, cw};
@@ -382,7 +459,8 @@ module bw_vec_seq #(
         end else begin
           cnt_s <= 5'd0;
           cnt_g <= 3'd0;
-          cnt_gw <= 20'd0;
+          group_offset <= group_words;
+          slot_pixel <= group_base;
           cnt_h <= 2'd0;
           cnt_p <= 13'd0;
           cnt_pw <= 20'd0;
@@ -426,8 +504,10 @@ module bw_vec_seq #(
             BW_VEC_P_LN5, BW_VEC_P_SM4, BW_VEC_P_RC2, BW_VEC_P_EX2: begin
               wait_drain <= 1'b0;
               if (group_more) begin
-                group_base  <= group_base + stride;
-                group_words <= group_words + stride_words;
+                group_base   <= group_base + stride;
+                group_words  <= group_words + stride_words;
+                group_offset <= group_words + stride_words;
+                slot_pixel   <= group_base + stride;
                 case (step)
                   BW_VEC_P_LN5: step <= BW_VEC_P_LN1;
                   BW_VEC_P_SM4: step <= BW_VEC_P_SM1;

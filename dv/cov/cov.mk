@@ -3,13 +3,22 @@ COV_UNITS := $(patsubst dv/unit/%/unit.mk,%,$(wildcard dv/unit/*/unit.mk))
 COV_TOP ?= top
 COV_TOP_TESTS = $(filter test-top-%,$(TOP_TESTS))
 COV_VL_FLAGS := $(VL_FLAGS) --coverage-line --coverage-user
-COV_REPORT := python3 dv/cov/report.py --exclusions dv/cov/exclusions.txt
+COV_REPORT := python3 dv/cov/report.py
+COV_REPORT_FLAGS := --exclusions dv/cov/exclusions.txt
+# The tests of make test that the coverage runs do not repeat
+COV_OTHER_TESTS = $(filter-out $(addprefix test-,$(COV_UNITS)),$(UNIT_TESTS) $(TOP_TESTS))
 
 # Every run names its own data file when it starts. Verilator writes coverage.dat in the working
 # directory by default, so runs of one test target would overwrite each other.
 cov_run_flags = $(VL_RUN_FLAGS) +verilator+coverage+file+$$$$(mktemp -p $(COV_BUILD)/dat/$(1) --suffix=.dat run.XXXXXX)
 
-.PHONY: coverage coverage-report coverage-run-top
+.PHONY: coverage coverage-units coverage-top coverage-report coverage-run-top test-other
+
+# CI runs the unit tests once, with coverage, through coverage-units, and the rest of make test
+# through test-other. The report fails when any of these unit tests failed or did not finish.
+coverage-units: $(addprefix coverage-run-,$(COV_UNITS))
+coverage-top: coverage-run-$(COV_TOP)
+test-other: $(COV_OTHER_TESTS)
 
 # UNIT TESTS WITH COVERAGE
 # The unit's own test target runs unchanged with the build folder moved under build/cov. A failing
@@ -54,14 +63,18 @@ cov_merge = rm -f $(1); files=$$(ls $(2) 2>/dev/null); \
 # REPORTS
 # A unit's own figure counts its rtl/<unit> files over its own tests only.
 coverage-%: coverage-run-%
-	@$(COV_REPORT) --units $* --status-dir $(COV_BUILD)/dat $(COV_BUILD)/$*.dat
+	@$(COV_REPORT) $(COV_BUILD)/$*.dat $(COV_REPORT_FLAGS) --status-dir $(COV_BUILD)/dat --units $* --tests $*
 
+# The merged report also lands in build/cov/report.txt. It fails when a figure is below 90%, a
+# data file is missing or cannot be parsed, or a test run it needs failed or did not finish.
 cov_report_all = $(call cov_merge,$(COV_BUILD)/all.dat,$(COV_BUILD)/dat/*/*.dat); \
-	$(COV_REPORT) --status-dir $(COV_BUILD)/dat --own-dir $(COV_BUILD) --detail 5 $(COV_BUILD)/all.dat
+	set -o pipefail; $(COV_REPORT) $(COV_BUILD)/all.dat $(COV_REPORT_FLAGS) --status-dir $(COV_BUILD)/dat \
+	  --own-dir $(COV_BUILD) --detail 5 --tests $(COV_UNITS) $(COV_TOP) | tee $(COV_BUILD)/report.txt
 
 coverage: $(addprefix coverage-run-,$(COV_UNITS) $(COV_TOP))
 	@$(cov_report_all)
 
 # Report over the data already in build/cov, without running the tests again
 coverage-report:
+	@mkdir -p $(COV_BUILD)
 	@$(cov_report_all)

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 import argparse
 import os
+import re
 import sys
 from collections import defaultdict
 
@@ -9,26 +10,34 @@ RTL_ROOT = "rtl"
 
 
 # DATA FILE
+COVER_KINDS = ("user", "covergroup")
+
+
 def read_points(path):
     points = defaultdict(int)
     with open(path, encoding="utf-8", errors="replace") as handle:
-        for text in handle:
-            if not text.startswith("C '"):
+        for number, text in enumerate(handle, 1):
+            text = text.rstrip("\n")
+            if text.startswith("# SystemC::Coverage") or not text.strip():
                 continue
-            body, _, count = text.rstrip("\n").rpartition("' ")
+            body, _, count = text.rpartition("' ")
+            if not text.startswith("C '") or not count.isdigit():
+                raise ValueError(f"{path}:{number}: cannot parse '{text[:80]}'")
             fields = {}
             for item in body[3:].split("\x01"):
                 if "\x02" in item:
                     key, value = item.split("\x02", 1)
                     fields[key] = value
             kind = fields.get("t") or fields.get("page", "").split("/")[0][2:]
+            if not kind or "f" not in fields:
+                raise ValueError(f"{path}:{number}: point without a type or a file")
             name = os.path.normpath(fields.get("f", ""))
             if os.path.isabs(name):
                 name = os.path.relpath(name)
             line = int(fields.get("l", "0"))
             comment = fields.get("o", "")
             span = fields.get("S", "") if kind == "line" else ""
-            hierarchy = fields.get("h", "") if kind == "user" else ""
+            hierarchy = fields.get("h", "") if kind in COVER_KINDS else ""
             key = (kind, name, line, fields.get("n", ""), comment, span, hierarchy)
             points[key] += int(count)
     return points
@@ -81,7 +90,7 @@ class Figures:
         for key, count in points.items():
             kind, name, line, _, comment, span, hierarchy = key
             self.files.add(name)
-            if kind == "user":
+            if kind in COVER_KINDS:
                 self.user[key] = count
                 continue
             unit = unit_of(name)
@@ -108,6 +117,9 @@ class Figures:
         status = self.line_status(unit)
         branch = self.branches[unit]
         return (sum(status.values()), len(status), sum(1 for c in branch.values() if c > 0), len(branch))
+
+
+STATUS_OK = re.compile(r"^(\S+: )?[0-9]+ passed, 0 failed(, [0-9]+ known issues?)?$")
 
 
 def percent(hit, total):
@@ -167,13 +179,21 @@ def main():
     parser.add_argument("--status-dir")
     parser.add_argument("--own-dir")
     parser.add_argument("--detail", type=int, default=0)
+    parser.add_argument("--tests", nargs="*", default=[])
     args = parser.parse_args()
 
     ranges = read_exclusions(args.exclusions)
     units = args.units or sorted(
         entry for entry in os.listdir(RTL_ROOT)
         if any(name.endswith(".v") for _, _, files in os.walk(os.path.join(RTL_ROOT, entry)) for name in files))
-    figures = Figures(read_points(args.data), ranges) if os.path.exists(args.data) else None
+    try:
+        figures = Figures(read_points(args.data), ranges) if os.path.exists(args.data) else None
+    except ValueError as error:
+        print(f"coverage: {error}")
+        print("coverage: 0 passed, 1 failed")
+        return 1
+    if figures is None:
+        print(f"coverage: no data file {args.data}")
 
     header = f"{'unit':8} {'lines':>20} {'branches':>20}  {'result':12}"
     if args.own_dir:
@@ -218,6 +238,22 @@ def main():
     if len(units) > 1:
         print("-" * len(header))
         print(f"{'overall':8} {cell(overall[0], overall[1]):>20} {cell(overall[2], overall[3]):>20}")
+        if percent(overall[0], overall[1]) < TARGET or percent(overall[2], overall[3]) < TARGET:
+            print("overall figure below 90%")
+            failed += 1
+
+    # Every test run that the figures need must have finished without a failure
+    for test in args.tests:
+        status = os.path.join(args.status_dir or ".", test, "status.txt")
+        text = ""
+        if os.path.exists(status):
+            with open(status, encoding="utf-8") as handle:
+                text = handle.read().strip()
+        parts = [part.strip() for part in text.split(";") if part.strip()]
+        bad = [part for part in parts if not STATUS_OK.match(part)]
+        if not parts or bad:
+            print(f"tests of {test}: {'; '.join(bad) if parts else 'no closing line in ' + status}")
+            failed += 1
 
     if figures:
         dropped = sum(figures.dropped[unit] for unit in units)
@@ -231,11 +267,15 @@ def main():
             print("\nRTL files without any point (not compiled by these tests, or no procedural code):")
             for name in silent:
                 print(f"  {name}")
-        user = sorted(figures.user.items(), key=lambda item: (item[0][1], item[0][2]))
+        user = sorted(figures.user.items(), key=lambda item: (item[0][1], item[0][6], item[0][2]))
         if user:
-            print(f"\ncover points: {sum(1 for _, c in user if c > 0)} of {len(user)} hit")
+            print(f"\ncover points: {sum(1 for _, c in user if c > 0)} of {len(user)} bins hit")
             for key, count in user:
-                print(f"  {count:8d}  {key[1]}:{key[2]} {key[4]} {key[6]}")
+                print(f"  {count:10d}  {key[6] or key[4]}  ({key[1]}:{key[2]})")
+            missed = [key for key, count in user if count == 0]
+            print(f"\nbins not hit: {len(missed)}")
+            for key in missed:
+                print(f"  {key[6] or key[4]}  ({key[1]}:{key[2]})")
         else:
             print("\ncover points: none in the data")
 

@@ -44,6 +44,8 @@ module bw_tb #(
   logic axi_rlast;
   logic axi_rvalid;
   logic axi_rready;
+  logic [39:0] rd_beat_addr;
+  logic [39:0] wr_resp_addr;
 
   initial clk = 1'b0;
   always #(HALF_PERIOD) clk = ~clk;
@@ -140,7 +142,9 @@ module bw_tb #(
       .axi_rresp(axi_rresp),
       .axi_rlast(axi_rlast),
       .axi_rvalid(axi_rvalid),
-      .axi_rready(axi_rready)
+      .axi_rready(axi_rready),
+      .rd_beat_addr(rd_beat_addr),
+      .wr_resp_addr(wr_resp_addr)
   );
 
   bw_tb_env env;
@@ -194,6 +198,158 @@ module bw_tb #(
           )) begin
         env.fail("a handshake output of the block is unknown");
       end
+    end
+  end
+
+  // COVER POINTS
+  // The bins are counted from the coverage data file by the coverage report, because
+  // get_coverage() returns zero in this simulator.
+  localparam int KIND_FETCH = 0;
+  localparam int KIND_LOAD = 1;
+  localparam int KIND_STORE = 2;
+  localparam int KIND_RECORD = 3;
+
+  int cov_kind;
+  int cov_resp;
+  int cov_code;
+  int cov_counter;
+  int cov_latency;
+  int cov_stall;
+  bit cov_reads_open;
+  bit cov_load_open;
+  bit cov_write_cut;
+  bit cov_record_cut;
+  bit cov_busy;
+
+  covergroup cg_axi_response;
+    cp_kind: coverpoint cov_kind {
+      bins fetch = {KIND_FETCH};
+      bins load = {KIND_LOAD};
+      bins store = {KIND_STORE};
+      bins record = {KIND_RECORD};
+    }
+    cp_resp: coverpoint cov_resp {
+      bins okay = {0};
+      bins slverr = {2};
+      bins decerr = {3};
+    }
+    x_kind_resp: cross cp_kind, cp_resp;
+  endgroup
+
+  covergroup cg_fault;
+    cp_code: coverpoint cov_code {
+      bins illegal = {0};
+      bins range = {1};
+      bins quaternion = {2};
+      bins decerr = {3};
+      bins slverr = {4};
+    }
+    cp_latency: coverpoint cov_latency {
+      bins short_60 = {60};
+      bins long_400 = {400};
+    }
+    x_code_latency: cross cp_code, cp_latency;
+  endgroup
+
+  covergroup cg_job;
+    cp_latency: coverpoint cov_latency {
+      bins short_60 = {60};
+      bins mid_200 = {200};
+      bins long_400 = {400};
+    }
+    cp_stall: coverpoint cov_stall {
+      bins none = {0};
+      bins light = {[1 : 20]};
+      bins moderate = {[21 : 40]};
+      bins heavy = {[41 : 100]};
+    }
+    x_latency_stall: cross cp_latency, cp_stall;
+  endgroup
+
+  covergroup cg_reset;
+    cp_busy: coverpoint cov_busy {bins busy = {1};}
+    cp_reads_open: coverpoint cov_reads_open {bins open = {1};}
+    cp_load_open: coverpoint cov_load_open {bins open = {1};}
+    cp_write_cut: coverpoint cov_write_cut {bins cut = {1};}
+    cp_record_cut: coverpoint cov_record_cut {bins cut = {1};}
+  endgroup
+
+  covergroup cg_counter;
+    cp_nonzero: coverpoint cov_counter {
+      bins busy_cycles = {0};
+      bins retired = {1};
+      bins mx_active = {2};
+      bins smp_slices = {3};
+      bins gaussians = {4};
+      bins dc_lookups = {5};
+      bins dc_hits = {6};
+      bins axi_read_beats = {7};
+      bins axi_write_beats = {8};
+      bins stalls = {9};
+      bins tiles_l0 = {10};
+      bins tiles_l1 = {11};
+      bins tiles_full = {12};
+      bins records = {13};
+    }
+  endgroup
+
+  cg_axi_response axi_response_cov = new;
+  cg_fault fault_cov = new;
+  cg_job job_cov = new;
+  cg_reset reset_cov = new;
+  cg_counter counter_cov = new;
+
+  wire apb_read_done = apb_bus.psel && apb_bus.penable && apb_bus.pready && !apb_bus.pwrite &&
+      !apb_bus.pslverr;
+  wire apb_write_done = apb_bus.psel && apb_bus.penable && apb_bus.pready && apb_bus.pwrite;
+  logic job_started = 1'b0;
+
+  always @(posedge clk) begin
+    if (env != null && ctl.rst_n) begin
+      cov_latency = u_mem.m.rd_latency;
+      if (axi_rvalid && axi_rready) begin
+        cov_kind = env.in_region(rd_beat_addr, "ring") ? KIND_FETCH : KIND_LOAD;
+        cov_resp = int'(axi_rresp);
+        axi_response_cov.sample();
+      end
+      if (axi_bvalid && axi_bready) begin
+        cov_kind = env.in_region(wr_resp_addr, "records") ? KIND_RECORD : KIND_STORE;
+        cov_resp = int'(axi_bresp);
+        axi_response_cov.sample();
+      end
+
+      // A fault is counted when software reads it, by its lowest set STATUS bit
+      if (apb_read_done && apb_bus.paddr == REG_STATUS &&
+          apb_bus.prdata[STATUS_FAULT_LSB+:5] != 5'd0) begin
+        for (int code = 4; code >= 0; code--)
+        if (apb_bus.prdata[STATUS_FAULT_LSB+code]) cov_code = code;
+        fault_cov.sample();
+      end
+      if (apb_read_done && apb_bus.paddr >= REG_PERF_BUSY && apb_bus.paddr < REG_PERF_BUSY + 12'd56 &&
+          apb_bus.paddr[1:0] == 2'b00 && apb_bus.prdata != 32'd0) begin
+        cov_counter = int'((apb_bus.paddr - REG_PERF_BUSY) >> 2);
+        counter_cov.sample();
+      end
+
+      if (apb_write_done && apb_bus.paddr == REG_CTRL && apb_bus.pwdata[0]) begin
+        cov_stall = u_mem.m.stall_percent;
+        job_cov.sample();
+        job_started <= 1'b1;
+      end
+      if (ctl.irq) job_started <= 1'b0;
+    end
+    if (!ctl.rst_n) job_started <= 1'b0;
+  end
+
+  // A reset is counted by the traffic it cuts
+  always @(negedge ctl.rst_n) begin
+    if (env != null && env.cycle > 0) begin
+      cov_busy = job_started;
+      cov_reads_open = u_mem.m.reads_open() > 0;
+      cov_load_open = env.load_open();
+      cov_write_cut = u_mem.m.write_data_pending() > 0;
+      cov_record_cut = env.record_burst_cut();
+      reset_cov.sample();
     end
   end
 

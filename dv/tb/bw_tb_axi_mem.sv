@@ -35,7 +35,9 @@ module bw_tb_axi_mem (
     output logic [  1:0] axi_rresp,
     output logic         axi_rlast,
     output logic         axi_rvalid,
-    input  logic         axi_rready
+    input  logic         axi_rready,
+    output logic [ 39:0] rd_beat_addr,
+    output logic [ 39:0] wr_resp_addr
 );
 
   import bw_tb_pkg::*;
@@ -69,6 +71,8 @@ module bw_tb_axi_mem (
     axi_rresp <= m.rresp;
     axi_rlast <= m.rlast;
     axi_rvalid <= m.rvalid;
+    rd_beat_addr <= m.raddr;
+    wr_resp_addr <= m.baddr;
   end
 
   // PROTOCOL CHECKS

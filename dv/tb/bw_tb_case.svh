@@ -308,19 +308,31 @@ task check_perf_file(string what, string dir);
   int dim = int'(build_value[15:8]);
   read_lines({dir, "/expect_perf.txt"}, 0, lines, found);
   foreach (lines[i]) begin
-    if ($sscanf(lines[i], "%h %s %d %d %d", addr, kind, first, second, third) < 3) begin
+    // Each kind is read with its own format, because Verilator's $sscanf returns -1 rather
+    // than the count of items read when the line ends before the format does.
+    if ($sscanf(lines[i], "%h %s", addr, kind) != 2) begin
       fail($sformatf("%s/expect_perf.txt: bad line '%s'", dir, strip(lines[i])));
       continue;
     end
     if (kind == "dim") begin
+      if ($sscanf(lines[i], "%h %s %d %h", addr, kind, first, third) != 4) begin
+        fail($sformatf("%s/expect_perf.txt: bad line '%s'", dir, strip(lines[i])));
+        continue;
+      end
       if (first != dim) continue;
-      void'($sscanf(lines[i], "%h %s %d %h", addr, kind, first, third));
       apb_expect(addr[11:0], third, '1, $sformatf("%s: counter %03h at MX_DIM %0d", what,
                                                  addr[11:0], dim));
     end else if (kind == "eq") begin
-      void'($sscanf(lines[i], "%h %s %h", addr, kind, third));
+      if ($sscanf(lines[i], "%h %s %h", addr, kind, third) != 3) begin
+        fail($sformatf("%s/expect_perf.txt: bad line '%s'", dir, strip(lines[i])));
+        continue;
+      end
       apb_expect(addr[11:0], third, '1, $sformatf("%s: counter %03h", what, addr[11:0]));
     end else if (kind == "min") begin
+      if ($sscanf(lines[i], "%h %s %d %d %d", addr, kind, first, second, third) != 5) begin
+        fail($sformatf("%s/expect_perf.txt: bad line '%s'", dir, strip(lines[i])));
+        continue;
+      end
       bound = longint'(first) * mem.rd_latency + longint'(second) * mem.wr_latency - 4 * third;
       apb_read(addr[11:0], data);
       check(longint'(data) >= bound, $sformatf(

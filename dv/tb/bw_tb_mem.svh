@@ -318,6 +318,7 @@ class bw_tb_mem;
   logic [255:0] rdata_next;
   logic [  1:0] rresp_next;
   logic [ 39:0] raddr;
+  logic [ 39:0] baddr = 0;  // address of the burst whose response is on the B channel
 
   function void tick(bit rst_n);
     cycle++;
@@ -411,6 +412,7 @@ class bw_tb_mem;
           bvalid = 1'b1;
           bid = responses[bresp_sel].id;
           bresp = responses[bresp_sel].resp;
+          baddr = responses[bresp_sel].addr;
         end else begin
           bvalid = 1'b0;
           bresp_sel = -1;

@@ -52,8 +52,13 @@ mutants-proof: $(MUTANT_PROVED)
 $(MUTANT_PROVED): $(MUTANT_PROOF_DEPS)
 	@mkdir -p $(@D)
 	python3 dv/mutants/eqy_jobs.py run --work $(@D) --jobs $(EQY_JOBS) --record $@.part && mv $@.part $@
+# The copies run as many at once as the cores this process may use, and start from the unit
+# folders of MUTANT_BASE (build/cov when the unit tests ran with coverage).
+MUTANT_JOBS ?= $(shell nproc)
+MUTANT_BASE ?= $(BUILD)
 mutants-ci: venv $(MUTANT_PROVED)
-	python3 dv/mutants/run.py --units dv/mutants/ci_units.txt --timeout 1800 --proved $(MUTANT_PROVED) --base $(BUILD)
+	python3 dv/mutants/run.py --units dv/mutants/ci_units.txt --timeout 1800 --proved $(MUTANT_PROVED) \
+	  --base $(MUTANT_BASE) --jobs $(MUTANT_JOBS)
 mutants: venv $(MUTANT_PROVED)
 	python3 dv/mutants/run.py --all --proved $(MUTANT_PROVED) --base $(BUILD)
 

@@ -36,24 +36,33 @@ coverage-run-%: $(PY)
 # Only the top-level build folder moves, so the generated cases under build/cases are shared.
 # The top level is built with Verilator here, because the team simulator counts no coverage.
 # Verilator runs the layout size at a few hundred cycles a second, so the cases run once each
-# and the list keeps to the short cases and one encoder job.
+# at 60 cycles, and a few fault cases run again at 400 cycles for the cover points of faults
+# by latency. The encoder jobs stay out of the list, because e2e_small alone takes over half an
+# hour there.
 COV_TOP_CASES ?= $(TOP_ERROR_CASES) fence_only ring_wrap dma_roundtrip store_then_load illegal_opcode \
   bad_params bad_params_lag lag_violation fetch_error_decoded fetch_error_after_end dma_read_decerr \
   dma_write_slverr dma_range_fault bilinear_range quat_zero quat_nan emit_write_error hazard_mix_1 \
   compute_mix decide_paths decide_paths_minimal gaussian_directed minimal_rejects_sh2 sh_near_zero \
-  sparse_l0 sparse_l1 mx_deconv_k3 mx_scores_h3 mx_weight_ring e2e_small
+  sparse_l0 sparse_l1 mx_deconv_k3 mx_scores_h3 mx_weight_ring
 COV_TOP_RUNS ?= 60:2
+COV_TOP_SLOW_CASES ?= illegal_conv gemm_range quat_zero dma_read_decerr fetch_slverr_decoded
+COV_TOP_SLOW_RUNS ?= 400:3
+cov_top_make = $(MAKE) --no-print-directory $(1) TOP_ENGINE=vl TOP_BUILD=$(COV_BUILD)/top PY=$(PY) \
+	'TOP_CASES=$(2)' 'TOP_SHORT_RUNS=$(3)' 'VL_FLAGS=$(COV_VL_FLAGS)' \
+	'VL_RUN_FLAGS=$(call cov_run_flags,top)' TOP_COV_DIR=$(COV_BUILD)/dat/top > $(COV_BUILD)/log/top_$(4).log 2>&1
+cov_top_status = line=$$(grep -E "^$(1): [0-9]+ passed, [0-9]+ failed" $(COV_BUILD)/log/top_$(2).log | tail -1); \
+	status="$$status$${status:+; }$${line:-$(1) did not finish}"
 coverage-run-top: $(PY)
 	@rm -rf $(COV_BUILD)/dat/top && mkdir -p $(COV_BUILD)/dat/top $(COV_BUILD)/log
-	@echo "coverage: running $(COV_TOP_TESTS) with coverage, log in $(COV_BUILD)/log/top.log"
+	@rm -f $(COV_BUILD)/log/top_*.log
+	@echo "coverage: running $(COV_TOP_TESTS) with coverage, logs in $(COV_BUILD)/log/top_*.log"
 	@status=""; for t in $(COV_TOP_TESTS); do \
-	  $(MAKE) --no-print-directory $$t TOP_ENGINE=vl TOP_BUILD=$(COV_BUILD)/top PY=$(PY) \
-	    'TOP_CASES=$(COV_TOP_CASES)' 'TOP_SHORT_RUNS=$(COV_TOP_RUNS)' \
-	    'VL_FLAGS=$(COV_VL_FLAGS)' 'VL_RUN_FLAGS=$(call cov_run_flags,top)' \
-	    TOP_COV_DIR=$(COV_BUILD)/dat/top >> $(COV_BUILD)/log/top.log 2>&1; \
-	  line=$$(grep -E "^$$t: [0-9]+ passed, [0-9]+ failed" $(COV_BUILD)/log/top.log | tail -1); \
-	  status="$$status$${status:+; }$${line:-$$t did not finish}"; \
-	done; echo "$$status" > $(COV_BUILD)/dat/top/status.txt
+	  $(call cov_top_make,$$t,$(COV_TOP_CASES),$(COV_TOP_RUNS),$$t); \
+	  $(call cov_top_status,$$t,$$t); \
+	done; \
+	$(call cov_top_make,test-top-cases,$(COV_TOP_SLOW_CASES),$(COV_TOP_SLOW_RUNS),slow); \
+	$(call cov_top_status,test-top-cases,slow); \
+	echo "$$status" > $(COV_BUILD)/dat/top/status.txt
 	@$(call cov_merge,$(COV_BUILD)/top.dat,$(COV_BUILD)/dat/top/*.dat)
 
 # $(call cov_merge,OUT,INPUTS): merged data file, left out when no run wrote data

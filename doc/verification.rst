@@ -221,3 +221,99 @@ the same at both latencies.
    * - ``frame_twice_lag``, and ``mx_wsync_cold`` with ``mx_weight_ring``
      - 3 cases at both latencies
      - 6 runs passed, 0 failed
+
+Cover points
+------------
+
+The top-level testbench samples five covergroups, which turn the tables above
+into bins. They are counted in Verilator runs only, from the coverage data
+file, and ``make coverage`` lists every bin with its count and then the bins
+that no run hit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Covergroup
+     - Sampled
+     - Bins
+   * - ``cg_axi_response``
+     - every R beat and every B response
+     - access kind (fetch from the ring, any other read, a record write, any
+       other write) crossed with OKAY, SLVERR and DECERR, 12 bins
+   * - ``cg_fault``
+     - every read of ``STATUS`` with a fault bit set
+     - the fault code (lowest set bit) crossed with 60 and 400 cycles of
+       latency, 10 bins
+   * - ``cg_job``
+     - every START
+     - latency of 60, 200 and 400 cycles crossed with the backpressure
+       (none, up to 20, 21 to 40 and above 40 percent of stalled cycles),
+       12 bins
+   * - ``cg_reset``
+     - every reset after the first
+     - a job running, reads open, a load open, a write burst cut and a
+       record burst cut, 5 bins
+   * - ``cg_counter``
+     - every read of a counter that returns a nonzero value
+     - one bin for each of the 14 counters
+
+Continuous integration
+----------------------
+
+``.ci/run`` sizes every parallel step by ``nproc``, which counts only the
+cores the run may use, so a run under ``taskset -c 0,1`` uses two jobs. The
+steps are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Make targets
+   * - Lint
+     - ``make lint``
+   * - Tests and proofs
+     - ``make test-other coverage-units formal mutants-proof``, with at most
+       four equivalence jobs
+   * - Elaboration
+     - ``make elab``
+   * - Mutants
+     - ``make mutants-ci``, each copy starting from ``build/cov``
+   * - Coverage
+     - ``make coverage-top``, then ``make coverage-report``
+
+The unit tests run once, built with coverage, and their results count as
+those of ``make test``. A failed unit test fails the coverage report at the
+end of the run. The top-level cases run in the team simulator in
+``test-other`` at 60 and 400 cycles of latency, and a shorter list runs again
+in Verilator for coverage (``doc/coverage.rst``). Checks outside CI are
+``make test-top-sweep``, ``make test-top-full``, the throughput targets,
+``make synth``, ``make pnr`` and ``make mutants`` over every unit.
+
+We measured the CPU time of the steps one at a time on a machine shared with
+other jobs (user plus system time from ``/usr/bin/time``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - CPU time
+   * - Top-level Verilator build with coverage, layout size, ``-j 2``
+     - 7.0 minutes (4.2 minutes of wall time on two idle cores)
+   * - ``fence_only`` in that build
+     - 2.6 seconds
+   * - ``e2e_small`` in that build
+     - about 23 minutes per 600,000 cycles (601,232 cycles at 60 cycles of
+       latency)
+   * - ``make lint`` at ``-j2``
+     - more than 13 minutes (the two Verilator ``-Wall`` runs had not
+       finished when they were stopped)
+   * - ``make coverage-units``, first seven units (cmd, common, dcache, dma,
+       ggu, mx, reg)
+     - finished, total not recorded because the run was stopped in smp
+
+The machine ran at a load of 20 to 40 on eight cores during these runs, so
+the remaining steps (``test-other``, ``formal``, ``mutants-proof``,
+``elab``, ``mutants-ci`` and ``coverage-top``) were not measured, and the
+two-core wall time of ``.ci/run`` is not known. The last full run took 31.6
+minutes on eight cores before coverage was added. Whether a two-core run
+fits in 90 minutes has not been shown.

@@ -165,10 +165,10 @@ Not measured in this release:
 * The top level. ``test-top-regs`` passed in Verilator with coverage (3
   passed, 0 failed), and ``test-top-jobs`` was stopped. ``rtl/top`` holds no
   line point, because ``bw_top`` is instances and continuous assignments.
-* The cover points. The partial data hit 28 of 74 bins. Note that
-  ``cg_axi_response`` counts a read as a fetch only inside the ``ring``
-  region of a case, so the ring reads of ``test-top-jobs`` and
-  ``test-top-reset`` count as other reads.
+* The cover points. The partial data hit 28 of 74 bins. That build told a
+  fetch apart only inside the ``ring`` region of a case, so the ring reads
+  of ``test-top-regs`` and ``test-top-jobs`` counted as other reads. The
+  testbench now takes the ring from the ring registers as last written.
 
 Top-level runs in Verilator
 ---------------------------

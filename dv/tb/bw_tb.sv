@@ -303,12 +303,28 @@ module bw_tb #(
       !apb_bus.pslverr;
   wire apb_write_done = apb_bus.psel && apb_bus.penable && apb_bus.pready && apb_bus.pwrite;
   logic job_started = 1'b0;
+  logic [39:0] ring_first = 40'd0;
+  logic [39:0] ring_end;
+  logic [16:0] ring_entries = 17'h100;
+
+  // Ring reads are told apart by the ring registers as last written, 16 bytes an entry
+  always @(posedge clk) begin
+    if (!ctl.rst_n) begin
+      ring_first <= 40'd0;
+      ring_entries <= 17'h100;
+    end else if (apb_write_done) begin
+      if (apb_bus.paddr == REG_RING_BASE_LO) ring_first[31:9] <= apb_bus.pwdata[31:9];
+      if (apb_bus.paddr == REG_RING_BASE_HI) ring_first[39:32] <= apb_bus.pwdata[7:0];
+      if (apb_bus.paddr == REG_RING_SIZE) ring_entries <= apb_bus.pwdata[16:0];
+    end
+  end
+  assign ring_end = ring_first + {19'd0, ring_entries, 4'd0};
 
   always @(posedge clk) begin
     if (env != null && ctl.rst_n) begin
       cov_latency = u_mem.m.rd_latency;
       if (axi_rvalid && axi_rready) begin
-        cov_kind = env.in_region(rd_beat_addr, "ring") ? KIND_FETCH : KIND_LOAD;
+        cov_kind = (rd_beat_addr >= ring_first && rd_beat_addr < ring_end) ? KIND_FETCH : KIND_LOAD;
         cov_resp = int'(axi_rresp);
         axi_response_cov.sample();
       end

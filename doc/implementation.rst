@@ -211,12 +211,12 @@ constraints as ``make synth``:
      - +434
      - +61
    * - ``bw_dma``
-     - 160,082
+     - 159,998
      - 38,149
-     - 45,002
-     - +119
-     - -28
-     - -7
+     - 44,995
+     - +155
+     - +42
+     - -14
    * - ``bw_spm``
      - 333,722
      - 37,901
@@ -225,19 +225,19 @@ constraints as ``make synth``:
      - -15
      - -3
    * - ``bw_ggu_backproj``
-     - 10,153
-     - 1,315
-     - 1,360
-     - -89
-     - -38
-     - +6
+     - 10,341
+     - 1,320
+     - 1,369
+     - -31
+     - -173
+     - +3
    * - ``bw_ggu_extrinsic``
-     - 11,900
-     - 1,389
-     - 1,551
-     - -106
-     - -165
-     - +17
+     - 11,824
+     - 1,392
+     - 1,540
+     - +21
+     - -189
+     - +4
    * - ``bw_vec``
      - 1,080,118
      - 214,703
@@ -274,12 +274,12 @@ constraints as ``make synth``:
      - -351
      - +74
    * - ``bw_ggu_pipe`` (one of 32)
-     - 353,766
-     - 46,694
-     - 49,780
-     - -381
-     - -494
-     - -203
+     - 354,905
+     - 46,928
+     - 49,727
+     - -200
+     - +355
+     - +40
    * - ``bw_mx`` at ``DIM=8``
      - 358,747
      - 70,182
@@ -301,6 +301,13 @@ constraints as ``make synth``:
      - +36
      - +766
      - +104
+   * - ``bw_fp32_fma``
+     - 5,070
+     - 366
+     - 616
+     - +133
+     - -193
+     - +0
 
 The ``bw_mx`` row at ``DIM=8`` is the layout size, from ``make
 synth-mx-dim8`` at medium effort and with the memory limit at the default
@@ -324,14 +331,53 @@ It needed 2 GB and about six minutes of processor time, where the flat runs
 did not finish (see below). The
 ``bw_mx_pe`` row is the element alone, from ``make synth-mx-pe``.
 
+The FP32 fused multiply-add (``bw_fp32_fma``) rounds a * b + c once and
+gives its result four cycles after its operands (``BW_FP32_FMA_LAT``). The
+sum is formed in a 77-bit window with the product at bits 50 to 3 and the
+addend shifted right from bits 76 to 53, so an addend far above the product
+sees the product only as bits below its own last bit. The stages are:
+
+* the 24 by 24 partial products reduced by seven levels of 3:2 compressors
+  to a sum word and a carry word, beside the exponent difference and the
+  addend's alignment. The addend bits that fall below the window are folded
+  into a sticky bit, taken from the addend's trailing zeros, and a
+  subtracted addend is inverted before the register;
+* the 3:2 merge of the two product words with the addend and one 79-bit
+  carry-propagate add, beside a leading-zero anticipation on the merged
+  words. The add is a parallel-prefix carry tree that gives the sum with and
+  without the carry-in, so a negative difference is complemented without a
+  second add;
+* the normalizing left shift by the anticipated count, which stops where the
+  exponent reaches the subnormal range;
+* the one-bit correction of the anticipation, the rounding to nearest even,
+  and the special values (NaN, infinities and the sign of an exact zero).
+
+The row comes from ``make synth-fp32-fma`` at medium effort. The first
+version left the stage 2 add as a plain sum, and synthesis built it as a
+ripple carry sized to its own layout estimate. The report then missed by
+82 ps in stage 2, with an estimate of +9 ps. We tried two splits first.
+Moving the inversion of the addend and its sticky bit into stage 1 gave
+-80 ps (estimate +15 ps), and registering both sums and choosing between
+them in stage 3 gave -119 ps (estimate +11 ps), because synthesis slowed the
+adder further into the time it had freed. With the carry tree written out in
+the RTL the worst register-to-register path is the anticipation's
+leading-zero count in stage 2, at +133 ps in the report and +214 ps in the
+estimate. The worst input path (-193 ps) runs from the exponent of ``a``
+into the alignment shifter under the unit-alone port budget, and most of its
+loss is the unbuffered fan-out of the shift amount. The estimate of that
+path, which is also the worst path of the estimate, is +0 ps.
+
 The rows of ``bw_cmd``, ``bw_dma`` and ``bw_tile`` come from ``make
 synth-cmd``, ``make synth-dma`` and ``make synth-tile`` at the default medium
-effort. The worst input path of
-``bw_dma`` (-28 ps) runs from ``fill_req_valid`` through the read arbitration
-into the head register of a client's burst order, and its estimate (-7 ps) is
-the path from ``fill_req_valid`` to ``fetch_req_ready``, both under the
-unit-alone port budget. The ``bw_dma`` row was taken after each load engine's
-queue of runs in flight grew from four to eight entries.
+effort. The ``bw_dma`` row was taken after each load engine's queue of runs
+in flight grew from four to eight entries, and again after the scratchpad lane
+moved into ``bw_dma_lane``. Before that move the unit had 160,082 cells, its
+worst input path (-28 ps) ran from ``fill_req_valid`` through the read
+arbitration into the head register of a client's burst order, and its
+estimate was -7 ps. After it, the estimate (-14 ps) is the combinational path
+from ``fill_req_valid`` through the fill queue's ready and the read
+arbitration to ``fetch_req_ready``, which the report times at -196 ps (-15 ps
+before the move). Both budgets of that path are the unit-alone port budgets.
 
 The area of ``bw_spm`` includes its 56 macros (156,408 um2), and that of
 ``bw_dma`` its 8 macros (22,015 um2). ``bw_dma`` has four load engines, one per
@@ -348,15 +394,21 @@ hands the rounded E48 result to its consumer five cycles later
 (``BW_GGU_EFMA_LAT``). Its stages are the two 24 by 24 partial products with
 the exponent arithmetic, their sum and the shift onto the 128-bit window,
 the signed sum (p + c or p - c beside c - p), the normalizing shift, and the
-rounding. The back-projection uses phases 0 to 15 of its pipeline stage and
-the extrinsics phases 0 to 13, two of them for the rounding to FP32.
+rounding. In the tile scheduler the back-projection uses phases 0 to 15 of
+its chain and the extrinsics phases 0 to 13, two of them for the rounding to
+FP32. The Gaussian pipeline runs both halves on one multiply-add
+(``bw_ggu_position``, see below).
 
-The chain still misses the clock by about 90 to 130 ps (it missed by
-3,331 ps in ``bw_tile`` as one multiply-add a cycle), in the wide add of the
-third stage, the normalizing shift and the path into the multiplier. A sixth
-stage would close it, but then the three dependent steps of the
-back-projection no longer fit one 16-cycle stage, and the chain has to run on
-into the next pipeline stage.
+The chain missed the clock by about 90 to 130 ps (and by 3,331 ps in
+``bw_tile`` as one multiply-add a cycle), mostly on the path from the phase
+through the operand select into the multiplier. With the select of the first
+operands taken from registers, the back-projection misses by 31 ps between
+registers and the extrinsics meet the clock, and both meet the layout
+estimate. Their worst paths now start at the inputs (the pixel and the
+camera rotation), which carry the unit-alone port budget and come from
+registers in the tile scheduler. A sixth stage in the multiply-add would give
+it margin, but then the three dependent steps of the back-projection no
+longer fit one 16-cycle stage.
 
 Most of ``bw_tile`` is the soft-assignment engine of the L0 and L1 paths
 (``bw_tile_saes``). Absorbed pixels stream through it in stages, and a new
@@ -500,9 +552,9 @@ We then split every wide step of the pipeline over the 16 phases:
   because each needs 15 phases of issue and 6 or 7 cycles of latency, so the
   pipeline has eight stages.
 
-The schedule is in the Gaussian conversion specification. With the FP32 add
-latency of 4 the sigmoid ends in phase 0 of stage 2, where it is written
-directly.
+The schedule is in the Gaussian conversion specification. With the present
+latencies (exponential 9, add 4, reciprocal 6) the sigmoid ends in phase 3 of
+stage 2, where it is written directly.
 
 Every product of a band-1 and a band l - 1 entry that the entries of a phase
 need is now formed once in that phase and shared by the lanes. The table
@@ -517,16 +569,145 @@ own in the default build. The minimal build, which has no band 2, keeps them.
 ``make synth-ggu-pipe`` gave 356,488 cells after the shared products and
 344,065 after the covariance change. The FP32 SH that the unit hands the tile
 scheduler (a second alignment per colour and 2,880 more registers) then
-brought it to 353,766, which is 2.4 times the budget of 150,000.
+brought it to 353,766. At ideal clocks its register-to-register paths missed
+by up to 381 ps (the partial products of ``u_cov.u_scaled``, whose squared
+scale drove every piece, then the SH rotation sums and the band 2 group
+sums), and the paths from ``phase`` by up to 494 ps, through the operand
+select of the extrinsic multiply-add into its first stage.
 
-At ideal clocks the register-to-register paths miss by up to 381 ps (the
-partial products of ``u_cov.u_scaled``, whose squared scale drives every
-piece, then the SH rotation sums and the band 2 group sums), and the paths
-from ``phase``, which carry the budget of a top-level port, by up to 494 ps
-(in ``u_extrinsic``). The layout estimate misses by 203 ps on that port path.
-Synthesis aims at the estimate, so the misses move from run to run between
-the final adders of the split products. The largest parts of the SH chain,
-synthesized alone:
+We then moved the position chain onto one multiply-add and took the phase
+decodes and the widest fan-outs off those paths:
+
+* stage 1 and stage 2 share one ``bw_ggu_efma`` (``bw_ggu_position``)
+  instead of one each, in fifteen issue slots of the sixteen phases (table
+  below);
+* every operand of the multiply-add is loaded into a register in the phase
+  before its slot, and the slot is decoded a phase ahead into a one-hot
+  register, so neither the phase nor an operand select stands in front of the
+  multiplier, and the pixel x of the first slot is taken from the input at
+  the stage shift;
+* the exponential takes the widened and negated logit from a register loaded
+  at the stage shift, and the seed slot of the norm, which selects the
+  operand of the shared reciprocal, is a register in four copies;
+* the covariance holds four copies of each squared scale and of each doubled
+  exponent shift, each driving a quarter of its product pieces or of its
+  shifter, the SH rotation three copies of each exponent shift, the world
+  rotation two copies of each B operand (one per piece of G), and the
+  Wigner-D lanes two copies of their product selects and negations (one per
+  half of the product bits) and of each truncated group sum (one per piece
+  of its constant).
+
+The two halves of the position chain that the tile scheduler keeps
+(``bw_ggu_backproj`` and ``bw_ggu_extrinsic``) now also take the select of
+their first operands from registers, decoded from the phase of the next
+enabled cycle.
+
+The results are bit-identical (``make test-ggu``, 17,641 checks), because
+every multiply-add takes the same operands in the same order.
+
+We also tried a ``bw_ggu_mul`` in the form of the stage rule, with radix-4
+Booth rows reduced to carry-save form in the first cycle and one add in the
+second. With plain partial-product rows it gave 381,777 cells, with Booth
+rows 358,142 cells and -319 ps, and with the final add split at half width
+364,809 cells and -307 ps, the adds of 65 to 105 bits being the slowest
+paths of each run, against 346,821 cells and -175 ps with the multiplier of
+operand pieces on nearly the same RTL. It was bit-exact against random
+products but larger and not faster, so ``bw_ggu_mul`` keeps its partial
+products of operand pieces.
+
+``make synth-ggu-pipe`` now gives 354,905 cells and 46,928 registers. The
+layout estimate meets the clock with 40 ps to spare. At ideal clocks the paths
+from ports meet it by 355 ps, and the register-to-register paths miss by up
+to 200 ps, on 493 endpoints with a total negative slack of -21,594 ps. Before
+the copies of the truncated sums and of the SH shifts, which added 7,773
+cells, the worst path was a truncated band 3 group sum driving its constant
+products (-341 ps). Between runs on nearly the same RTL the worst path moved
+by up to 180 ps, so the groups below matter more than the single figure:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Worst (ps)
+     - What the stage holds
+   * - ``u_shrot.g_sum[*].product``
+     - -200
+     - a 41 by 12 SH product and its add
+   * - ``u_position.u_fma.s1_*``
+     - -177
+     - the 24 by 24 products of the shared multiply-add, from registers
+   * - ``u_cov.total``
+     - -140
+     - the exponent shift and the sum of three products
+   * - inside ``bw_fp32_exp`` and ``bw_fp32_recip``
+     - -131
+     - the library operators of the sigmoid
+   * - ``g_sh23.u_band3.g_lane[*]``, ``g_sh23.u_band2.g_lane[*]``
+     - -122
+     - a group sum of up to eleven products, and the sum of the constant
+       products
+   * - ``g_sh23.u_band2.g_product[*]``, ``g_sh23.u_band3.g_product[*]``
+     - -122
+     - the sum of the partial products of a 41 by 41 product
+   * - ``u_cov`` rounding
+     - -114
+     - the leading-zero count and alignment of a 166-bit sum
+   * - ``u_shrot.g_sum[*]`` sums
+     - -84
+     - four shifted products in one sum
+   * - ``u_rot.g_product[*]``
+     - -78
+     - partial products of R = G B
+
+Every remaining miss is a stage that holds a reduction and its carry-propagate
+add, a shift and an add, or a product and its add. Closing them needs one
+more cycle in the lanes, the SH rotation and the covariance, which moves the
+band and SH rotation phases that the stage loads depend on, and a sixth
+stage in the multiply-add, whose x and y chains of three dependent steps
+then no longer fit one stage.
+
+One pipeline splits as follows, from ``make synth-ggu-pipe
+SYN_KEEP="bw_ggu_mul bw_ggu_position bw_ggu_quat bw_ggu_norm bw_ggu_local
+bw_ggu_rot bw_ggu_cov bw_ggu_wigner bw_ggu_wigner_lane bw_ggu_shrot
+bw_fp32_exp bw_fp32_add bw_fp32_recip"``, whose per-module figures add up to
+366,841 cells because the kept boundaries stop some optimization:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Modules
+     - Cells
+     - Registers
+   * - wide multipliers (48)
+     - ``bw_ggu_mul``: 17 of 41 by 41 (band 2 and 3), 22 of 41 by 24 or
+       25 (lane constants), 3 of 41 by 41 (R), 3 of 82 by 23 (Sigma), 1 of
+       50 by 49 (B), 2 of the Newton step
+     - 160,584
+     - 12,047
+   * - operand selects and tables
+     - ``bw_ggu_wigner`` without lanes and products, ``bw_ggu_rot``,
+       ``bw_ggu_local``, ``bw_ggu_norm`` and ``bw_ggu_quat`` (ten 11 by 11
+       products with their shifts) without their ``bw_ggu_mul``
+     - 40,940
+     - 6,876
+   * - group sums and rounding
+     - ``bw_ggu_wigner_lane`` without products (six lanes), ``bw_ggu_shrot``
+       (21 products of 41 by 12 and the three colour sums)
+     - 80,505
+     - 7,732
+   * - FP32-class set
+     - ``bw_ggu_position`` (the shared multiply-add), ``bw_ggu_cov`` without
+       its products, ``bw_fp32_exp``, ``bw_fp32_add`` and ``bw_fp32_recip``
+     - 34,022
+     - 3,837
+   * - stage registers and control
+     - ``bw_ggu_pipe`` itself (stage data, SH loads, valids)
+     - 50,790
+     - 16,683
+
+The largest parts of the SH chain, synthesized alone so that their timing is
+not hidden behind the worst path of the pipeline:
 
 .. list-table::
    :header-rows: 1
@@ -539,30 +720,86 @@ synthesized alone:
      - Estimate (ps)
    * - band 3 (``bw_ggu_wigner``, eleven products, four lanes)
      - ``make synth-ggu-band3``
-     - 109,251
-     - 10,123
-     - -206
-     - +50
+     - 113,273
+     - 10,812
+     - -61
+     - +28
    * - SH rotation (``bw_ggu_shrot``, with the FP32 copies)
      - ``make synth-ggu-shrot``
-     - 51,388
-     - 5,209
-     - -334
-     - -13
+     - 54,972
+     - 5,419
+     - -161
+     - -38
 
-These parts of the fold are not built:
+The budget is 300,000 cells, and the pipeline is 54,905 over it. These parts
+of the fold are not built:
 
+* Sigma and the sigmoid on the multiply-add of the position chain. Sigma is
+  rounded once from the exact sum of three 105-bit products, which a
+  multiply-add that rounds to 48 bits at each step does not give, so it
+  keeps its own three 82 by 23 products and its own rounding. The
+  exponential and the reciprocal of the sigmoid are table and Newton blocks
+  of the common library, and only its add (1,211 cells) could move into the
+  free slot of phase 15;
 * the constants K applied by shifts and adds or folded into tables (they
-  are still 41-bit operands of general 41 by 48 products, eleven of them,
-  read from the lane tables, about a third of the recurrence);
-* position, Sigma and the sigmoid on one FP32-class operator set.
+  are 41-bit operands of 41 by 48 products, each split into a 41 by 24 and
+  a 41 by 25 product, read from the lane tables).
 
 The constants are irrational and differ from entry to entry, so shifts and
 adds do not help, and they can be folded into a table only if the
 specification moves the truncation of U, V' and W' behind the constant,
-which changes every D entry. Even then the 41 by 41 products of the
-recurrence alone (seventeen per pipeline) are about 70,000 cells, so we do
-not expect the budget to be met at these fraction widths.
+which changes every D entry. The multipliers alone are 160,584 cells and the
+stage registers and control 50,790, so the budget needs fewer or narrower
+multipliers, which the fraction widths of the SH target do not allow at the
+present schedule.
+
+The multipliers and the library operators issue in these phases of the stage
+their Gaussian is in (a result is written a fixed latency after its issue, as
+the Gaussian conversion specification gives):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operators
+     - Stage
+     - Phases
+   * - ten 11 by 11 (quaternion), exponential
+     - 1
+     - 0
+   * - shared reciprocal
+     - 1
+     - 3 (norm seed), 13 (sigmoid sum)
+   * - Newton step, 49 by 26 and 26 by 50
+     - 1
+     - 10 and 13
+   * - position multiply-add, 24 by 48
+     - 1 and 2
+     - stage 1: x and y chains in 0, 1, 5, 6, 10 and 11, the u_i in 12 to
+       14; stage 2: the v_i in 2 to 4 and the w_i in 7 to 9; 15 free
+   * - B, 50 by 49
+     - 2
+     - one entry a phase, entries 0 to 8
+   * - R, three 41 by 41
+     - 3
+     - 0 to 8
+   * - band 2, six 41 by 41
+     - 4
+     - 0 to 14, the first three also R_ik R_jk of Sigma in 0 to 5
+   * - Sigma, three 82 by 23 and three 11 by 11
+     - 4
+     - 0 to 5
+   * - band 2 constants, three pairs
+     - 4
+     - 4 after each issue
+   * - band 3, eleven 41 by 41
+     - 5 and 6
+     - 7 to 15, then 0 to 5
+   * - band 3 constants, eight pairs
+     - 5 and 6
+     - 4 after each issue
+   * - SH rotation, 21 of 41 by 12
+     - 6 and 7
+     - 14 and 15, then 0 to 12
 
 The worst register-to-register paths elsewhere, which do not depend on port
 budgets:
@@ -640,8 +877,9 @@ the miss. After the reciprocal's last product and add were split, its worst
 path became the bare T × R product (-174 ps in ``bw_smp``), and a trial that
 moved the adder's alignment into its first stage made that stage the worst
 path of ``bw_dcache`` (-286 ps), so the trial was not kept. Alone, the three
-table-based functions report -88 ps (reciprocal), -89 ps (root) and -62 ps
-(exponential) on stages that hold one product each. A trial synthesis of
+table-based functions reported -88 ps (reciprocal), -89 ps (root) and -62 ps
+(exponential) on stages that held one product each, before their products
+were registered in carry-save form (see FP operators below). A trial synthesis of
 ``bw_dcache`` that aimed 12 percent inside the clock met every
 register-to-register path (+13 ps) for 0.25 percent more area. That setting
 would go into the synthesis script and has not been adopted.
@@ -657,6 +895,184 @@ macros. The tap queue holds 1,024 entries of 137 bits in eight macros (two copie
 of four, as in every macro-backed ``bw_ram_1r1w``). With 512
 entries the sample row of ``make perf-smp`` ran at 0.889 slices per cycle,
 and with 1,024 at 0.962. The unit holds 32 macros in all.
+
+FP operators
+~~~~~~~~~~~~
+
+Every product in the library operators is reduced to carry-save form by a
+tree of 3:2 compressors (``bw_mul_csa`` over ``bw_csa_tree``) and registered
+as a pair of words. The add of the pair is done in the next stage, together
+with the terms that follow it, so no stage holds a product and its
+carry-propagate add. The operators and their stages:
+
+* ``bw_fp32_mul``: reduction, add, normalizing shift, rounding. This is the
+  only latency that changed (from 3 to 4 cycles), and ``BW_FP32_MADD_LAT``
+  follows as the sum of the multiplier and adder latencies.
+* ``bw_fp32_add``: a near path for differences of operands whose exponents
+  differ by at most one, and a far path for everything else. The far path
+  aligns in stage 2, adds in stage 3 and rounds with at most a one-bit shift
+  in stage 4. The near path subtracts exactly in stage 2 and normalizes in
+  stage 3.
+* ``bw_fp16_mac``: stage 1 places the product and c in a 51-bit window whose
+  bit 49 holds the leading bit of the operand with the larger exponent, and
+  merges them in carry-save form. c is shifted beside the multiplier, and the
+  product is placed by shifting the multiplier operand b ahead of its 11 rows.
+  Stage 2 adds the pair with and without a carry in, which gives both
+  differences, and stage 3 rounds or normalizes the exact difference of a
+  cancellation.
+* ``bw_fp32_recip``, ``bw_fp32_rsqrt``, ``bw_fp32_exp``: each product of the
+  algorithm has its own reduction stage. The reciprocal and the exponential
+  multiply the parts of their exact carry-save squares as rows, with the carry
+  out of the lower parts as one more row, so the square needs no add. Their
+  refined values always have their leading one at the same bit, so half an ulp
+  is added as a row of the last product, also for a subnormal result, and the
+  last stage only selects the rounded bits. The root keeps its separate
+  rounding stage.
+* ``bw_int32_to_fp32``: the count, the normalizing shift of the complement
+  and the rounding add with half an ulp, in two stages.
+
+Each operator is synthesized alone with the common library by ``make
+synth-fp-<name>`` (``make synth-fp`` runs the seven), with the script and
+constraints of ``make synth`` at medium effort. The inputs of an operator
+alone are ports with the 40 percent budget of the block's ports, so its first
+stage is timed from an input. In every unit the operands come from a
+register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operator
+     - Latency
+     - Cells
+     - Registers
+     - Area (um2)
+     - Worst register to register (ps)
+     - Worst from an input (ps)
+     - Estimate (ps)
+     - Target
+   * - ``bw_fp32_mul``
+     - 4
+     - 3,362
+     - 306
+     - 436
+     - +148
+     - +92
+     - +153
+     - ``synth-fp-mul``
+   * - ``bw_fp32_add``
+     - 4
+     - 1,567
+     - 269
+     - 210
+     - +458
+     - +20
+     - +103
+     - ``synth-fp-add``
+   * - ``bw_fp16_mac``
+     - 3
+     - 3,399
+     - 281
+     - 433
+     - +209
+     - -122
+     - +6
+     - ``synth-fp-mac``
+   * - ``bw_fp32_recip``
+     - 6
+     - 6,338
+     - 515
+     - 825
+     - +33
+     - -80
+     - +46
+     - ``synth-fp-recip``
+   * - ``bw_fp32_rsqrt``
+     - 8
+     - 7,202
+     - 617
+     - 929
+     - +53
+     - -139
+     - +22
+     - ``synth-fp-rsqrt``
+   * - ``bw_fp32_exp``
+     - 9
+     - 11,513
+     - 1,013
+     - 1,526
+     - +89
+     - +230
+     - +104
+     - ``synth-fp-exp``
+   * - ``bw_int32_to_fp32``
+     - 2
+     - 675
+     - 107
+     - 89
+     - +422
+     - +32
+     - +42
+     - ``synth-fp-i2f``
+
+The worst register-to-register path of each operator:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operator
+     - Start point
+     - End point
+   * - ``bw_fp32_mul``
+     - ``s1_product_sum``
+     - ``s2_product`` (product add)
+   * - ``bw_fp32_add``
+     - ``s1_shift``
+     - ``s2_near_difference`` (near subtract)
+   * - ``bw_fp16_mac``
+     - ``s2_magnitude``
+     - ``s3_y`` (far rounding)
+   * - ``bw_fp32_recip``
+     - ``s5_refined_carry``
+     - ``s6_y`` (refinement add and rounding select)
+   * - ``bw_fp32_rsqrt``
+     - ``s2_product_sum``
+     - ``s3_error`` (error add)
+   * - ``bw_fp32_exp``
+     - ``s7_refined_carry``
+     - ``s8_half_up`` (refinement add)
+   * - ``bw_int32_to_fp32``
+     - ``s1_negate_one``
+     - ``s2_y`` (rounding add)
+
+The failing input paths of ``bw_fp16_mac``, ``bw_fp32_recip`` and
+``bw_fp32_rsqrt`` run through the first stage, which holds the leading-zero
+counts and a shift (of the multiplier operand and of c in the multiply-add,
+of the significand ahead of the seed table in the reciprocal and the root).
+Each miss is far smaller than the input delay of 1,042 ps that the budget
+puts in front of the stage.
+
+Two operators needed more than one attempt. The first version of
+``bw_fp32_exp`` applied the sign of the scaled operand in its second stage
+(-87 ps, the complement feeding a 60-bit add of three words). With the
+complement and the bias merged in stage 1, the same 60-bit add still missed
+(-43 ps), because synthesis built it as a carry chain that just met its own
+estimate, and the rounding stage with its subnormal shift missed by 70 ps.
+Splitting the add into halves, with the upper half for both carries, and
+rounding by selecting bits gave +89 ps. ``bw_fp16_mac`` first missed in its
+second stage (-28 ps, a four-word add), and again after the merge moved into
+stage 1 (-36 ps). The halves of the add then gave +209 ps. Wide adds elsewhere
+(48 bits in ``bw_fp32_mul``, 50 and 53 bits in the reciprocal and the root)
+are left whole, since they meet the clock.
+
+Stage contents that go beyond the rule of one reduction, one add or one shift:
+
+* the first stage of the reciprocal and the root holds the leading-zero count,
+  the normalizing shift and the seed table;
+* the first stage of the multiply-add shifts the multiplier operand ahead of
+  its reduction (11 rows of at most 50 bits);
+* the last stage of the reciprocal adds the refinement pair and selects the
+  rounded bits, and the second stage of the integer conversion does the same
+  with its magnitude.
 
 Layout
 ------

@@ -20,11 +20,11 @@ module bw_tile (
     output reg           ret_valid,
     output reg  [   2:0] ret_tag,
     output reg  [   4:0] ret_fault,
-    output reg           spm_req_valid,
+    output wire          spm_req_valid,
     input  wire          spm_req_ready,
-    output reg           spm_req_write,
-    output reg  [  12:0] spm_req_addr,
-    output reg  [ 511:0] spm_req_wdata,
+    output wire          spm_req_write,
+    output wire [  12:0] spm_req_addr,
+    output wire [ 511:0] spm_req_wdata,
     output wire [  63:0] spm_req_wstrb,
     input  wire          spm_rsp_valid,
     input  wire [ 511:0] spm_rsp_data,
@@ -81,13 +81,11 @@ module bw_tile (
   localparam [1:0] READ_DEPTH = 2'd2;
   localparam [1:0] READ_FEAT = 2'd3;  // destination bit 12 marks a probe slice
 
-  localparam WRITE_W = 13 + 512;
 `ifdef BW_TILE_NO_SPARSE
   localparam SPARSE_ON = 0;
 `else
   localparam SPARSE_ON = (BW_HAS_SAES != 0);
 `endif
-  localparam WRITE_DEPTH = 4;
 
   // JOB PARAMETERS
   // job_cfg holds for the whole job and the first operation comes many cycles
@@ -98,7 +96,6 @@ module bw_tile (
   reg  [ 2:0] log2t;
   reg  [31:0] tau_f;
   reg  [31:0] tau_d;
-  wire [ 5:0] side = 6'd1 << log2t;
 
   always @(posedge clk) begin
     map_width  <= job_cfg[BW_JOB_MAP_W+:9];
@@ -128,25 +125,37 @@ module bw_tile (
 
   // TILE STATE
   reg [4:0] state;
-  reg [8:0] tile_x0;
-  reg [8:0] tile_y0;
-  reg [5:0] tile_w;
-  reg [5:0] tile_h;
-  reg [15:0] tile_index;
-  reg [16:0] slot_base;
-  wire [10:0] tile_area = tile_w * tile_h;
+  wire [8:0] tile_x0;
+  wire [8:0] tile_y0;
+  wire [5:0] tile_w;
+  wire [5:0] tile_h;
+  wire [15:0] tile_index;
+  wire [16:0] slot_base;
+  wire [10:0] tile_area;
+  wire begin_legal;
+  wire begin_load;
+  wire geometry_settled;
   reg [4:0] fault;
 
-  wire [14:0] begin_x0 = {9'd0, op_tx} << log2t;
-  wire [14:0] begin_y0 = {9'd0, op_ty} << log2t;
-  wire begin_legal = (begin_x0 < {6'd0, map_width}) && (begin_y0 < {6'd0, map_height});
-  wire [9:0] begin_rest_w = {1'b0, map_width} - begin_x0[9:0];
-  wire [9:0] begin_rest_h = {1'b0, map_height} - begin_y0[9:0];
-  wire [5:0] begin_w = (begin_rest_w >= {4'd0, side}) ? side : begin_rest_w[5:0];
-  wire [5:0] begin_h = (begin_rest_h >= {4'd0, side}) ? side : begin_rest_h[5:0];
-  wire [9:0] tiles_across = ({1'b0, map_width} + {4'd0, side} - 10'd1) >> log2t;
-  wire [15:0] begin_index = {10'd0, op_ty} * tiles_across + {10'd0, op_tx};
-  wire [ 16:0] begin_slot = tile_y0 * map_width + tile_x0 * {3'd0, tile_h};  // a cycle after the geometry
+  bw_tile_geometry u_geometry (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .map_width (map_width),
+      .map_height(map_height),
+      .log2t     (log2t),
+      .tile_x    (op_tx),
+      .tile_y    (op_ty),
+      .legal     (begin_legal),
+      .load      (begin_load),
+      .settled   (geometry_settled),
+      .x0        (tile_x0),
+      .y0        (tile_y0),
+      .width     (tile_w),
+      .height    (tile_h),
+      .index     (tile_index),
+      .area      (tile_area),
+      .slot_base (slot_base)
+  );
 
   // QUEUE GENERATOR
   wire build_done;
@@ -181,6 +190,8 @@ module bw_tile (
 
   wire starting = queue_start || !queue_running;
 
+  assign begin_load = (state == ST_BEGIN) && !begin_armed && begin_legal && !abort;
+
   // PIXEL LOOP
   reg [6:0] pixel;  // index within the batch
   reg [3:0] slice;
@@ -202,120 +213,51 @@ module bw_tile (
   wire [8:0] global_x = tile_x0 + {4'd0, pixel_x};
   wire [8:0] global_y = tile_y0 + {4'd0, pixel_y};
 
-  // READ TAGS
-  // Read data returns exactly BW_SPM_RD_LAT cycles after the request, so the
-  // tag of each read travels in a shift register of that length.
-  reg [BW_SPM_RD_LAT-1:0] tag_valid;
-  reg [1:0] tag_kind[0:BW_SPM_RD_LAT-1];
-  reg [12:0] tag_dest[0:BW_SPM_RD_LAT-1];
-  reg [2:0] inflight;
+  // SCRATCHPAD LANE
   wire read_fire;
   wire write_fire;
   reg [1:0] read_kind;
-  reg wq_out_ready;
   reg [12:0] read_addr;
   reg [12:0] read_dest;
   reg read_want;
-  integer t;
-
-  // WRITE QUEUE
-  wire              wq_in_valid = spm_rsp_valid && tag_valid[BW_SPM_RD_LAT-1] &&
-      (tag_kind[BW_SPM_RD_LAT-1] == READ_GATHER);
-  // The read reservation keeps room for every response, so the queue is never full.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire wq_in_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire wq_out_valid;
-  wire [WRITE_W-1:0] wq_out_data;
-  wire [2:0] wq_count;
-  wire room = ({1'b0, wq_count} + {1'b0, inflight}) < WRITE_DEPTH;
-
-  bw_fifo #(
-      .W    (WRITE_W),
-      .DEPTH(WRITE_DEPTH)
-  ) u_writes (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (wq_in_valid),
-      .in_ready (wq_in_ready),
-      .in_data  ({tag_dest[BW_SPM_RD_LAT-1], spm_rsp_data}),
-      .out_valid(wq_out_valid),
-      .out_ready(wq_out_ready),
-      .out_data (wq_out_data),
-      .count    (wq_count)
-  );
-
-  // LANE ARBITER
-  // A request that is not taken is held unchanged until it is, so the lane
-  // never withdraws or changes a pending beat.
-  reg  [  1:0] coord_word;
-  wire         coord_write = (state == ST_COORD);
-  reg          fresh_valid;
-  reg          fresh_write;
-  reg          fresh_pop;
-  reg  [ 12:0] fresh_addr;
-  reg  [511:0] fresh_wdata;
-  reg          hold;
-  reg          hold_write;
-  reg          hold_pop;
-  reg  [ 12:0] hold_addr;
-  reg  [511:0] hold_wdata;
-  reg  [  1:0] hold_kind;
-  reg  [ 12:0] hold_dest;
+  reg [1:0] coord_word;
+  wire coord_write = (state == ST_COORD);
+  wire rsp_valid;
+  wire [1:0] rsp_kind;
+  wire [12:0] rsp_dest;
+  wire [2:0] inflight;
+  wire port_queue_busy;
+  wire port_quiet;
 
   assign spm_req_wstrb = {64{1'b1}};
 
-  always @(*) begin
-    fresh_valid = 1'b0;
-    fresh_write = 1'b0;
-    fresh_pop   = 1'b0;
-    fresh_addr  = read_addr;
-    fresh_wdata = wq_out_data[511:0];
-    if (wq_out_valid) begin
-      fresh_valid = 1'b1;
-      fresh_write = 1'b1;
-      fresh_pop   = 1'b1;
-      fresh_addr  = wq_out_data[524:512];
-    end else if (coord_write && w_len > {11'd0, coord_word}) begin
-      fresh_valid = 1'b1;
-      fresh_write = 1'b1;
-      fresh_addr  = w_base + {11'd0, coord_word};
-      fresh_wdata = coord_word[0] ? coords[1023:512] : coords[511:0];
-    end else if (read_want && room && !abort) begin
-      fresh_valid = 1'b1;
-    end
-  end
-
-  always @(*) begin
-    spm_req_valid = hold | fresh_valid;
-    spm_req_write = hold ? hold_write : fresh_write;
-    spm_req_addr  = hold ? hold_addr : fresh_addr;
-    spm_req_wdata = hold ? hold_wdata : fresh_wdata;
-    wq_out_ready  = spm_req_ready && (hold ? hold_pop : fresh_pop);
-  end
-
-  wire [ 1:0] issue_kind = hold ? hold_kind : read_kind;
-  wire [12:0] issue_dest = hold ? hold_dest : read_dest;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) hold <= 1'b0;
-    else if (spm_req_ready) hold <= 1'b0;
-    else if (fresh_valid) hold <= 1'b1;
-  end
-
-  always @(posedge clk) begin
-    if (!hold && fresh_valid) begin
-      hold_write <= fresh_write;
-      hold_pop   <= fresh_pop;
-      hold_addr  <= fresh_addr;
-      hold_wdata <= fresh_wdata;
-      hold_kind  <= read_kind;
-      hold_dest  <= read_dest;
-    end
-  end
-
-  assign read_fire  = spm_req_valid && !spm_req_write && spm_req_ready;
-  assign write_fire = spm_req_valid && spm_req_write && spm_req_ready;
+  bw_tile_port u_port (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .abort        (abort),
+      .read_want    (read_want),
+      .read_kind    (read_kind),
+      .read_addr    (read_addr),
+      .read_dest    (read_dest),
+      .write_want   (coord_write && w_len > {11'd0, coord_word}),
+      .write_addr   (w_base + {11'd0, coord_word}),
+      .write_data   (coord_word[0] ? coords[1023:512] : coords[511:0]),
+      .read_fire    (read_fire),
+      .write_fire   (write_fire),
+      .spm_req_valid(spm_req_valid),
+      .spm_req_ready(spm_req_ready),
+      .spm_req_write(spm_req_write),
+      .spm_req_addr (spm_req_addr),
+      .spm_req_wdata(spm_req_wdata),
+      .spm_rsp_valid(spm_rsp_valid),
+      .spm_rsp_data (spm_rsp_data),
+      .rsp_valid    (rsp_valid),
+      .rsp_kind     (rsp_kind),
+      .rsp_dest     (rsp_dest),
+      .inflight     (inflight),
+      .queue_busy   (port_queue_busy),
+      .quiet        (port_quiet)
+  );
 
   // READ REQUESTS
   reg depth_loaded;
@@ -331,30 +273,14 @@ module bw_tile (
   wire depth_ready = depth_loaded && (depth_word == want_word);
 
   // FEATURE READS OF L0 AND L1
-  wire         feat_return = spm_rsp_valid && tag_valid[BW_SPM_RD_LAT-1] && (tag_kind[BW_SPM_RD_LAT-1] == READ_FEAT);
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [12:0] feat_dest = tag_dest[BW_SPM_RD_LAT-1];  // bit 12 and the slot bits only
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg [3:0] feat_probe;
-  reg [2:0] feat_slice;
-  reg [1:0] absorb_phase;
-  reg [3:0] feat_count;
-  wire saes_feat_free;
-  wire saes_pix_ready;
-  wire probe_feat_done = (feat_probe == probe_count);
-  wire [ 15:0] probe_feat_offset = 16'd2 + {12'd0, feat_probe} * {12'd0, slices} + {13'd0, feat_slice};
-  wire probe_feat_ok = (probe_feat_offset < {3'd0, w_len});
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [15:0] absorb_offset =  // below W_LEN whenever the pixel is taken
-  16'd2 + {9'd0, pixel} * {12'd0, slices} + {12'd0, slice};
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [15:0] absorb_end = 16'd2 + ({9'd0, pixel} + 16'd1) * {12'd0, slices};
-  wire absorb_ok = (absorb_end <= {3'd0, w_len});
-  wire         absorb_step = (state == ST_ABSORB) && !starting && pixels_left && pixel_valid && !pixel_beyond &&
-      absorb_ok;
-  wire         absorb_drop = (state == ST_ABSORB) && !starting && pixels_left && pixel_valid &&
-      (pixel_beyond || !absorb_ok);
-  wire probe_zero = (state == ST_PROBE_FEAT) && !probe_feat_done && !probe_feat_ok && !feat_return;
+  wire feat_return = rsp_valid && (rsp_kind == READ_FEAT);
+  wire sparse_read_want;
+  wire [12:0] sparse_read_addr;
+  wire [12:0] sparse_read_dest;
+  wire probes_loaded;
+  wire probe_zero;
+  wire absorb_drop;
+  wire absorb_next;
 
   always @(*) begin
     read_want = 1'b0;
@@ -374,43 +300,18 @@ module bw_tile (
         read_kind = READ_DEPTH;
         read_addr = ra_base + {10'd0, want_word};
       end
-      ST_PROBE_FEAT: begin
-        read_want = !probe_feat_done && probe_feat_ok;
+      ST_PROBE_FEAT, ST_ABSORB: begin
+        read_want = sparse_read_want;
         read_kind = READ_FEAT;
-        read_addr = w_base + probe_feat_offset[12:0];
-        read_dest = {6'b100000, feat_probe, feat_slice};
-      end
-      ST_ABSORB: begin
-        read_want = absorb_step && (absorb_phase == 2'd0) && saes_feat_free;
-        read_kind = READ_FEAT;
-        read_addr = w_base + absorb_offset[12:0];
-        read_dest = {10'd0, slice[2:0]};
+        read_addr = sparse_read_addr;
+        read_dest = sparse_read_dest;
       end
       default: ;
     endcase
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tag_valid <= {BW_SPM_RD_LAT{1'b0}};
-      inflight  <= 3'd0;
-    end else begin
-      tag_valid <= {tag_valid[BW_SPM_RD_LAT-2:0], read_fire};
-      inflight  <= inflight + {2'd0, read_fire} - {2'd0, spm_rsp_valid && tag_valid[BW_SPM_RD_LAT-1]};
-    end
-  end
-
-  always @(posedge clk) begin
-    tag_kind[0] <= issue_kind;
-    tag_dest[0] <= issue_dest;
-    for (t = 1; t < BW_SPM_RD_LAT; t = t + 1) begin
-      tag_kind[t] <= tag_kind[t-1];
-      tag_dest[t] <= tag_dest[t-1];
-    end
-  end
-
-  wire depth_return = spm_rsp_valid && tag_valid[BW_SPM_RD_LAT-1] && (tag_kind[BW_SPM_RD_LAT-1] == READ_DEPTH);
-  wire stats_return = spm_rsp_valid && tag_valid[BW_SPM_RD_LAT-1] && (tag_kind[BW_SPM_RD_LAT-1] == READ_STATS);
+  wire depth_return = rsp_valid && (rsp_kind == READ_DEPTH);
+  wire stats_return = rsp_valid && (rsp_kind == READ_STATS);
 
   always @(posedge clk) begin
     if (depth_return) depths <= spm_rsp_data;
@@ -481,78 +382,63 @@ module bw_tile (
   wire saes_drained;
   wire alias_phase = (state == ST_ABSORB) || (state == ST_SETTLE);
   wire probe_take = (state == ST_EMIT) && emit_sparse && ((emit_item && gin_take) || emit_drop);
-  wire absorb_offer = absorb_step && (absorb_phase == 2'd2);
 
-  generate
-    if (BW_HAS_SAES != 0) begin : g_saes
-      bw_tile_saes u_saes (
-          .clk              (clk),
-          .rst_n            (rst_n),
-          .job_cfg          (job_cfg),
-          .abort            (abort),
-          .slices           (slices),
-          .probe_count      (probe_count),
-          .level1           (path == BW_PATH_L1),
-          .stat_var         (tile_var),
-          .stat_mean        (tile_mean),
-          .stat_std         (tile_std),
-          .tile_start       (tile_start),
-          .probe_coord_we   (probe_take),
-          .probe_coord_index(pixel[3:0]),
-          .probe_coord_x    (pixel_x),
-          .probe_coord_y    (pixel_y),
-          .probe_coord_slot (pixel_slot),
-          .probe_depth_we   (probe_take && emit_item),
-          .probe_depth      (pixel_depth),
-          .probe_rec_we     (gout_valid && gout_ready && emit_sparse),
-          .probe_rec_pix    (gout_pix),
-          .probe_rec        (gout_rec),
-          .probe_sh         (gout_sh),
-          .probe_feat_we    ((feat_return && feat_dest[12]) || probe_zero),
-          .probe_feat_addr  (probe_zero ? {feat_probe, feat_slice} : feat_dest[6:0]),
-          .probe_feat_data  (probe_zero ? 512'd0 : spm_rsp_data),
-          .probes_ready     (probes_ready),
-          .feat_we          (feat_return && !feat_dest[12]),
-          .feat_slice       (feat_dest[2:0]),
-          .feat_data        (spm_rsp_data),
-          .feat_free        (saes_feat_free),
-          .pix_valid        (absorb_offer),
-          .pix_ready        (saes_pix_ready),
-          .pix_local_x      (pixel_x),
-          .pix_local_y      (pixel_y),
-          .pix_x            (global_x),
-          .pix_y            (global_y),
-          .pix_slot         (pixel_slot),
-          .alias_valid      (saes_alias_valid),
-          .alias_ready      (alias_phase && wr_in_ready),
-          .alias_pix        (saes_alias_pix),
-          .alias_probe      (saes_alias_probe),
-          .fin_start        (fin_start),
-          .rep_valid        (saes_rep_valid),
-          .rep_ready        ((state == ST_REPS) && wr_in_ready),
-          .rep_rec          (saes_rep_rec),
-          .rep_pix          (saes_rep_pix),
-          .fin_done         (saes_fin_done),
-          .drained          (saes_drained),
-          .idle             (saes_idle)
-      );
-    end else begin : g_no_saes
-      // without the engine the sparse-path registers have no reader
-      wire unused_saes = ^{tile_var, tile_mean, tile_std, tile_start, probes_ready, fin_start, alias_phase, probe_take};
-
-      assign saes_feat_free   = 1'b1;
-      assign saes_pix_ready   = 1'b0;
-      assign saes_alias_valid = 1'b0;
-      assign saes_alias_pix   = 17'd0;
-      assign saes_alias_probe = 4'd0;
-      assign saes_rep_valid   = 1'b0;
-      assign saes_rep_rec     = {BW_GREC_W{1'b0}};
-      assign saes_rep_pix     = 17'd0;
-      assign saes_fin_done    = 1'b0;
-      assign saes_idle        = 1'b1;
-      assign saes_drained     = 1'b1;
-    end
-  endgenerate
+  bw_tile_sparse u_sparse (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .job_cfg      (job_cfg),
+      .abort        (abort),
+      .slices       (slices),
+      .probe_count  (probe_count),
+      .level1       (path == BW_PATH_L1),
+      .stat_var     (tile_var),
+      .stat_mean    (tile_mean),
+      .stat_std     (tile_std),
+      .tile_start   (tile_start),
+      .op_start     (op_ready && op_valid),
+      .w_base       (w_base),
+      .w_len        (w_len),
+      .probe_take   (probe_take),
+      .probe_emitted(probe_take && emit_item),
+      .probe_depth  (pixel_depth),
+      .probe_rec_we (gout_valid && gout_ready && emit_sparse),
+      .probe_rec_pix(gout_pix),
+      .probe_rec    (gout_rec),
+      .probe_sh     (gout_sh),
+      .probe_load   (state == ST_PROBE_FEAT),
+      .probes_loaded(probes_loaded),
+      .probe_zero   (probe_zero),
+      .probes_ready (probes_ready),
+      .absorb_pixel ((state == ST_ABSORB) && !starting && pixels_left && pixel_valid),
+      .pixel        (pixel),
+      .pixel_x      (pixel_x),
+      .pixel_y      (pixel_y),
+      .pixel_beyond (pixel_beyond),
+      .global_x     (global_x),
+      .global_y     (global_y),
+      .pixel_slot   (pixel_slot),
+      .absorb_drop  (absorb_drop),
+      .absorb_next  (absorb_next),
+      .read_want    (sparse_read_want),
+      .read_addr    (sparse_read_addr),
+      .read_dest    (sparse_read_dest),
+      .read_fire    (read_fire),
+      .feat_return  (feat_return),
+      .feat_dest    (rsp_dest),
+      .feat_data    (spm_rsp_data),
+      .alias_valid  (saes_alias_valid),
+      .alias_ready  (alias_phase && wr_in_ready),
+      .alias_pix    (saes_alias_pix),
+      .alias_probe  (saes_alias_probe),
+      .fin_start    (fin_start),
+      .rep_valid    (saes_rep_valid),
+      .rep_ready    ((state == ST_REPS) && wr_in_ready),
+      .rep_rec      (saes_rep_rec),
+      .rep_pix      (saes_rep_pix),
+      .fin_done     (saes_fin_done),
+      .drained      (saes_drained),
+      .idle         (saes_idle)
+  );
 
   always @(*) begin
     wr_in_valid = 1'b0;
@@ -592,9 +478,8 @@ module bw_tile (
   wire gather_slice_done = read_fire || !gather_dest_ok;
   wire gather_advance = gather_step && (pixel_beyond || !in_band || (gather_slice_done && gather_last_slice));
   wire emit_advance = (emit_item && gin_take) || emit_drop;
-  wire absorb_advance = (absorb_offer && saes_pix_ready) || absorb_drop;
 
-  assign queue_next = gather_advance || emit_advance || absorb_advance;
+  assign queue_next = gather_advance || emit_advance || absorb_next;
 
   // RESERVED FIELDS
   // A nonzero reserved field, or a DECIDE without a statistics word, is an
@@ -638,21 +523,11 @@ module bw_tile (
       perf_l0       <= 1'b0;
       perf_l1       <= 1'b0;
       perf_full     <= 1'b0;
-      tile_x0       <= 9'd0;
-      tile_y0       <= 9'd0;
-      tile_w        <= 6'd4;
-      tile_h        <= 6'd4;
-      tile_index    <= 16'd0;
-      slot_base     <= 17'd0;
       emit_sparse   <= 1'b0;
       tile_start    <= 1'b0;
       probes_ready  <= 1'b0;
       probes_held   <= 1'b0;
       fin_start     <= 1'b0;
-      feat_probe    <= 4'd0;
-      feat_slice    <= 3'd0;
-      absorb_phase  <= 2'd0;
-      feat_count    <= 4'd0;
       tile_var      <= 32'd0;
       tile_mean     <= 32'd0;
       tile_std      <= 32'd0;
@@ -660,7 +535,6 @@ module bw_tile (
       tile_start   <= 1'b0;
       probes_ready <= 1'b0;
       fin_start    <= 1'b0;
-      if (feat_return && !feat_dest[12]) feat_count <= feat_count + 4'd1;
       ret_valid   <= 1'b0;
       queue_build <= 1'b0;
       queue_start <= 1'b0;
@@ -700,10 +574,6 @@ module bw_tile (
               depth_loaded <= 1'b0;
               stats_loaded <= 1'b0;
               emit_sparse  <= 1'b0;
-              feat_probe   <= 4'd0;
-              feat_slice   <= 3'd0;
-              absorb_phase <= 2'd0;
-              feat_count   <= 4'd0;
               if (reserved_bad) begin
                 fault[BW_FAULT_ILLEGAL] <= 1'b1;
                 state <= ST_RETIRE;
@@ -753,19 +623,13 @@ module bw_tile (
                 fault[BW_FAULT_ILLEGAL] <= 1'b1;
                 state <= ST_RETIRE;
               end else begin
-                tile_x0     <= begin_x0[8:0];
-                tile_y0     <= begin_y0[8:0];
-                tile_w      <= begin_w;
-                tile_h      <= begin_h;
-                tile_index  <= begin_index;
                 queue_build <= 1'b1;
                 begin_armed <= 1'b1;
                 path        <= BW_PATH_FULL;
                 probes_held <= 1'b0;
               end
             end else begin
-              slot_base <= begin_slot;
-              if (build_done && !queue_build) begin
+              if (build_done && !queue_build && geometry_settled) begin
                 begin_armed <= 1'b0;
                 state       <= ST_RETIRE;
               end
@@ -786,7 +650,7 @@ module bw_tile (
           end
 
           ST_DRAIN: begin
-            if (inflight == 3'd0 && !wq_out_valid && !wq_in_valid) state <= ST_COORD;
+            if (inflight == 3'd0 && !port_queue_busy) state <= ST_COORD;
           end
 
           ST_COORD: begin
@@ -843,49 +707,18 @@ module bw_tile (
           end
 
           ST_PROBE_FEAT: begin
-            if (probe_feat_done) begin
-              if (inflight == 3'd0 && !feat_return) begin
-                probes_ready <= 1'b1;
-                probes_held  <= 1'b1;
-                state        <= ST_ABSORB;
-              end
-            end else if (read_fire || probe_zero) begin
-              if (probe_zero) fault[BW_FAULT_RANGE] <= 1'b1;
-              if ({1'b0, feat_slice} == slices - 4'd1) begin
-                feat_slice <= 3'd0;
-                feat_probe <= feat_probe + 4'd1;
-              end else begin
-                feat_slice <= feat_slice + 3'd1;
-              end
+            if (probe_zero) fault[BW_FAULT_RANGE] <= 1'b1;
+            if (probes_loaded && inflight == 3'd0) begin
+              probes_ready <= 1'b1;
+              probes_held  <= 1'b1;
+              state        <= ST_ABSORB;
             end
           end
 
           ST_ABSORB: begin
             if (op_batch_high) fault[BW_FAULT_ILLEGAL] <= 1'b1;
-            if (absorb_drop) begin
-              fault[BW_FAULT_RANGE] <= 1'b1;
-              pixel <= pixel + 7'd1;
-            end
-            if (absorb_step) begin
-              case (absorb_phase)
-                2'd0: begin
-                  if (read_fire) begin
-                    slice <= gather_last_slice ? 4'd0 : slice + 4'd1;
-                    if (gather_last_slice) absorb_phase <= 2'd1;
-                  end
-                end
-                2'd1: begin
-                  if (feat_count == slices) absorb_phase <= 2'd2;
-                end
-                default: begin
-                  if (saes_pix_ready) begin
-                    absorb_phase <= 2'd0;
-                    feat_count   <= 4'd0;
-                    pixel        <= pixel + 7'd1;
-                  end
-                end
-              endcase
-            end
+            if (absorb_drop) fault[BW_FAULT_RANGE] <= 1'b1;
+            if (absorb_next) pixel <= pixel + 7'd1;
             if (!starting && !pixels_left) state <= ST_SETTLE;
           end
 
@@ -943,7 +776,7 @@ module bw_tile (
     end
   end
 
-  assign idle = (state == ST_IDLE) && (inflight == 3'd0) && !wq_out_valid && !gin_valid && !queue_build && !hold &&
+  assign idle = (state == ST_IDLE) && port_quiet && !gin_valid && !queue_build &&
       saes_idle;
 
 endmodule

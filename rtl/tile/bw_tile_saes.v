@@ -47,11 +47,11 @@ module bw_tile_saes (
     output wire [   3:0] alias_probe,
     // representatives
     input  wire          fin_start,
-    output reg           rep_valid,
+    output wire          rep_valid,
     input  wire          rep_ready,
-    output reg  [1087:0] rep_rec,
-    output reg  [  16:0] rep_pix,
-    output reg           fin_done,
+    output wire [1087:0] rep_rec,
+    output wire [  16:0] rep_pix,
+    output wire          fin_done,
     output wire          drained,            // every alias taken
     output wire          idle
 );
@@ -62,12 +62,7 @@ module bw_tile_saes (
   `include "bw_tile.vh"
 
   localparam P = BW_TILE_PROBES;
-  localparam [31:0] FP32_ONE = 32'h3F80_0000;
   localparam AL = BW_FP32_ADD_LAT;
-  localparam ML = BW_FP32_MUL_LAT;
-  localparam LANE_AL = AL + 1;  // the lanes register every operand
-  localparam LANE_ML = ML + 1;
-  localparam LANE_RL = BW_FP32_RECIP_LAT + 1;
   localparam [3:0] AL4 = AL;
   localparam [6:0] AL7 = AL;
   localparam [6:0] FRONT_SPAN = {3'd0, BW_GGU_BACKPROJ_LAST} + 7'd2;
@@ -78,19 +73,6 @@ module bw_tile_saes (
   // nine moment products on the multiply-add, each reading its own result of the pixel before
   localparam [6:0] MOMENT_SPAN = (LANE_DL + 2 > 9) ? LANE_DL + 2 : 9;
   localparam [6:0] FIXED_SPAN = (POS_SPAN > MOMENT_SPAN) ? POS_SPAN : MOMENT_SPAN;
-
-  // job_cfg holds for the whole job
-  reg [31:0] beta_x;
-  reg [31:0] beta_f;
-  reg [31:0] beta_d;
-  reg [31:0] epsilon;
-
-  always @(posedge clk) begin
-    beta_x  <= job_cfg[BW_JOB_BETA_X+:32];
-    beta_f  <= job_cfg[BW_JOB_BETA_F+:32];
-    beta_d  <= job_cfg[BW_JOB_BETA_D+:32];
-    epsilon <= job_cfg[BW_JOB_EPSILON+:32];
-  end
 
   // PROBE STORAGE
   reg [16:0] probe_slot[0:P-1];
@@ -170,12 +152,9 @@ module bw_tile_saes (
   reg [5:0] owed;  // entered and alias not yet taken by the writer
   reg [4:0] in_slot;
   reg [44:0] info[0:31];  // slot, global y, x, local y, x
-  reg [4:0] seq;
-  reg fin_pending;
-  localparam [4:0] Q_READY = 5'd3;
 
   wire live = !abort && !tile_start;
-  assign pix_ready = live && (seq == Q_READY) && !fin_pending && !feeding && (gap == 7'd0) &&
+  assign pix_ready = live && program_accept && !feeding && (gap == 7'd0) &&
       (inflight < 6'd31) && (owed < 6'd32);
   wire take = pix_valid && pix_ready;
   wire feed_last_probe = (feed_probe == feed_width - 4'd1);
@@ -283,37 +262,26 @@ module bw_tile_saes (
   reg [3:0] mix_index;
   reg [3:0] mix_slot;
   reg [31:0] mix_r;
-  reg [31:0] kx;
-  reg [31:0] kf;
-
-  reg cmd_valid;
-  reg [2:0] cmd_op;
-  reg [6:0] cmd_dst;
-  reg [6:0] cmd_a;
-  reg [6:0] cmd_b;
-  reg [6:0] cmd_c;
-  reg cmd_neg_a;
-  reg cmd_abs_a;
-  reg cmd_neg_b;
-  reg [5:0] cmd_attr;
-  reg [31:0] bcast0;
-  reg [31:0] bcast1;
-  reg cmd_valid_q;
-  reg [2:0] cmd_op_q;
-  reg [6:0] cmd_dst_q;
-  reg [6:0] cmd_a_q;
-  reg [6:0] cmd_b_q;
-  reg [6:0] cmd_c_q;
-  reg cmd_neg_a_q;
-  reg cmd_abs_a_q;
-  reg cmd_neg_b_q;
-  reg [5:0] cmd_attr_q;
-  reg [31:0] bcast0_q;
-  reg [31:0] bcast1_q;
-
-  reg [6:0] rd_sel;
-  reg [5:0] rd_attr;
-  reg [3:0] rd_lane;
+  wire [31:0] kx;
+  wire [31:0] kf;
+  wire cmd_valid_q;
+  wire [2:0] cmd_op_q;
+  wire [6:0] cmd_dst_q;
+  wire [6:0] cmd_a_q;
+  wire [6:0] cmd_b_q;
+  wire [6:0] cmd_c_q;
+  wire cmd_neg_a_q;
+  wire cmd_abs_a_q;
+  wire cmd_neg_b_q;
+  wire [5:0] cmd_attr_q;
+  wire [31:0] bcast0_q;
+  wire [31:0] bcast1_q;
+  wire [6:0] rd_sel;
+  wire [5:0] rd_attr;
+  wire norm_valid;
+  wire [31:0] norm_value;
+  wire program_accept;
+  wire program_idle;
   wire [31:0] lane_rd[0:P-1];
   wire [31:0] lane_z[0:P-1];
   wire [31:0] lane_k[0:P-1];
@@ -326,7 +294,6 @@ module bw_tile_saes (
   wire [P-1:0] y_ready;
   wire [P-1:0] mix_next;
   wire [P-1:0] lane_busy;
-  wire [31:0] read_value = (rd_lane < P) ? lane_rd[rd_lane] : 32'd0;
 
   genvar g;
   generate
@@ -398,53 +365,6 @@ module bw_tile_saes (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [P-1:0] unused_ready = z_ready ^ k_ready ^ r_ready ^ y_ready ^ mix_next;
   /* verilator lint_on UNUSEDSIGNAL */
-
-  // SCALAR OPERATORS
-  reg sc_add_go;
-  reg sc_mul_go;
-  reg sc_recip_go;
-  reg [31:0] sc_a;
-  reg [31:0] sc_b;
-  wire sc_add_done;
-  wire sc_mul_done;
-  wire sc_recip_done;
-  wire [31:0] sc_add_y;
-  wire [31:0] sc_mul_y;
-  wire [31:0] sc_recip_y;
-  wire sc_done = sc_add_done || sc_mul_done || sc_recip_done;
-  wire [31:0] sc_y = sc_add_done ? sc_add_y : sc_mul_done ? sc_mul_y : sc_recip_y;
-
-  bw_fp32_add u_sc_add (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .en       (1'b1),
-      .in_valid (sc_add_go),
-      .a        (sc_a),
-      .b        (sc_b),
-      .out_valid(sc_add_done),
-      .y        (sc_add_y)
-  );
-
-  bw_fp32_mul u_sc_mul (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .en       (1'b1),
-      .in_valid (sc_mul_go),
-      .a        (sc_a),
-      .b        (sc_b),
-      .out_valid(sc_mul_done),
-      .y        (sc_mul_y)
-  );
-
-  bw_fp32_recip u_sc_recip (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .en       (1'b1),
-      .in_valid (sc_recip_go),
-      .a        (sc_a),
-      .out_valid(sc_recip_done),
-      .y        (sc_recip_y)
-  );
 
   // SERIAL SUMS
   reg [319:0] k_values;
@@ -532,7 +452,6 @@ module bw_tile_saes (
   reg alias_push;
   reg [4:0] win_slot;
   reg mix_run;
-  reg [3:0] recip_pending;
   reg [2:0] pos_pending;
   wire [31:0] min_value = (min_lane < P) ? lane_z[min_lane] : 32'd0;
   wire [31:0] rd_value = (lane < P) ? lane_r[lane] : 32'd0;
@@ -580,7 +499,6 @@ module bw_tile_saes (
       mix_valid     <= 1'b0;
       mix_index     <= 4'd0;
       mix_slot      <= 4'd0;
-      recip_pending <= 4'd0;
       pos_pending   <= 3'd0;
     end else begin
       kernel_go <= 1'b0;
@@ -589,8 +507,6 @@ module bw_tile_saes (
       moment_go <= 1'b0;
       alias_push <= 1'b0;
       mix_valid <= 1'b0;
-      recip_pending <= recip_pending + {3'd0, sc_recip_go && seq == Q_READY} -
-          {3'd0, sc_recip_done && recip_pending != 4'd0};
       pos_pending <= pos_pending + {2'd0, stream && depth_done} - {2'd0, pos_done && pos_pending != 3'd0};
       if (!live) begin
         kernel_slot <= 5'd0;
@@ -623,8 +539,8 @@ module bw_tile_saes (
         if (exp_go) exp_slot <= exp_slot + 3'd1;
 
         // normalisation
-        if (sc_recip_done) begin
-          norm      <= sc_recip_y;
+        if (norm_valid) begin
+          norm      <= norm_value;
           weight_go <= 1'b1;
         end
         if (weight_go) weight_slot <= weight_slot + 4'd1;
@@ -699,347 +615,61 @@ module bw_tile_saes (
   assign alias_pix   = alias_mem[alias_rd[4:0]][20:4];
   assign alias_probe = alias_mem[alias_rd[4:0]][3:0];
 
-  // SEQUENCER
-  localparam [4:0] Q_IDLE = 5'd0;
-  localparam [4:0] Q_CONST = 5'd1;  // tile constants on the scalar operators
-  localparam [4:0] Q_OFFSET = 5'd2;  // probe offsets on the lanes
-  localparam [4:0] Q_FINAL = 5'd4;
-  localparam [4:0] Q_SETTLE = 5'd5;
-  localparam [4:0] Q_RECORD = 5'd6;
-  localparam [4:0] Q_SEND = 5'd7;
-
-  // Tile-level program steps, spaced by the operator latencies.
-  localparam [9:0] O_SCALE = LANE_AL + 1;
-  localparam [9:0] O_END = O_SCALE + LANE_ML + 1;
-  localparam [9:0] F_MEAN = LANE_RL + 1;
-  localparam [9:0] F_POS = F_MEAN + LANE_ML + 1;
-  localparam [9:0] F_QQ = F_POS + 3;
-  localparam [9:0] F_MQ = F_QQ + 6;
-  localparam [9:0] F_SPREAD = F_MQ + ((LANE_ML + 1 > 6) ? LANE_ML + 1 : 6);
-  localparam [9:0] F_COV = F_SPREAD + ((LANE_AL + 1 > 6) ? LANE_AL + 1 : 6);
-  localparam [9:0] F_INIT = F_COV + 6;
-  localparam [9:0] FIN_ATTR = F_INIT + 1;
-
-  reg  [ 9:0] step;
-  reg         waiting;
-  reg  [31:0] acc;
-  reg  [ 3:0] const_step;
-  reg  [ 3:0] out_lane;
-  wire        last_out = (out_lane == probe_count - 4'd1);
-
-  // Attribute pass of the representatives, one multiply-add per lane and cycle.
-  wire [ 9:0] attr_steps = {probe_count, 6'd0} - {2'd0, probe_count, 4'd0} + {6'd0, probe_count};
-  wire [ 9:0] fin_scale = FIN_ATTR + attr_steps;
-  wire [ 9:0] attr_offset = step - FIN_ATTR;
-  reg  [ 3:0] attr_probe;
-  reg  [ 5:0] attr_index;
+  // TILE PROGRAM
+  reg  [319:0] lane_read;
+  reg  [169:0] probe_slots;
 
   always @(*) begin
-    attr_probe = 4'd0;
-    attr_index = 6'd0;
     for (i = 0; i < P; i = i + 1) begin
-      if (attr_offset >= 10'd49 * i[9:0] && attr_offset < 10'd49 * (i[9:0] + 10'd1)) begin
-        attr_probe = i[3:0];
-        attr_index = attr_offset[5:0] - 6'd49 * i[5:0];
-      end
+      lane_read[32*i+:32]   = lane_rd[i];
+      probe_slots[17*i+:17] = probe_slot[i];
     end
   end
 
-  task automatic issue;
-    input [2:0] op;
-    input [6:0] dst;
-    input [6:0] a;
-    input [6:0] b;
-    input [6:0] c;
-    begin
-      cmd_valid = 1'b1;
-      cmd_op    = op;
-      cmd_dst   = dst;
-      cmd_a     = a;
-      cmd_b     = b;
-      cmd_c     = c;
-    end
-  endtask
-
-  always @(*) begin
-    cmd_valid = 1'b0;
-    cmd_op = BW_TL_ADD;
-    cmd_dst = BW_TL_TA;
-    cmd_a = BW_TL_SRC_ZERO;
-    cmd_b = BW_TL_SRC_ZERO;
-    cmd_c = BW_TL_SRC_ZERO;
-    cmd_neg_a = 1'b0;
-    cmd_abs_a = 1'b0;
-    cmd_neg_b = 1'b0;
-    cmd_attr = 6'd0;
-    bcast0 = stat_mean;
-    bcast1 = acc;
-    rd_sel = BW_TL_SRC_OWN;
-    rd_attr = attr_index;
-    rd_lane = attr_probe;
-    case (seq)
-      Q_OFFSET: begin
-        if (step == 10'd0) begin
-          issue(BW_TL_ADD, BW_TL_TA, BW_TL_DP, BW_TL_SRC_B0, BW_TL_SRC_ZERO);
-          cmd_neg_b = 1'b1;
-        end else if (step == O_SCALE) begin
-          issue(BW_TL_MUL, BW_TL_U, BW_TL_TA, BW_TL_SRC_B1, BW_TL_SRC_ZERO);
-          cmd_abs_a = 1'b1;
-        end
-      end
-      Q_FINAL: begin
-        bcast0 = read_value;
-        if (step == 10'd0) issue(BW_TL_RECIP, BW_TL_CW, BW_TL_W, BW_TL_SRC_ZERO, BW_TL_SRC_ZERO);
-        else if (step >= F_MEAN && step < F_MEAN + 10'd3)
-          issue(BW_TL_MUL, BW_TL_MM0 + step[6:0] - F_MEAN[6:0], BW_TL_M0 + step[6:0] - F_MEAN[6:0],
-                BW_TL_CW, BW_TL_SRC_ZERO);
-        else if (step >= F_POS && step < F_POS + 10'd3)
-          issue(BW_TL_ADD, BW_TL_O0 + step[6:0] - F_POS[6:0], BW_TL_P0 + step[6:0] - F_POS[6:0],
-                BW_TL_MM0 + step[6:0] - F_POS[6:0], BW_TL_SRC_ZERO);
-        else if (step >= F_QQ && step < F_QQ + 10'd6)
-          issue(BW_TL_MUL, BW_TL_QQ0 + step[6:0] - F_QQ[6:0], BW_TL_Q0 + step[6:0] - F_QQ[6:0],
-                BW_TL_CW, BW_TL_SRC_ZERO);
-        else if (step == F_MQ) issue(BW_TL_MUL, BW_TL_MQ0, BW_TL_MM0, BW_TL_MM0, BW_TL_SRC_ZERO);
-        else if (step == F_MQ + 10'd1)
-          issue(BW_TL_MUL, BW_TL_MQ0 + 7'd1, BW_TL_MM0, BW_TL_MM0 + 7'd1, BW_TL_SRC_ZERO);
-        else if (step == F_MQ + 10'd2)
-          issue(BW_TL_MUL, BW_TL_MQ0 + 7'd2, BW_TL_MM0, BW_TL_MM0 + 7'd2, BW_TL_SRC_ZERO);
-        else if (step == F_MQ + 10'd3)
-          issue(BW_TL_MUL, BW_TL_MQ0 + 7'd3, BW_TL_MM0 + 7'd1, BW_TL_MM0 + 7'd1, BW_TL_SRC_ZERO);
-        else if (step == F_MQ + 10'd4)
-          issue(BW_TL_MUL, BW_TL_MQ0 + 7'd4, BW_TL_MM0 + 7'd1, BW_TL_MM0 + 7'd2, BW_TL_SRC_ZERO);
-        else if (step == F_MQ + 10'd5)
-          issue(BW_TL_MUL, BW_TL_MQ0 + 7'd5, BW_TL_MM0 + 7'd2, BW_TL_MM0 + 7'd2, BW_TL_SRC_ZERO);
-        else if (step >= F_SPREAD && step < F_SPREAD + 10'd6) begin
-          issue(BW_TL_ADD, BW_TL_QQ0 + step[6:0] - F_SPREAD[6:0],
-                BW_TL_QQ0 + step[6:0] - F_SPREAD[6:0], BW_TL_MQ0 + step[6:0] - F_SPREAD[6:0],
-                BW_TL_SRC_ZERO);
-          cmd_neg_b = 1'b1;
-        end else if (step >= F_COV && step < F_COV + 10'd6)
-          issue(BW_TL_ADD, BW_TL_S0 + step[6:0] - F_COV[6:0], BW_TL_S0 + step[6:0] - F_COV[6:0],
-                BW_TL_QQ0 + step[6:0] - F_COV[6:0], BW_TL_SRC_ZERO);
-        else if (step == F_INIT)
-          issue(BW_TL_INIT, BW_TL_TA, BW_TL_SRC_ZERO, BW_TL_SRC_ZERO, BW_TL_SRC_ZERO);
-        else if (step >= FIN_ATTR && step < fin_scale) begin
-          issue(BW_TL_MADD, BW_TL_DST_ACC, BW_TL_N0 + {3'd0, attr_probe}, BW_TL_SRC_B0,
-                BW_TL_SRC_ACC);
-          cmd_attr = attr_index;
-        end else if (step >= fin_scale && step < fin_scale + 10'd49) begin
-          issue(BW_TL_MUL, BW_TL_DST_ACC, BW_TL_SRC_ACC, BW_TL_CW, BW_TL_SRC_ZERO);
-          cmd_attr = step[5:0] - fin_scale[5:0];
-        end
-      end
-      Q_RECORD: begin
-        rd_lane = out_lane;
-        rd_sel  = BW_TL_SRC_ACC;
-        if (step < 10'd3) rd_sel = BW_TL_O0 + step[6:0];
-        else if (step < 10'd9) rd_sel = BW_TL_S0 + step[6:0] - 7'd3;
-        rd_attr = step[5:0] - 6'd9;
-      end
-      default: ;
-    endcase
-  end
-
-  // The command and its broadcasts reach the lanes one cycle after the step,
-  // which keeps the schedule decode off the operand multiplexers.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) cmd_valid_q <= 1'b0;
-    else cmd_valid_q <= cmd_valid && live;
-  end
-
-  always @(posedge clk) begin
-    cmd_op_q    <= cmd_op;
-    cmd_dst_q   <= cmd_dst;
-    cmd_a_q     <= cmd_a;
-    cmd_b_q     <= cmd_b;
-    cmd_c_q     <= cmd_c;
-    cmd_neg_a_q <= cmd_neg_a;
-    cmd_abs_a_q <= cmd_abs_a;
-    cmd_neg_b_q <= cmd_neg_b;
-    cmd_attr_q  <= cmd_attr;
-    bcast0_q    <= bcast0;
-    bcast1_q    <= bcast1;
-  end
-
-  // Opacity clamp and SH rounding of the record being read out, one cycle
-  // behind the lane read.
-  reg [31:0] read_q;
-  reg [9:0] field;
-  wire [15:0] rd_half;
-  wire below_zero;
-  wire above_one;
-
-  always @(posedge clk) begin
-    read_q <= read_value;
-    field  <= step;
-  end
-
-  bw_fp32_to_fp16 u_half (
-      .a(read_q),
-      .y(rd_half)
+  bw_tile_program u_program (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .job_cfg     (job_cfg),
+      .live        (live),
+      .level1      (level1),
+      .probe_count (probe_count),
+      .stat_mean   (stat_mean),
+      .stat_std    (stat_std),
+      .probes_ready(probes_ready),
+      .fin_start   (fin_start),
+      .accept      (program_accept),
+      .stream_quiet(inflight == 6'd0 && !feeding && pos_pending == 3'd0),
+      .sum_go      (stream && sum_done),
+      .sum_value   (sum_value),
+      .norm_valid  (norm_valid),
+      .norm_value  (norm_value),
+      .kx          (kx),
+      .kf          (kf),
+      .cmd_valid_q (cmd_valid_q),
+      .cmd_op_q    (cmd_op_q),
+      .cmd_dst_q   (cmd_dst_q),
+      .cmd_a_q     (cmd_a_q),
+      .cmd_b_q     (cmd_b_q),
+      .cmd_c_q     (cmd_c_q),
+      .cmd_neg_a_q (cmd_neg_a_q),
+      .cmd_abs_a_q (cmd_abs_a_q),
+      .cmd_neg_b_q (cmd_neg_b_q),
+      .cmd_attr_q  (cmd_attr_q),
+      .bcast0_q    (bcast0_q),
+      .bcast1_q    (bcast1_q),
+      .lane_busy   (lane_busy),
+      .rd_sel      (rd_sel),
+      .rd_attr     (rd_attr),
+      .lane_read   (lane_read),
+      .probe_slots (probe_slots),
+      .rep_valid   (rep_valid),
+      .rep_ready   (rep_ready),
+      .rep_rec     (rep_rec),
+      .rep_pix     (rep_pix),
+      .fin_done    (fin_done),
+      .idle        (program_idle)
   );
 
-  bw_fp32_cmp u_cmp_zero (
-      .a    (read_q),
-      .b    (32'd0),
-      .lt   (below_zero),
-      .eq   (),
-      .unord()
-  );
-
-  bw_fp32_cmp u_cmp_one (
-      .a    (FP32_ONE),
-      .b    (read_q),
-      .lt   (above_one),
-      .eq   (),
-      .unord()
-  );
-
-  wire [31:0] clamped = above_one ? FP32_ONE : below_zero ? 32'd0 : read_q;
-
-  always @(*) begin
-    sc_add_go   = 1'b0;
-    sc_mul_go   = 1'b0;
-    sc_recip_go = stream && sum_done;
-    sc_a        = (seq == Q_CONST) ? acc : sum_value;
-    sc_b        = 32'd0;
-    if (!waiting && seq == Q_CONST) begin
-      case (const_step)
-        4'd0: begin
-          sc_mul_go = 1'b1;
-          sc_a = beta_x;
-          sc_b = beta_x;
-        end
-        4'd1, 4'd3, 4'd6: sc_recip_go = 1'b1;
-        4'd2: begin
-          sc_mul_go = 1'b1;
-          sc_a = beta_f;
-          sc_b = beta_f;
-        end
-        4'd4: begin
-          sc_mul_go = 1'b1;
-          sc_a = beta_d;
-          sc_b = stat_std;
-        end
-        4'd5: begin
-          sc_add_go = 1'b1;
-          sc_b = epsilon;
-        end
-        default: ;
-      endcase
-    end
-  end
-
-  wire busy_lanes = (|lane_busy) || cmd_valid_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seq         <= Q_IDLE;
-      step        <= 10'd0;
-      out_lane    <= 4'd0;
-      waiting     <= 1'b0;
-      const_step  <= 4'd0;
-      rep_valid   <= 1'b0;
-      fin_done    <= 1'b0;
-      fin_pending <= 1'b0;
-    end else if (!live) begin
-      seq         <= Q_IDLE;
-      waiting     <= 1'b0;
-      rep_valid   <= 1'b0;
-      fin_done    <= 1'b0;
-      fin_pending <= 1'b0;
-    end else begin
-      fin_done <= 1'b0;
-      if (fin_start) fin_pending <= 1'b1;
-      if (seq == Q_CONST) begin
-        if (sc_add_go || sc_mul_go || sc_recip_go) waiting <= 1'b1;
-        if (sc_done) waiting <= 1'b0;
-      end
-      case (seq)
-        Q_IDLE: begin
-          if (probes_ready) begin
-            seq        <= Q_CONST;
-            const_step <= 4'd0;
-          end
-        end
-
-        Q_CONST: begin
-          if (sc_done) begin
-            case (const_step)
-              4'd1: kx <= sc_y;
-              4'd3: kf <= sc_y;
-              default: acc <= sc_y;
-            endcase
-            if (const_step == 4'd3 && !level1) seq <= Q_READY;
-            else if (const_step == 4'd6) begin
-              seq  <= Q_OFFSET;
-              step <= 10'd0;
-            end
-            const_step <= const_step + 4'd1;
-          end
-        end
-
-        Q_OFFSET: begin
-          step <= step + 10'd1;
-          if (step == O_END) seq <= Q_READY;
-        end
-
-        Q_READY: begin
-          if (fin_pending && inflight == 6'd0 && !feeding && !busy_lanes && recip_pending == 4'd0 &&
-              pos_pending == 3'd0) begin
-            fin_pending <= 1'b0;
-            seq         <= Q_FINAL;
-            step        <= 10'd0;
-          end
-        end
-
-        Q_FINAL: begin
-          step <= step + 10'd1;
-          if (step == fin_scale + 10'd48) seq <= Q_SETTLE;
-        end
-
-        Q_SETTLE: begin
-          if (!busy_lanes) begin
-            seq      <= Q_RECORD;
-            out_lane <= 4'd0;
-            step     <= 10'd0;
-          end
-        end
-
-        Q_RECORD: begin
-          step <= step + 10'd1;
-          if (step != 10'd0) begin
-            if (field < 10'd9) rep_rec[32*field+:32] <= read_q;
-            else if (field == 10'd9) rep_rec[288+:32] <= clamped;
-            else rep_rec[320+16*(field-10'd10)+:16] <= rd_half;
-          end
-          if (step == 10'd58) begin
-            rep_valid <= 1'b1;
-            rep_pix   <= (out_lane < P) ? probe_slot[out_lane] : 17'd0;
-            seq       <= Q_SEND;
-          end
-        end
-
-        Q_SEND: begin
-          if (rep_ready) begin
-            rep_valid <= 1'b0;
-            step      <= 10'd0;
-            out_lane  <= out_lane + 4'd1;
-            if (last_out) begin
-              seq      <= Q_READY;
-              fin_done <= 1'b1;
-            end else begin
-              seq <= Q_RECORD;
-            end
-          end
-        end
-
-        default: seq <= Q_IDLE;
-      endcase
-    end
-  end
-
-  assign idle = (seq == Q_IDLE || seq == Q_READY) && inflight == 6'd0 && owed == 6'd0 && !feeding &&
-      !busy_lanes && !fin_pending && recip_pending == 4'd0 && pos_pending == 3'd0;
+  assign idle = program_idle && inflight == 6'd0 && owed == 6'd0 && !feeding && pos_pending == 3'd0;
 
 endmodule

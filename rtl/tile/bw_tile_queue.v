@@ -212,18 +212,31 @@ module bw_tile_queue (
   reg  [           4:0] cur_x;
   reg  [           4:0] cur_y;
   reg  [           3:0] at_or_before;
-  reg  [MAX_PROBES-1:0] on_probe;
-  wire [          10:0] area = width * height;
+  reg  [          10:0] area;
   wire [          10:0] batch_first = {1'b0, batch, 6'd0};
+
+  // The tile size holds from the probe build to the end of the tile.
+  always @(posedge clk) begin
+    area <= width * height;
+  end
 
   always @(*) begin
     at_or_before = 4'd0;
-    on_probe = {MAX_PROBES{1'b0}};
     for (p = 0; p < MAX_PROBES; p = p + 1) begin
       if (p < probes && {1'b0, probe_raster[p]} <= raster) at_or_before = at_or_before + 4'd1;
-      on_probe[p] = (p < probes) && (probe_x[p] == cur_x) && (probe_y[p] == cur_y);
     end
   end
+
+  function automatic on_probe;
+    input [4:0] x;
+    input [4:0] y;
+    integer q;
+    begin
+      on_probe = 1'b0;
+      for (q = 0; q < MAX_PROBES; q = q + 1)
+        if (q < probes && probe_x[q] == x && probe_y[q] == y) on_probe = 1'b1;
+    end
+  endfunction
 
   wire [10:0] fixed = skip + {7'd0, at_or_before};
   /* verilator lint_off UNUSEDSIGNAL */
@@ -232,10 +245,35 @@ module bw_tile_queue (
   /* verilator lint_on UNUSEDSIGNAL */
   wire [10:0] div_remainder = trial[16] ? remainder : trial[10:0];
   wire [ 9:0] div_quotient = trial[16] ? quotient : (quotient | (10'd1 << steps));
-  wire        in_probes = (position < {7'd0, probes});
-  wire        beyond = (position >= area);
+  // QUEUE HEAD FLAGS
+  // Whether the head is a probe entry, past the tile or a probe met in the
+  // raster scan is kept in registers, formed for the head of the next cycle,
+  // so the comparisons stay off the path from next back into the queue.
+  reg         in_probes;
+  reg         beyond;
+  reg         skip_here;
+  wire        advance = (state == GEN_RUN) && next && pixel_valid;
+  wire        scan_step = (state == GEN_RUN) && !in_probes && !beyond && (next || skip_here);
+  wire [ 4:0] succ_x = ({1'b0, cur_x} == width - 6'd1) ? 5'd0 : cur_x + 5'd1;
+  wire [ 4:0] succ_y = ({1'b0, cur_x} == width - 6'd1) ? cur_y + 5'd1 : cur_y;
+  wire        div_end = (state == GEN_DIV) && (steps == 4'd0);
+  wire [10:0] position_next = start ? batch_first : advance ? position + 11'd1 : position;
 
-  assign pixel_valid  = (state == GEN_RUN) && (in_probes || beyond || !(|on_probe));
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_probes <= 1'b0;
+      beyond    <= 1'b0;
+      skip_here <= 1'b0;
+    end else begin
+      in_probes <= (position_next < {7'd0, probes});
+      beyond    <= (position_next >= area);
+      if (div_end) skip_here <= on_probe(div_remainder[4:0], div_quotient[4:0]);
+      else if (scan_step) skip_here <= on_probe(succ_x, succ_y);
+      else skip_here <= on_probe(cur_x, cur_y);
+    end
+  end
+
+  assign pixel_valid  = (state == GEN_RUN) && (in_probes || beyond || !skip_here);
   assign pixel_x      = in_probes ? probe_x[position[3:0]] : cur_x;
   assign pixel_y      = in_probes ? probe_y[position[3:0]] : cur_y;
   assign pixel_beyond = beyond;
@@ -280,16 +318,10 @@ module bw_tile_queue (
           steps <= steps - 4'd1;
         end
         GEN_RUN: begin
-          if ((next && pixel_valid) || (!in_probes && !beyond && |on_probe)) begin
-            if (next && pixel_valid) position <= position + 11'd1;
-            if (!in_probes && !beyond) begin
-              if ({1'b0, cur_x} == width - 6'd1) begin
-                cur_x <= 5'd0;
-                cur_y <= cur_y + 5'd1;
-              end else begin
-                cur_x <= cur_x + 5'd1;
-              end
-            end
+          if (advance) position <= position + 11'd1;
+          if (scan_step) begin
+            cur_x <= succ_x;
+            cur_y <= succ_y;
           end
         end
         default: ;

@@ -10,6 +10,7 @@ localparam BW_INT32_TO_FP32_LAT = 2;
 localparam BW_FP32_RECIP_LAT = 6;
 localparam BW_FP32_RSQRT_LAT = 8;
 localparam BW_FP32_EXP_LAT = 9;
+localparam BW_FP32_FMA_LAT = 4;  // fused a * b + c, one rounding
 
 // CANONICAL VALUES
 localparam [31:0] BW_FP32_QNAN = 32'h7FC0_0000;

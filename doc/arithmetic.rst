@@ -39,9 +39,9 @@ Basic operators
    * - ``bw_fp32_mul``
      - RNE(a × b)
      - ``BW_FP32_MUL_LAT`` (3)
-   * - ``bw_fp32_madd``
-     - RNE(RNE(a × b) + c), two roundings
-     - ``BW_FP32_MADD_LAT`` (7)
+   * - ``bw_fp32_fma``
+     - RNE(a × b + c), one rounding
+     - ``BW_FP32_FMA_LAT`` (4)
    * - ``bw_fp16_mac``
      - RNE\ :sub:`32`\ (a × b + c) with FP16 a and b and FP32 c
      - ``BW_FP16_MAC_LAT`` (3)
@@ -70,12 +70,69 @@ Basic operators
 The product of two FP16 numbers is exact in FP32 (22 significand bits, and
 exponents from 2\ :sup:`-48` to 2\ :sup:`32`), so ``bw_fp16_mac`` equals an FP32
 addition of that exact product and c. A NumPy model gets the same bits from
-``np.float32(a) * np.float32(b) + c`` in float32. There is no fused FP32
-multiply-add anywhere in the block. FP32 multiply-add is always a rounded
-product followed by a rounded sum.
+``np.float32(a) * np.float32(b) + c`` in float32.
 
 In the comparison, -0 and +0 are equal, and ``lt`` and ``eq`` are both low when
 either operand is a NaN, which raises ``unord``.
+
+Fused multiply-add
+------------------
+
+An FP32 product that goes straight into an add is fused with it. We write
+``fma(a, b, c)`` for RNE(a × b + c), the IEEE fusedMultiplyAdd with one
+rounding of the exact value, computed by ``bw_fp32_fma``. A multiply or an add
+on its own rounds once as usual, and the FP16 products above are exact, so
+fusing changes nothing for them. Every unit page writes its fused expressions
+out, and these rules fix which product is fused where:
+
+* The order of every chain of adds is the written one, and fusing never
+  reorders it.
+* A product is fused only into the add that consumes it directly.
+* When one add takes two products, as in a × b + c × d, the first written
+  product is rounded on its own and the second is fused, which gives
+  ``fma(c, d, RNE(a × b))``.
+* A running sum of products fuses each product into the running sum in the
+  written order. A sum that starts with a product starts with that product
+  rounded.
+* A product whose result is also used elsewhere is rounded, and every user,
+  the add included, takes the rounded value.
+* A subtraction is an add of the negated operand, and the negation is exact,
+  so ``a - b × c`` is ``fma(neg(b), c, a)``.
+
+The special cases of ``fma`` follow IEEE 754 with the number formats above:
+
+* A NaN operand gives the canonical NaN. So does an infinity times a zero,
+  whatever c is, and an infinite product added to an infinite c of the other
+  sign.
+* An infinite product (one factor infinite, the other nonzero and not NaN)
+  gives that infinity when c is finite or the same infinity. A finite
+  product with an infinite c gives c.
+* An exact result of zero is +0, unless the product and c are both zeros of
+  negative sign. The sign of a zero product is the exclusive or of the
+  factors' signs, so ``fma(-0, +x, -0)`` is -0 and ``fma(+x, -y, x × y)`` is
+  +0 when x × y is exact.
+* A nonzero exact result that rounds to zero keeps its sign, and one that
+  rounds beyond the largest finite value is an infinity of its sign.
+* The product is never rounded on its own. A product beyond the FP32 range
+  whose sum with c is finite gives that finite sum, so
+  ``fma(2^127, 3, -(2^128 - 2^104))`` is 2^127 + 2^104. A c too small to
+  reach the kept bits still decides the rounding when the product lies
+  exactly halfway between two FP32 values.
+
+``fma(a, b, -0)`` equals ``RNE(a × b)`` for every operand, so a
+multiply can share the operator.
+
+A variance formed as a mean of squares minus a squared mean can come out
+slightly below zero when every input is equal, because the mean of squares is
+rounded and the fused squared mean is not. Such a variance is clamped at +0
+(a value v with ``lt(v, +0)`` becomes +0) before its root, its reciprocal
+root or a comparison. The
+variances of LayerNorm and of the tile statistics are means of squared
+deviations, which are never negative, so the clamp never acts on them and
+they have no step for it. The one place where the chip forms a mean of
+squares minus a squared mean is the covariance of a representative below,
+which is added to the probe covariance and written out, so it is not
+clamped.
 
 Attention scale
 ---------------
@@ -83,7 +140,8 @@ Attention scale
 The scores GEMM of the MAC array multiplies each FP32 score by
 ``sigma_d = RN32(1/sqrt(d))``, where d is the head dimension (a multiple of 32
 from 32 to 512 in FP16, of 64 up to 1,024 in INT8). The constant is one
-rounded FP32 value, and the drain applies it with a single FP32 multiply.
+rounded FP32 value, and the drain applies it with a single FP32 multiply,
+rounded on its own before the scale and bias of the MAC array section.
 None of these d puts 1/sqrt(d) near a rounding tie, so
 ``np.float32(1 / np.sqrt(np.float64(d)))`` gives the same bits. The values
 for the usual head dimensions are:
@@ -269,7 +327,8 @@ operators above, and the chain is part of the specification:
      - mul(x, sigmoid(mul(G, x))) with G = 0x3FD9DB23 (1.702 in FP32)
 
 Here -x flips the sign bit (also of a NaN, which is harmless), add and mul are
-the RNE operators and 1.0 is 0x3F800000. GELU uses the sigmoid approximation
+the RNE operators and 1.0 is 0x3F800000. No product goes into an add in either
+composition, so neither has a fused step. GELU uses the sigmoid approximation
 x·σ(1.702x) rather than the error-function form.
 
 Tile sparsification
@@ -277,8 +336,9 @@ Tile sparsification
 
 The L0 and L1 paths of the tile scheduler are compositions of the library
 operators, and the order below is part of the specification. We write
-``add``, ``mul``, ``exp`` and ``recip`` for the FP32 operators, ``neg(a)``
-for a with its sign flipped and ``abs(a)`` for a with its sign cleared.
+``add``, ``mul``, ``fma``, ``exp`` and ``recip`` for the FP32 operators,
+``neg(a)`` for a with its sign flipped and ``abs(a)`` for a with its sign
+cleared.
 ``lt`` is the IEEE comparison, so a NaN never compares less. FP16 values are
 widened exactly before use. Probes are numbered p = 0 to |P| - 1 in probe
 order, and "in probe order" means a sum that starts with the term of probe 0
@@ -319,7 +379,7 @@ SH bit for bit.
    * - feature scale
      - k_f = recip(mul(BETA_F, BETA_F))
    * - depth scale (L1)
-     - g = recip(add(mul(BETA_D, s_d), EPSILON))
+     - g = recip(fma(BETA_D, s_d, EPSILON))
    * - probe offset (L1)
      - u_p = mul(abs(add(d_p, neg(m_d))), g)
 
@@ -334,7 +394,7 @@ For an absorbed pixel i at (x_i, y_i) with features f_i, and probe p at
 #. n(i, p) = (x_i - x_p)^2 + (y_i - y_p)^2, an integer below 2^11 and exact
    in FP32.
 #. D(i, p), the squared feature distance below.
-#. e(i, p) = add(mul(mul(V, n), k_x), mul(D, k_f)).
+#. e(i, p) = fma(D, k_f, mul(mul(V, n), k_x)).
 #. z(i, p) = add(e(i, p), u_p) on L1, and e(i, p) on L0.
 #. z_min is the running minimum of z over the probes in probe order. It
    starts at z(i, 0) and is replaced by z(i, p) when lt(z(i, p), z_min).
@@ -350,9 +410,10 @@ underflows to zero, which would give NaN weights on a textured tile.
 The squared feature distance uses the scheduler's own lanes. Channel
 32 s + l is lane l of slice s:
 
-#. q_l = mul(t, t) with t = add(f_i, neg(f_p)) for the channel;
-#. T_s is the tree of the 32 values q_l, five levels that each halve the
-   lanes with b_j = add(a_2j, a_2j+1);
+#. t_l = add(f_i, neg(f_p)) for the channel;
+#. T_s is a tree of five levels that each halve the lanes. The first level
+   squares two lanes and adds them, b_j = fma(t_2j+1, t_2j+1, mul(t_2j,
+   t_2j)), and the four levels after it add, b_j = add(a_2j, a_2j+1);
 #. D starts at T_0 and adds T_s for s = 1 to S - 1 in order.
 
 The winner of pixel i starts at probe 0 and moves to probe p when
@@ -361,10 +422,11 @@ lt(r(i, winner), r(i, p)), so a tie stays with the lowest probe.
 Position of an absorbed pixel
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The interpolated depth d_i starts at mul(r(i, 0), d_0) and adds
-mul(r(i, p), d_p) in probe order. The position X_i is the Gaussian
-conversion's position of pixel (x_i, y_i) at depth d_i, with the same
-extended-format steps, the same single rounding and the same NaN rule.
+The interpolated depth d_i starts at mul(r(i, 0), d_0) and takes
+d_i = fma(r(i, p), d_p, d_i) for p = 1 to |P| - 1 in probe order. The
+position X_i is the Gaussian conversion's position of pixel (x_i, y_i) at
+depth d_i, with the same extended-format steps, the same single rounding and
+the same NaN rule.
 
 Moments and mixing matrix
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -377,10 +439,10 @@ batches, updates every probe:
 
 #. delta_k = add(X_i,k, neg(P_p,k)) for k = 0, 1, 2;
 #. W_p = add(W_p, r(i, p));
-#. t_k = mul(r(i, p), delta_k);
+#. t_k = mul(r(i, p), delta_k), rounded because Q uses it as well;
 #. M_p,k = add(M_p,k, t_k);
-#. Q_p,jk = add(Q_p,jk, mul(t_j, delta_k)) for the six entries;
-#. N_pq = add(N_pq, mul(r(i, p), r(i, q))) for every q >= p.
+#. Q_p,jk = fma(t_j, delta_k, Q_p,jk) for the six entries;
+#. N_pq = fma(r(i, p), r(i, q), N_pq) for every q >= p.
 
 The 1.0 in W_p is the probe's own pixel, which sits at its own position and
 belongs to no other probe.
@@ -390,14 +452,15 @@ Representatives
 
 The representative of probe p is computed after the tile's last pixel:
 
-#. c_p = recip(W_p) and m_k = mul(M_p,k, c_p);
+#. c_p = recip(W_p) and m_k = mul(M_p,k, c_p), rounded because both the
+   position and the covariance use it;
 #. position k is add(P_p,k, m_k);
-#. covariance jk is add(Sigma_p,jk, add(mul(Q_p,jk, c_p),
-   neg(mul(m_j, m_k)))) for the six entries, so the lower triangle is the
-   mirror and the matrix stays exactly symmetric;
+#. covariance jk is add(Sigma_p,jk, fma(neg(m_j), m_k, mul(Q_p,jk, c_p)))
+   for the six entries, so the lower triangle is the mirror and the matrix
+   stays exactly symmetric;
 #. every attribute a (the opacity o and each of the 48 FP32 SH coefficients
-   h) starts at A = a_p, adds mul(N_pq, a_q) for q in probe order, and ends
-   as A = mul(A, c_p);
+   h) starts at A = a_p, takes A = fma(N_pq, a_q, A) for q in probe order,
+   and ends as A = mul(A, c_p);
 #. the opacity is 1.0 when lt(1.0, A), +0 when lt(A, +0) and A otherwise;
 #. each SH coefficient is A rounded once to FP16.
 
@@ -593,8 +656,11 @@ The basic operators are split as follows:
    * - ``bw_fp32_mul``
      - 24 by 24 product beside the leading zeros of both operands, shift by
        those zeros (or straight to exponent 1 for a subnormal result), rounding
-   * - ``bw_fp32_madd``
-     - the multiplier followed by the adder
+   * - ``bw_fp32_fma``
+     - 24 by 24 product to carry-save form beside the exponent difference and
+       the alignment of c; 3:2 merge with the aligned c and one
+       carry-propagate add beside a leading-zero anticipation; normalizing
+       shift; rounding
    * - ``bw_fp16_mac``
      - product of the normalized FP16 significands beside the exponent
        difference to c, alignment and add, normalization or rounding

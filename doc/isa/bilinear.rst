@@ -86,19 +86,23 @@ Projection
 ^^^^^^^^^^
 
 Every operation below is one FP32 operation with round to nearest even, in
-the order written. ``madd(a, b, c)`` is the unfused ``round(round(a b) +
-c)`` and ``recip`` is the reciprocal of the arithmetic specification.
+the order written. ``fma(a, b, c)`` is the fused ``round(a b + c)`` with one
+rounding, and ``recip`` is the reciprocal of the arithmetic specification.
 ``M`` (row major, ``M[i][j]``) and ``b`` are the ``HOMO_M`` and ``HOMO_B``
 registers of view ``v``. ``X`` and ``Y`` are the pixel's integer
 coordinates converted to FP32 (exactly).
 
 For hypothesis ``k`` (an integer, converted exactly):
 
-* ``inv = madd(k, INVD_STEP, INVD_BASE)``
-* ``e_i = (M[i][0] X + M[i][1] Y) + M[i][2]`` for ``i = 0, 1, 2``, as two
-  products, then their sum, then the sum with ``M[i][2]``
-* ``q_i = madd(inv, b_i, e_i)``
-* ``r = recip(q_2)``, ``u = q_0 r``, ``w = q_1 r``
+* ``inv = fma(k, INVD_STEP, INVD_BASE)``
+* ``e_i = round(fma(M[i][1], Y, round(M[i][0] X)) + M[i][2])`` for ``i = 0,
+  1, 2``: the first product rounded, the second fused into their sum, then
+  the sum with ``M[i][2]``
+* ``q_i = fma(inv, b_i, e_i)``
+* ``r = recip(q_2)``, ``u = round(q_0 r)``, ``w = round(q_1 r)``
+
+A row therefore takes a multiply, a fused multiply-add, an add and a second
+fused multiply-add, in that order.
 
 The sample position is ``(u, w)`` in pixels of view ``v``, with pixel
 ``(i, j)`` of the map at integer position ``(i, j)``. A program that wants
@@ -127,7 +131,8 @@ when ``q_2 > 0`` is false (a point behind the camera, or NaN) or ``u`` or
 * the sample is ``r0 + r1`` (one FP32 addition), rounded to FP16 (RNE)
 
 where ``fma32(h, f, c)`` is the exact FP16 product ``h f`` added to the FP32
-``c`` with one rounding. A zero neighbour is still added, so a ``-0``
+``c`` with one rounding. The product of two FP16 values is exact in FP32, so
+this equals ``fma`` on the widened operands. A zero neighbour is still added, so a ``-0``
 product becomes ``+0``.
 
 Hypothesis set

@@ -69,10 +69,10 @@ Hypothesis position
 ^^^^^^^^^^^^^^^^^^^
 
 Hypotheses are uniform in inverse depth, so a committed depth ``z`` (FP32)
-becomes a continuous hypothesis position with one reciprocal and one unfused
-multiply-add:
+becomes a continuous hypothesis position with one reciprocal and one fused
+multiply-add, rounded once:
 
-  ``x = madd(recip(z), INVD_SCALE, INVD_OFFSET)``
+  ``x = fma(recip(z), INVD_SCALE, INVD_OFFSET)``
 
 The entry keeps ``xi = floor(x)``, an integer. Values beyond the 12-bit range
 saturate, ``+inf`` gives 2,047, and ``-inf`` and NaN give -2,048. The

@@ -377,19 +377,29 @@ order:
 A NumPy float32 model reproduces this with one ``float32`` add per term over
 whole arrays of outputs. In INT8 mode, in every mode and transpose, the
 products are summed in a 32-bit two's complement accumulator that wraps, so
-the order does not matter, and the result is converted to FP32 with round to
-nearest even.
+the order does not matter.
 
-The drain turns the accumulator ``v`` of output channel ``n`` into the FP16
-output:
+The drain turns the accumulator of output channel ``n`` into the FP16
+output. Every step rounds to nearest even:
 
+#. ``v`` is the FP32 accumulator, or in INT8 mode ``i32_to_f32`` of the
+   INT32 accumulator, rounded once to FP32. An INT32 sum above 2^24 in
+   magnitude is rounded here, before the scale.
 #. In a scores GEMM, ``v = round32(v sigma_d)``, where ``sigma_d`` is the
-   FP32 constant of the arithmetic section "Attention scale".
-#. When ``SB`` is set, ``v = round32(round32(v scale_n) + bias_n)``, two
-   roundings.
+   FP32 constant of the arithmetic section "Attention scale". This product
+   is rounded on its own.
+#. When ``SB`` is set, ``v = fma(v, scale_n, bias_n)``, the fused
+   ``round32(v scale_n + bias_n)`` with one rounding.
 #. When ``RELU`` is set, a negative ``v`` or -0 becomes +0. A NaN stays NaN.
-#. ``v`` is rounded to FP16 with round to nearest even (overflow gives
-   infinity), and every NaN is written as 0x7E00.
+#. ``v`` is rounded to FP16 (overflow gives infinity), and every NaN is
+   written as 0x7E00.
+
+With ``SB`` and no ``RELU`` the output is therefore
+``f32_to_f16(fma(v, scale_n, bias_n))``, two roundings in sequence and not one
+rounding of the exact value to FP16. For example an accumulator of
+1 + 2^-11 with a scale of 1.0 and a bias of 2^-30 gives 1 + 2^-11 in FP32,
+which lies halfway between two FP16 values and rounds to 0x3C00, whereas a
+direct rounding of the exact sum to FP16 would give 0x3C01.
 
 Range checks
 ^^^^^^^^^^^^

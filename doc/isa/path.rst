@@ -193,7 +193,10 @@ The path is
 * else Full.
 
 Both are IEEE FP32 comparisons, so a value equal to its threshold fails and a
-NaN on either side fails. A build without sparsification always yields Full.
+NaN on either side fails. The variance and the deviation are formed from
+squared deviations and are never below +0, so probes with equal features
+give a variance of +0 or close to it, and probes with equal depths give a
+deviation of +0 or close to it, never a NaN. A build without sparsification always yields Full.
 The path is driven to the command processor once DECIDE retires and stays
 until the next BEGIN or DECIDE. The instruction has no class-specific fields
 (bits 127:102 are reserved), and a DECIDE with ``RA_LEN`` of zero is an

@@ -10,7 +10,9 @@ widened to FP32 exactly, all arithmetic is FP32, and FP16 outputs are rounded
 to nearest even.
 
 We write ``r32(e)`` for one IEEE round to nearest even of ``e`` to FP32, so
-every FP32 product, sum and difference below is rounded once. ``exp``,
+every FP32 product, sum and difference below is rounded once, and
+``fma(a, b, c) = r32(a b + c)`` for a product fused into the add that takes
+it, with one rounding. ``exp``,
 ``recip`` and ``rsqrt`` are the FP32 functions of the arithmetic
 specification, bit for bit. Every NaN result is the canonical quiet NaN
 (0x7FC00000 in FP32, 0x7E00 in FP16).
@@ -31,6 +33,13 @@ run is lane ``e mod L`` of word ``floor(e / L)``.
 
 In NumPy this is a strided ``float32`` accumulation over words followed by
 ``a = a[0::2] + a[1::2]`` repeated, as long as the run fills whole words.
+
+A sum of products ``R_L(a, b)`` has the same order with each entry the
+product ``a_e b_e`` fused into its lane. Lane ``l`` starts with
+``r32(a_e b_e)`` of its first entry and takes ``a_l = fma(a_e, b_e, a_l)``
+for its later entries in increasing ``e``. The tree adds the rounded lane
+values as above, so a lane with a single entry contributes its rounded
+product.
 
 ``inv(n)`` is the FP32 value nearest to ``1 / n`` (ties to even), taken from
 a table for ``n`` from 1 to 256. A mean is ``r32(sum inv(n))``, a product and
@@ -68,14 +77,18 @@ scale) of channel ``c`` in lane ``c mod 16`` of word ``RB_BASE + floor(c /
 
 LayerNorm, for each pixel with channels ``x_c``:
 
-#. ``mu = r32(R_32(x) inv(C))``
-#. ``d_c = r32(x_c - mu)`` and ``q_c = r32(d_c d_c)``
-#. ``var = r32(R_32(q) inv(C))``
-#. ``r = rsqrt(r32(var + EPSILON))``, with ``EPSILON`` from the job
-   registers
-#. ``y_c = r32(r32(r32(d_c r) gamma_c) + beta_c)``
+#. ``mu = r32(R_32(x) inv(C))``, rounded because every channel uses it
+#. ``d_c = r32(x_c - mu)``
+#. ``Q = R_32(d, d)``, the sum of the squared deviations
+#. ``r = rsqrt(fma(Q, inv(C), EPSILON))``, with ``EPSILON`` from the job
+   registers, so the variance ``Q inv(C)`` is fused into its sum with
+   ``EPSILON`` and never rounded on its own
+#. ``y_c = fma(r32(d_c r), gamma_c, beta_c)``
 
-Folded BatchNorm: ``y_c = r32(r32(x_c scale_c) + bias_c)``.
+``Q`` is a sum of squares and never negative, so the variance needs no clamp
+at +0 before its root.
+
+Folded BatchNorm: ``y_c = fma(x_c, scale_c, bias_c)``.
 
 ACTIVATION
 ^^^^^^^^^^
@@ -113,6 +126,9 @@ and sigmoid work on every value of the ``PIX (CW + 1)`` words independently:
 * GELU, in the sigmoid form of the arithmetic specification:
   ``y = r32(x sigmoid(r32(G x)))`` with ``G`` = 0x3FD9DB23 (1.702).
 * Sigmoid: ``sigmoid(x) = recip(r32(1 + exp(-x)))``.
+
+No product in these functions or in softmax goes into an add, so none of
+them has a fused step.
 
 Negation is exact. Softmax data are always FP32, and ``F32`` is ignored.
 
@@ -180,10 +196,10 @@ Depth expectation
 Function 3 reads, for each pixel ``i`` of the batch, the ``D = 16 (CW + 1)``
 probabilities written by softmax at ``RA_BASE + i (CW + 1)`` and computes
 
-* ``d_k = recip(r32(INVD_BASE + r32(k INVD_STEP)))``, with ``k`` converted
+* ``d_k = recip(fma(k, INVD_STEP, INVD_BASE))``, with ``k`` converted
   exactly to FP32 and both constants from the job registers;
-* ``depth_i = R_16(q)`` over ``q_k = r32(p_k d_k)``, ``k`` from 0 to
-  ``D - 1``.
+* ``depth_i = R_16(p, d)``, the products ``p_k d_k`` for ``k`` from 0 to
+  ``D - 1`` fused into their lanes.
 
 ``depth_i`` (FP32) goes to lane ``i mod 16`` of word ``W_BASE + floor(i /
 16)``. With ``SEQF`` set, the unit also sends ``(op_seq + i, depth_i)`` to
@@ -222,16 +238,21 @@ increasing order, and each lane ``l`` (channel ``32s + l``):
 #. ``a_l`` adds ``x_psl`` over the probes in increasing ``p``, starting from
    probe 0, and ``mean_l = r32(a_l inv(NP))``.
 #. For each probe in increasing ``p``, ``dev = r32(x_psl - mean_l)`` and
-   ``T_l = r32(T_l + r32(dev dev))``, where the very first term (``s = 0``,
-   ``p = 0``) starts ``T_l``.
+   ``T_l = fma(dev, dev, T_l)``, where the very first term (``s = 0``,
+   ``p = 0``) starts ``T_l`` as ``r32(dev dev)``.
 
 Then ``var = r32(r32(tree(T) inv(NP)) inv(C))``, where ``tree`` is the tree
 step of ``R_32``.
 
 The depth statistics follow the same pattern over the ``NP`` depths:
-``mean = r32(R_16(d) inv(NP))``, ``V = r32(R_16(q) inv(NP))`` with
-``q_p = r32(r32(d_p - mean) r32(d_p - mean))``, and the standard deviation is
-``r32(V rsqrt(V))``, or +0 when ``V`` is zero.
+``mean = r32(R_16(d) inv(NP))``, ``e_p = r32(d_p - mean)``,
+``V = r32(R_16(e, e) inv(NP))`` with the squares fused into their lanes, and
+the standard deviation is ``r32(V rsqrt(V))``, or +0 when ``V`` is zero.
+
+Both variances are sums of squared deviations, so they are never negative and
+need no clamp at +0 before the comparisons of DECIDE or the root. When every
+probe has the same features, or the same depth, each deviation is zero or a
+few FP32 ulp of the mean, so the statistic is +0 or tiny and never NaN.
 
 Range checks
 ^^^^^^^^^^^^

@@ -6,7 +6,7 @@ from concurrent.futures import ProcessPoolExecutor
 
 import numpy as np
 
-from . import f64, mkcase, shdirected
+from . import f64, mkcase, reprdirected, shdirected
 from .explain import read_meta
 
 POSITION_BOUND = 2.0 ** -18
@@ -330,6 +330,14 @@ def main(argv=None):
         print(f"{label:52s} {band:4d} {tally.count:8d} {tally.near_zero:7d} {tally.largest:10.4g} "
               f"{tally.worst_in_target:10.2f} {tally.worst:10.2f} {misses}")
         failed += checked and tally.misses > 0
+
+    print()
+    print("Representatives whose SH cancel, equal weights, against a float64 mix of the same FP32 inputs")
+    print(f"{'directed set':24s} {'outputs':>8s} {'near 0':>7s} {'worst ulp':>10s} {'its bound':>10s} "
+          f"{'over 4 ulp':>10s} {'over bound':>10s}")
+    for label, outputs, near, worst, bound, over_target, over_bound in reprdirected.report():
+        print(f"{label:24s} {outputs:8d} {near:7d} {worst:10.2f} {bound:10.2f} {over_target:10d} {over_bound:10d}")
+        failed += over_target > 0 or over_bound > 0
 
     print(f"accuracy: bound 2^-18 relative on positions, {SH_BOUND_ULP:g} FP16 ulp on SH for coefficient "
           f"magnitudes up to 2^8 and the specified bound above")

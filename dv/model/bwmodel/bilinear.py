@@ -52,11 +52,11 @@ def project(machine, view, xs, ys, ks):
     b = [job.f32(f"HOMO_B{i}_V{view}") for i in range(3)]
     x = np.asarray(xs, dtype=np.float32)
     y = np.asarray(ys, dtype=np.float32)
-    inv = fp.madd(np.asarray(ks, dtype=np.float32), job.f32("INVD_STEP"), job.f32("INVD_BASE"))
+    inv = fp.fma(np.asarray(ks, dtype=np.float32), job.f32("INVD_STEP"), job.f32("INVD_BASE"))
     q = []
     for i in range(3):
-        e = fp.add(fp.add(fp.mul(m[3 * i], x), fp.mul(m[3 * i + 1], y)), m[3 * i + 2])
-        q.append(fp.madd(inv, b[i], e))
+        e = fp.add(fp.fma(m[3 * i + 1], y, fp.mul(m[3 * i], x)), m[3 * i + 2])
+        q.append(fp.fma(inv, b[i], e))
     r = fp.recip(q[2])
     return fp.mul(q[0], r), fp.mul(q[1], r), q[2]
 

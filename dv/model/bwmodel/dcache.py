@@ -33,7 +33,7 @@ def signature(table, features, sig_k, channels):
 
 
 def hypothesis_floor(depth, job):
-    x = fp.madd(fp.recip(np.float32(depth)), job.f32("INVD_SCALE"), job.f32("INVD_OFFSET"))
+    x = fp.fma(fp.recip(np.float32(depth)), job.f32("INVD_SCALE"), job.f32("INVD_OFFSET"))
     x = float(x)
     if math.isnan(x) or x == -math.inf:
         return -2048

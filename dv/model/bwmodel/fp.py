@@ -76,9 +76,26 @@ def mul(a, b):
     return canon32(f32(a) * f32(b))
 
 
-def madd(a, b, c):
-    product = canon32(f32(a) * f32(b))
-    return canon32(product + f32(c))
+def fma(a, b, c):
+    # The float64 product of two FP32 values is exact. TwoSum splits the sum
+    # with c into its double rounding and the exact error, and the head is
+    # then rounded to odd, so that the last rounding to FP32 is the only one.
+    a, b, c = np.broadcast_arrays(f32(a), f32(b), f32(c))
+    product = a.astype(np.float64) * b.astype(np.float64)
+    addend = c.astype(np.float64)
+    head = product + addend
+    finite = np.isfinite(head)
+    head_f = np.where(finite, head, 0.0)
+    back = head_f - product
+    error = (product - (head_f - back)) + (addend - back)
+    error = np.where(finite, error, 0.0)
+
+    inexact = error != 0
+    beyond = inexact & (np.signbit(error) != np.signbit(head_f))
+    truncated = np.where(beyond, np.nextafter(head_f, 0.0), head_f)
+    odd = truncated.view(np.uint64) | inexact.astype(np.uint64)
+    rounded = np.where(finite, odd.view(np.float64), head)
+    return canon32(rounded.astype(np.float32))
 
 
 def mac16(a16, b16, c):

@@ -44,7 +44,7 @@ def _drain(op, reader, acc, out_words, relu, sb, sigma=None):
         bias_words = [rb_end - 2 * out_words + i for i in range(2 * out_words)]
         scale = _read_block(reader, scale_words).view(np.float32).reshape(-1)
         bias = _read_block(reader, bias_words).view(np.float32).reshape(-1)
-        acc = fp.add(fp.mul(acc, scale[None, :]), bias[None, :])
+        acc = fp.fma(acc, scale[None, :], bias[None, :])
     if relu:
         negative = np.signbit(acc) & ~np.isnan(acc)
         acc = np.where(negative, np.float32(0), acc)

@@ -1,6 +1,6 @@
 import numpy as np
 
-from . import isa, mxcases, regs, scene, shdirected, sparsecases, stallfree
+from . import fusedcases, isa, mxcases, regs, scene, shdirected, sparsecases, stallfree
 from .mem import Memory
 from .path import Tile
 
@@ -622,6 +622,11 @@ def bilinear_sample(setup, case):
                            [np.sin(angle), np.cos(angle), rng.uniform(-3, 3)],
                            [0.0, 0.0, 1.0]]) * rng.uniform(0.8, 1.2)
         offset = np.array([rng.uniform(-8, 8), rng.uniform(-4, 4), rng.uniform(-0.1, 0.1)])
+        if case.get("projective"):
+            # every entry random, the last row kept near (0, 0, 1) so that most points lie in front
+            matrix = np.eye(3) + rng.normal(0, 0.1, (3, 3))
+            matrix[2] = [rng.normal(0, 0.01), rng.normal(0, 0.01), rng.uniform(0.8, 1.2)]
+            matrix[0:2, 2] = rng.uniform(-3, 3, 2)
         for i, value in enumerate(matrix.reshape(-1)):
             r.set(f"HOMO_M{i}_V{view}", float(value))
         for i, value in enumerate(offset):
@@ -994,6 +999,10 @@ DIRECTED["mx_conv"] = mxcases.mx_conv
 DIRECTED["mx_gemm"] = mxcases.mx_gemm
 DIRECTED["mx_attention"] = mxcases.mx_attention
 DIRECTED["stall_free"] = stallfree.stall_free
+DIRECTED["mx_drain"] = fusedcases.mx_drain
+DIRECTED["mx_int8_drain"] = fusedcases.mx_int8_drain
+DIRECTED["stats_paths"] = fusedcases.stats_paths
+DIRECTED["vec_fused"] = fusedcases.vec_fused
 
 
 def _case_errors(setup, case):

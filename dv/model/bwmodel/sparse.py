@@ -19,6 +19,10 @@ def mul(a, b):
     return f32(fp.mul(a, b))
 
 
+def fma(a, b, c):
+    return f32(fp.fma(a, b, c))
+
+
 def neg(a):
     return f32(fp.neg(f32(a)))
 
@@ -62,7 +66,8 @@ def feature_distance(pixel, probe):
     total = None
     for s in range(pixel.shape[0]):
         t = fp.add(fp.to_f32(pixel[s]), fp.neg(fp.to_f32(probe[s])))
-        tree = lane_tree(fp.mul(t, t))
+        # the first level squares the even lane alone and fuses the odd one
+        tree = lane_tree(fp.fma(t[1::2], t[1::2], fp.mul(t[0::2], t[0::2])))
         total = tree if total is None else add(total, tree)
     return total
 
@@ -94,7 +99,7 @@ class SparseTile:
         self.k_x = recip(mul(job.f32("BETA_X"), job.f32("BETA_X")))
         self.k_f = recip(mul(job.f32("BETA_F"), job.f32("BETA_F")))
         if level == 1:
-            g = recip(add(mul(job.f32("BETA_D"), deviation), job.f32("EPSILON")))
+            g = recip(fma(job.f32("BETA_D"), deviation, job.f32("EPSILON")))
             for probe in probes:
                 probe.offset = mul(fabs(add(probe.depth, neg(mean_depth))), g)
         count = len(probes)
@@ -111,7 +116,7 @@ class SparseTile:
         for probe in self.probes:
             n = f32((x - probe.x) ** 2 + (y - probe.y) ** 2)
             distance = feature_distance(features, probe.features)
-            e = add(mul(mul(self.variance, n), self.k_x), mul(distance, self.k_f))
+            e = fma(distance, self.k_f, mul(mul(self.variance, n), self.k_x))
             z.append(add(e, probe.offset) if self.level == 1 else e)
         z_min = z[0]
         for value in z[1:]:
@@ -136,7 +141,7 @@ class SparseTile:
         self.weight_sums.append(sum(float(v) for v in r))
         depth = mul(r[0], self.probes[0].depth)
         for p in range(1, len(r)):
-            depth = add(depth, mul(r[p], self.probes[p].depth))
+            depth = fma(r[p], self.probes[p].depth, depth)
         position = [bits_value(b) for b in gaussian.position(x, y, value_bits(depth), camera)]
         for p, probe in enumerate(self.probes):
             delta = [add(position[k], neg(probe.position[k])) for k in range(3)]
@@ -145,9 +150,9 @@ class SparseTile:
             for k in range(3):
                 self.first[p][k] = add(self.first[p][k], t[k])
             for index, (j, k) in enumerate(PAIRS):
-                self.second[p][index] = add(self.second[p][index], mul(t[j], delta[k]))
+                self.second[p][index] = fma(t[j], delta[k], self.second[p][index])
             for q in range(p, len(self.probes)):
-                self.mixing[p][q] = add(self.mixing[p][q], mul(r[p], r[q]))
+                self.mixing[p][q] = fma(r[p], r[q], self.mixing[p][q])
         return winner
 
     def mix(self, p, q):
@@ -161,13 +166,13 @@ class SparseTile:
         covariance = []
         for index, (j, k) in enumerate(PAIRS):
             sigma = bits_value(probe.record["covariance"][index])
-            spread = add(mul(self.second[p][index], c), neg(mul(m[j], m[k])))
+            spread = fma(neg(m[j]), m[k], mul(self.second[p][index], c))
             covariance.append(value_bits(add(sigma, spread)))
 
         def average(values):
             total = values[p]
             for q in range(len(self.probes)):
-                total = add(total, mul(self.mix(p, q), values[q]))
+                total = fma(self.mix(p, q), values[q], total)
             return mul(total, c)
 
         opacity = average([bits_value(other.record["opacity"]) for other in self.probes])

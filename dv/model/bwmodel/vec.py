@@ -65,8 +65,30 @@ def lane_accumulate(entries, width):
     return values, present
 
 
+def lane_accumulate_products(left, right, width):
+    """Lane accumulation of the products left * right: the first entry of a
+    lane is the rounded product and every later one is fused into the lane."""
+    left, right = np.broadcast_arrays(np.asarray(left, dtype=np.float32), np.asarray(right, dtype=np.float32))
+    count = left.shape[-1]
+    shape = left.shape[:-1] + (width,)
+    values = np.zeros(shape, dtype=np.float32)
+    present = np.zeros(shape, dtype=bool)
+    for e in range(count):
+        lane = e % width
+        if e < width:
+            values[..., lane] = fp.mul(left[..., e], right[..., e])
+        else:
+            values[..., lane] = fp.fma(left[..., e], right[..., e], values[..., lane])
+        present[..., lane] = True
+    return values, present
+
+
 def reduce_run(entries, width):
     return tree(lane_accumulate(np.asarray(entries, dtype=np.float32), width))
+
+
+def reduce_products(left, right, width):
+    return tree(lane_accumulate_products(left, right, width))
 
 
 def vmax(a, b):
@@ -108,12 +130,11 @@ def _norm_run(machine, op):
     if f.mode == 0:
         mu = fp.mul(reduce_run(x, 32), INV[channels])[:, None]
         d = fp.sub(x, mu)
-        q = fp.mul(d, d)
-        var = fp.mul(reduce_run(q, 32), INV[channels])[:, None]
-        r = fp.rsqrt(fp.add(var, epsilon))
-        y = fp.add(fp.mul(fp.mul(d, r), gamma[None, :]), beta[None, :])
+        squares = reduce_products(d, d, 32)[:, None]
+        r = fp.rsqrt(fp.fma(squares, INV[channels], epsilon))
+        y = fp.fma(fp.mul(d, r), gamma[None, :], beta[None, :])
     else:
-        y = fp.add(fp.mul(x, gamma[None, :]), beta[None, :])
+        y = fp.fma(x, gamma[None, :], beta[None, :])
     out = fp.f16_bits(fp.to_f16(y))
     for pixel in range(pixels):
         for i in range(cwd):
@@ -240,10 +261,10 @@ def _reduce_run(machine, op):
         job = machine.job
         depth_count = 16 * cwd
         k = np.arange(depth_count, dtype=np.float32)
-        d = fp.recip(fp.add(job.f32("INVD_BASE"), fp.mul(k, job.f32("INVD_STEP"))))
+        d = fp.recip(fp.fma(k, job.f32("INVD_STEP"), job.f32("INVD_BASE")))
         p = np.stack([np.concatenate([reader.f32(f.ra_base + i * cwd + w) for w in range(cwd)])
                       for i in range(f.npix)])
-        depths = list(reduce_run(fp.mul(p, d[None, :]), 16))
+        depths = list(reduce_products(p, d[None, :], 16))
         _write_f32_lanes(writer, f.w_base, depths)
         if f.seqf:
             for i, depth in enumerate(depths):
@@ -266,12 +287,11 @@ def _reduce_run(machine, op):
         mean = fp.mul(a, INV[probes])
         for p in range(probes):
             dev = fp.sub(x[p, s], mean)
-            term = fp.mul(dev, dev)
-            total = term if total is None else fp.add(total, term)
+            total = fp.mul(dev, dev) if total is None else fp.fma(dev, dev, total)
     variance = fp.mul(fp.mul(tree((total, np.ones(32, dtype=bool))), INV[probes]), INV[32 * cwd])
     depth_mean = fp.mul(reduce_run(depth, 16), INV[probes])
     deviation = fp.sub(depth, depth_mean)
-    spread = fp.mul(reduce_run(fp.mul(deviation, deviation), 16), INV[probes])
+    spread = fp.mul(reduce_products(deviation, deviation, 16), INV[probes])
     std = np.float32(0) if spread == 0 else fp.mul(spread, fp.rsqrt(spread))
     word = np.zeros(16, dtype=np.float32)
     word[0], word[1], word[2] = variance, depth_mean, std

@@ -63,13 +63,136 @@ def test_add_sub_mul():
         _compare(name, got, want, list(zip(a, b)))
 
 
-def test_madd_unfused():
+def _class_operands(rng, count):
+    """Random FP32 words spread over every class: zeros, subnormals, normals
+    of every exponent, infinities and NaNs, both signs."""
+    kind = rng.integers(0, 16, count)
+    sign = rng.integers(0, 2, count, dtype=np.uint64) << np.uint64(31)
+    fraction = rng.integers(0, 1 << 23, count, dtype=np.uint64)
+    exponent = rng.integers(1, 255, count, dtype=np.uint64)
+    words = (exponent << np.uint64(23)) | fraction
+    words = np.where(kind == 0, 0, words)
+    words = np.where(kind == 1, fraction | 1, words)
+    words = np.where(kind == 2, np.uint64(0x7F800000), words)
+    words = np.where(kind == 3, np.uint64(0x7F800000) | fraction | 1, words)
+    # exponents near 1, near the subnormal edge and near the top
+    near_one = rng.integers(100, 155, count, dtype=np.uint64)
+    words = np.where((kind >= 4) & (kind < 8), (near_one << np.uint64(23)) | fraction, words)
+    words = np.where(kind == 8, (rng.integers(1, 24, count, dtype=np.uint64) << np.uint64(23)) | fraction, words)
+    words = np.where(kind == 9, (rng.integers(230, 255, count, dtype=np.uint64) << np.uint64(23)) | fraction, words)
+    return [int(w) for w in (words | sign)]
+
+
+def _fma_triples(rng, count):
+    a = _class_operands(rng, count)
+    b = _class_operands(rng, count)
+    c = _class_operands(rng, count)
+    # every fourth triple takes c near minus the rounded product, so that the
+    # sum cancels and its rounding depends on the product's low bits
+    products = fp.f32_bits(fp.mul(fp.f32_from_bits(a), fp.f32_from_bits(b)))
+    for index in range(0, count, 4):
+        word = int(products[index]) ^ 0x80000000
+        if word & 0x7F800000 != 0x7F800000:
+            word ^= int(rng.integers(0, 1 << int(rng.integers(0, 24))))
+        c[index] = word
+    # every eighth triple from the second has factors of 13 significant bits
+    # ending in one, so that about half of the products lie exactly halfway
+    # between two FP32 values, and an addend far below the kept bits
+    for index in range(1, count, 8):
+        a[index], b[index] = (_thirteen_bits(rng) for _ in range(2))
+        shift = int(rng.integers(26, 80))
+        exponent = ((a[index] >> 23) & 0xFF) + ((b[index] >> 23) & 0xFF) - 127 - shift
+        if exponent > 0:
+            c[index] = (int(rng.integers(0, 2)) << 31) | (exponent << 23) | int(rng.integers(0, 1 << 23))
+    return a, b, c
+
+
+def _thirteen_bits(rng):
+    fraction = (int(rng.integers(0, 1 << 12)) << 11) | (1 << 11)
+    return (int(rng.integers(0, 2)) << 31) | (int(rng.integers(90, 165)) << 23) | fraction
+
+
+def _fma_reference(a, b, c):
+    return [_bits(sf.f32_mul_add(_sf32(x), _sf32(y), _sf32(z)), 32) for x, y, z in zip(a, b, c)]
+
+
+def _fma_model(a, b, c):
+    return [int(w) for w in fp.f32_bits(fp.fma(fp.f32_from_bits(a), fp.f32_from_bits(b), fp.f32_from_bits(c)))]
+
+
+def test_fma_random():
+    sf.set_rounding_mode(sf.RoundingMode.NEAR_EVEN)
     rng = np.random.default_rng(2)
-    a, b = _pairs(rng, 3000)
-    c = list(rng.permutation(a))
-    got = [int(w) for w in fp.f32_bits(fp.madd(fp.f32_from_bits(a), fp.f32_from_bits(b), fp.f32_from_bits(c)))]
-    want = [_bits(sf.f32_add(sf.f32_mul(_sf32(x), _sf32(y)), _sf32(z)), 32) for x, y, z in zip(a, b, c)]
-    _compare("madd", got, want, list(zip(a, b, c)))
+    a, b, c = _fma_triples(rng, 200000)
+    a += list(SPECIAL32) * len(SPECIAL32) ** 2
+    b += [w for w in SPECIAL32 for _ in SPECIAL32] * len(SPECIAL32)
+    c += [w for w in SPECIAL32 for _ in range(len(SPECIAL32) ** 2)]
+    want = _fma_reference(a, b, c)
+    _compare("fma", _fma_model(a, b, c), want, list(zip(a, b, c)))
+    # the classes that the draw must reach
+    results = np.array(want, dtype=np.uint64)
+    magnitude = results & np.uint64(0x7FFFFFFF)
+    assert (results == fp.F32_QNAN).sum() > 1000
+    assert (magnitude == 0x7F800000).sum() > 1000
+    assert ((magnitude > 0) & (magnitude < 0x00800000)).sum() > 1000
+    assert (results == 0).sum() > 100 and (results == 0x80000000).sum() > 100
+
+
+FMA_DIRECTED = [
+    # exact cancellation gives +0, and -0 only from two negative zeros
+    ("cancel", 0x3FC00000, 0x40200000, 0xC0700000, 0x00000000),
+    ("cancel negative", 0xBFC00000, 0x40200000, 0x40700000, 0x00000000),
+    ("-0 times x plus -0", 0x80000000, 0x3F800000, 0x80000000, 0x80000000),
+    ("+0 times -x plus -0", 0x00000000, 0xBF800000, 0x80000000, 0x80000000),
+    ("+0 times x plus -0", 0x00000000, 0x3F800000, 0x80000000, 0x00000000),
+    ("-0 times x plus +0", 0x80000000, 0x3F800000, 0x00000000, 0x00000000),
+    # (1 + 2^-12)^2 = 1 + 2^-11 + 2^-24 is a tie that goes to the even 1 + 2^-11
+    ("tie to even", 0x3F800800, 0x3F800800, 0x00000000, 0x3F801000),
+    ("tie to even, -0 addend", 0x3F800800, 0x3F800800, 0x80000000, 0x3F801000),
+    # (1 + 3 2^-12)(1 + 2^-12) = 1 + 2^-10 + 3 2^-24: tie that goes up to even
+    ("tie up to even", 0x3F801800, 0x3F800800, 0x00000000, 0x3F802002),
+    # the same ties broken by an addend far below the kept bits
+    ("sticky addend up", 0x3F800800, 0x3F800800, 0x0DA24260, 0x3F801001),
+    ("sticky addend down", 0x3F801800, 0x3F800800, 0x8DA24260, 0x3F802001),
+    ("sticky subnormal addend", 0x3F800800, 0x3F800800, 0x00000001, 0x3F801001),
+    # 2^127 x 3 = 1.5 2^128 is beyond the range, minus the largest value is finite
+    ("product beyond the range", 0x7F000000, 0x40400000, 0xFF7FFFFF, 0x7F000001),
+    ("product beyond the range, negative", 0xFF000000, 0x40400000, 0x7F7FFFFF, 0xFF000001),
+    # (1 - 2^-24) 2^-126 = 2^-126 - 2^-150 ties up to the smallest normal
+    ("tie up to the smallest normal", 0x3F7FFFFF, 0x00800000, 0x00000000, 0x00800000),
+    # 2^-126 - 2^-151 rounds up to the smallest normal
+    ("up to the smallest normal", 0x9A000000, 0x19800000, 0x00800000, 0x00800000),
+    ("largest subnormal stays", 0x3F7FFFFE, 0x00800000, 0x00000000, 0x007FFFFF),
+    # the largest value plus half an ulp is a tie that goes to infinity
+    ("tie to infinity", 0x73000000, 0x3F800000, 0x7F7FFFFF, 0x7F800000),
+    ("below the tie to infinity", 0x72FFFFFF, 0x3F800000, 0x7F7FFFFF, 0x7F7FFFFF),
+    ("negative tie to infinity", 0xFF7FFFFF, 0x3F800000, 0xF3000000, 0xFF800000),
+    ("product underflows, sum exact", 0x00000001, 0x00000001, 0x3F800000, 0x3F800000),
+    ("underflow keeps the sign", 0x80000001, 0x3E800000, 0x00000000, 0x80000000),
+    ("2^-150 ties to +0", 0x00000001, 0x3F000000, 0x00000000, 0x00000000),
+    ("inf minus inf", 0x7F800000, 0x3F800000, 0xFF800000, fp.F32_QNAN),
+    ("inf times 0", 0x7F800000, 0x00000000, 0x3F800000, fp.F32_QNAN),
+    ("0 times inf plus NaN", 0x00000000, 0xFF800000, 0x7FC00000, fp.F32_QNAN),
+    ("inf plus inf", 0x7F800000, 0x3F800000, 0x7F800000, 0x7F800000),
+    ("finite plus inf", 0x7F7FFFFF, 0x7F7FFFFF, 0xFF800000, 0xFF800000),
+    ("NaN a", 0x7FC00001, 0x3F800000, 0x3F800000, fp.F32_QNAN),
+    ("NaN b", 0x3F800000, 0xFFA00000, 0x3F800000, fp.F32_QNAN),
+    ("NaN c", 0x3F800000, 0x3F800000, 0x7F800001, fp.F32_QNAN),
+    ("NaN c, zero product", 0x00000000, 0x3F800000, 0xFFC00000, fp.F32_QNAN),
+]
+
+
+def test_fma_directed():
+    sf.set_rounding_mode(sf.RoundingMode.NEAR_EVEN)
+    names = [row[0] for row in FMA_DIRECTED]
+    a, b, c, want = ([row[i] for row in FMA_DIRECTED] for i in range(1, 5))
+    _compare("fma directed against the written results", _fma_model(a, b, c), want, names)
+    _compare("fma directed against SoftFloat", _fma_reference(a, b, c), want, names)
+    # fma with a -0 addend is the plain product
+    rng = np.random.default_rng(12)
+    x, y = _class_operands(rng, 20000), _class_operands(rng, 20000)
+    plain = [int(w) for w in fp.f32_bits(fp.mul(fp.f32_from_bits(x), fp.f32_from_bits(y)))]
+    _compare("fma(a, b, -0)", _fma_model(x, y, [0x80000000] * len(x)), plain, list(zip(x, y)))
 
 
 def test_mac16_single_rounding():

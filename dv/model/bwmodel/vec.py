@@ -225,6 +225,30 @@ def _write_f32_lanes(writer, base, values):
         writer.word(base + start // 16, chunk, lanes, lane_bytes=4)
 
 
+def tile_statistics(features, depths):
+    """features (probe, slice, lane) float32, depths (probe,) float32. Returns
+    the feature variance, the depth mean and the depth deviation of REDUCE
+    function 4 as float32."""
+    x = np.asarray(features, dtype=np.float32)
+    depth = np.asarray(depths, dtype=np.float32)
+    probes, cwd = x.shape[0], x.shape[1]
+    total = None
+    for s in range(cwd):
+        a = x[0, s].copy()  # starts from probe 0 itself
+        for p in range(1, probes):
+            a = fp.add(a, x[p, s])
+        mean = fp.mul(a, INV[probes])
+        for p in range(probes):
+            dev = fp.sub(x[p, s], mean)
+            total = fp.mul(dev, dev) if total is None else fp.fma(dev, dev, total)
+    variance = fp.mul(fp.mul(tree((total, np.ones(32, dtype=bool))), INV[probes]), INV[32 * cwd])
+    depth_mean = fp.mul(reduce_run(depth, 16), INV[probes])
+    deviation = fp.sub(depth, depth_mean)
+    spread = fp.mul(reduce_products(deviation, deviation, 16), INV[probes])
+    std = np.float32(0) if spread == 0 else fp.mul(spread, fp.rsqrt(spread))
+    return np.float32(variance), np.float32(depth_mean), np.float32(std)
+
+
 def _reduce_run(machine, op):
     f = op.f
     if op.skip:
@@ -279,20 +303,7 @@ def _reduce_run(machine, op):
     depth_reader = Reader(machine, op, "rb")
     depth_words = [depth_reader.f32(f.rb_base + w) for w in range((probes + 15) // 16)]
     depth = np.concatenate(depth_words)[:probes].astype(np.float32)
-    total = None
-    for s in range(cwd):
-        a = x[0, s].copy()  # starts from probe 0 itself
-        for p in range(1, probes):
-            a = fp.add(a, x[p, s])
-        mean = fp.mul(a, INV[probes])
-        for p in range(probes):
-            dev = fp.sub(x[p, s], mean)
-            total = fp.mul(dev, dev) if total is None else fp.fma(dev, dev, total)
-    variance = fp.mul(fp.mul(tree((total, np.ones(32, dtype=bool))), INV[probes]), INV[32 * cwd])
-    depth_mean = fp.mul(reduce_run(depth, 16), INV[probes])
-    deviation = fp.sub(depth, depth_mean)
-    spread = fp.mul(reduce_products(deviation, deviation, 16), INV[probes])
-    std = np.float32(0) if spread == 0 else fp.mul(spread, fp.rsqrt(spread))
+    variance, depth_mean, std = tile_statistics(x, depth)
     word = np.zeros(16, dtype=np.float32)
     word[0], word[1], word[2] = variance, depth_mean, std
     writer.word(f.w_base, fp.f32_bits(word))

@@ -280,21 +280,23 @@ Timing
 The unit is a pipeline that accepts one beat a cycle. A beat is one
 scratchpad word of FP16 data, two words of FP32 data, or one value the unit
 holds (a sum, a scalar of a pixel), and it carries the configuration of its
-step through a fixed chain of stages: multiply, add, exponential, add,
-reciprocal or root, multiply, multiply, add. A stage that the step does not
-use passes the value on with the same latency, so beats leave the chain in
-the order they entered it. At the end of the chain a beat is written, added
-into an accumulator, or kept as a scalar of its pixel. A completed sum goes
+step through a fixed chain of stages: fused multiply-add, exponential, add,
+reciprocal or root, multiply, fused multiply-add. A stage that the step does
+not use passes the value on with the same latency, so beats leave the chain
+in the order they entered it. At the end of the chain a beat is written,
+added into an accumulator, or kept as a scalar of its pixel. The last fused
+multiply-add is also the accumulator's adder, so a product that a sum takes
+is fused into it. A completed sum goes
 through a pipelined five-level tree in the order of the reduction above.
 
 A beat that uses no stage and adds into no accumulator (ReLU, the parameter
 loads, and the per-pixel results of the sums, maxima and the depth
 expectation) leaves by a short path one cycle after it enters, beside the
 chain. No operation has result beats on both paths, so results keep their
-order. The sigmoid's negation is applied at the first adder, which adds -0
-to the operand when the step has no first add, so the exponential reads the
-adder alone. Adding -0 returns every value unchanged, and the exponential
-gives the same result for +0 and -0.
+order. The sigmoid's negation is applied at the first fused multiply-add,
+which adds -0 to the operand when the step has no first add, so the
+exponential reads that stage alone. Adding -0 returns every value unchanged,
+and the exponential gives the same result for +0 and -0.
 
 Softmax and the depth expectation work on pixel pairs. A beat carries word
 ``s`` of pixel ``2i`` in lanes 0 to 15 and word ``s`` of pixel ``2i + 1`` in

@@ -283,20 +283,21 @@ holds (a sum, a scalar of a pixel), and it carries the configuration of its
 step through a fixed chain of stages: fused multiply-add, exponential, add,
 reciprocal or root, multiply, fused multiply-add. A stage that the step does
 not use passes the value on with the same latency, so beats leave the chain
-in the order they entered it. At the end of the chain a beat is written,
-added into an accumulator, or kept as a scalar of its pixel. The last fused
-multiply-add is also the accumulator's adder, so a product that a sum takes
-is fused into it. A completed sum goes
+in the order they entered it. At the end of the chain a beat is written or
+kept as a scalar of its pixel. A beat that adds into an accumulator does so
+in the last fused multiply-add, which takes the accumulator as its addend
+(-0 for the first entry of a lane), with the kept factor for a sum of
+products and 1 for a plain sum. A completed sum goes
 through a pipelined five-level tree in the order of the reduction above.
 
 A beat that uses no stage and adds into no accumulator (ReLU, the parameter
 loads, and the per-pixel results of the sums, maxima and the depth
 expectation) leaves by a short path one cycle after it enters, beside the
 chain. No operation has result beats on both paths, so results keep their
-order. The sigmoid's negation is applied at the first fused multiply-add,
-which adds -0 to the operand when the step has no first add, so the
-exponential reads that stage alone. Adding -0 returns every value unchanged,
-and the exponential gives the same result for +0 and -0.
+order. A step with no first multiply or add runs x 1 + (-0) on the first
+fused multiply-add, which returns x, so the exponential reads that stage
+alone. The sigmoid's negation is the sign of that 1 (and GELU's the sign of
+G), which is exact.
 
 Softmax and the depth expectation work on pixel pairs. A beat carries word
 ``s`` of pixel ``2i`` in lanes 0 to 15 and word ``s`` of pixel ``2i + 1`` in

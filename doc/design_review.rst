@@ -5,8 +5,10 @@ The architecture was reviewed before design work by reviewers who had no part
 in it and were given only the requirements and the plan. Each finding below
 was shown with a failing case, and the plan was changed as stated. A second
 reading of the plan added findings 12 to 15, and a review of the folded
-units after the first synthesis added findings 16 to 20. The last column names the test or
-run that covers each case, or says plainly that none does yet.
+units after the first synthesis added findings 16 to 20. A review of the
+change to a fused FP32 multiply-add added findings 21 to 24. The last column
+names the test or run that covers each case, or says plainly that none does
+yet.
 
 .. list-table::
    :header-rows: 1
@@ -164,3 +166,49 @@ run that covers each case, or says plainly that none does yet.
      - The hash of the next operation overlaps the current search, and the
        specification states the rate outside K <= (D/R)(V-1)/0.9.
      - ``make perf-smp`` rows ``hashed`` (target point, 0.776 against 0.9, a known issue bound by the fill stream) and ``hashed_v2`` (0.499 against the stated 0.5, held to 0.45)
+   * - 21
+     - Counting one degree-3 Gaussian, R = V x Q (27 products) and the
+       normalisation of Q (9) are wide products too, so 23 wide multipliers
+       give an interval of at least 18 cycles (1.78 Gaussians per cycle).
+     - high
+     - The count includes R, the normalisation and the Newton step, about
+       400 wide products on about 26 wide multipliers, within 300,000 cells
+       per pipeline.
+     - none run with the fused operators yet (``make perf-ggu`` and
+       ``make synth-ggu-pipe`` are the runs that cover it)
+   * - 22
+     - Drain with an accumulator of 1 + 2^-11, a scale of 1 and a bias of
+       2^-30: rounding the fused result to FP32 and then to FP16 gives 0x3C00
+       (a tie), a drain that rounds straight to FP16 gives 0x3C01. An INT8
+       7x7x256 layer reaches about 2^27, which FP32 does not hold exactly.
+     - high
+     - The drain is f32_to_f16(fma(x, scale, bias)), x the FP32 accumulator
+       or i32_to_f32 of the INT32 one, each step rounding to nearest even.
+     - ``make test-model`` (the cases ``mx_drain_ties`` and
+       ``mx_int8_drain_ties`` through the model, with the tie of the example,
+       outputs that tell the fused drain from the unfused one, and INT32 sums
+       beyond 2^24 that round onto an FP16 tie)
+   * - 23
+     - Two products meeting in one add give two results: fma(a, a, round(b^2))
+       and fma(b, b, round(a^2)) differ for 22 percent of random normal pairs, so
+       the squared distance, the homography row and the reductions are not
+       fixed by the rule alone.
+     - medium
+     - The specification writes every fused expression out, with the product
+       fused at each node and the order of chained terms, and the model
+       follows it.
+     - ``make test-model`` (the fused multiply-add against SoftFloat on
+       200,000 random and 33 directed triples, the fused lane sums, and the
+       cases ``vec_fused_random`` and ``bilinear_projective_cost`` through the
+       model)
+   * - 24
+     - A T = 4 tile with four equal probe depths: a one-pass variance in the
+       fused form is round(d^2) - d^2, about -1.3e-7, its root is NaN, the
+       deviation test fails and the tile goes Full instead of L1.
+     - medium
+     - A variance formed as a mean of squares minus a squared mean is clamped
+       at +0 before its root, reciprocal root or comparison. The tile
+       statistics use squared deviations, which are never negative.
+     - ``make test-model`` (the case ``stats_equal_probes``, REDUCE and DECIDE
+       on equal probe depths and on equal probe features, takes L1 and L0 in
+       the model)

@@ -189,10 +189,10 @@ yet.
        outputs that tell the fused drain from the unfused one, and INT32 sums
        beyond 2^24 that round onto an FP16 tie)
    * - 23
-     - Two products meeting in one add give two results: fma(a, a, round(b^2))
-       and fma(b, b, round(a^2)) differ for 22 percent of random normal pairs, so
-       the squared distance, the homography row and the reductions are not
-       fixed by the rule alone.
+     - Two products meeting in one add give two results: fma(a, a,
+       round(b^2)) and fma(b, b, round(a^2)) differ for 22 percent of random
+       normal pairs, so the squared distance, the homography row and the
+       reductions are not fixed by the rule alone.
      - medium
      - The specification writes every fused expression out, with the product
        fused at each node and the order of chained terms, and the model

@@ -255,14 +255,16 @@ module bw_tile_lane_chk (
     input wire       rst_n,
     input wire       add_s,
     input wire       mul_s,
-    input wire       madd_s,
+    input wire       fma_s,
     input wire       add_c,
     input wire       mul_c,
-    input wire       madd_c,
-    input wire [2:0] kernel_mul,
-    input wire [1:0] kernel_add,
+    input wire       fma_c,
+    input wire [1:0] kernel_mul,
+    input wire [1:0] kernel_fma,
     input wire [3:0] moment_add,
-    input wire [8:0] moment_madd
+    input wire [8:0] moment_fma,
+    input wire       kernel_go,
+    input wire [15:0] kernel_waiting
 );
 
   default clocking cb @(posedge clk);
@@ -273,11 +275,13 @@ module bw_tile_lane_chk (
   else $error("adder taken by the stream and a command");
   assert property (!(mul_s && mul_c))
   else $error("multiplier taken by the stream and a command");
-  assert property (!(madd_s && madd_c))
-  else $error("multiply-add taken by the stream and a command");
-  assert property ($onehot0(kernel_mul) && $onehot0(kernel_add))
+  assert property (!(fma_s && fma_c))
+  else $error("fused multiply-add taken by the stream and a command");
+  assert property ($onehot0(kernel_mul) && $onehot0(kernel_fma))
   else $error("two kernel operations on one operator");
-  assert property ($onehot0(moment_add) && $onehot0(moment_madd))
+  assert property (kernel_go |-> $countones(kernel_waiting) <= 1)
+  else $error("a third pixel entered the kernel before the first took its distance");
+  assert property ($onehot0(moment_add) && $onehot0(moment_fma))
   else $error("two moment operations on one operator");
 
 endmodule
@@ -287,12 +291,14 @@ bind bw_tile_lane bw_tile_lane_chk u_lane_chk (
     .rst_n      (rst_n),
     .add_s      (add_s),
     .mul_s      (mul_s),
-    .madd_s     (madd_s),
+    .fma_s      (fma_s),
     .add_c      (cmd_valid && cmd_op == 3'd0),
     .mul_c      (cmd_valid && cmd_op == 3'd1),
-    .madd_c     (cmd_valid && cmd_op == 3'd2),
-    .kernel_mul ({kernel_go, kernel_t[K_SPATIAL-1], kernel_t[K_SCALE-1]}),
-    .kernel_add ({kernel_t[K_SUM-1], level1 && kernel_t[K_OFFSET-1]}),
+    .fma_c      (cmd_valid && cmd_op == 3'd2),
+    .kernel_mul ({kernel_t[K_SPATIAL-1], kernel_t[K_SCALE-1]}),
+    .kernel_fma ({kernel_t[K_SUM-1], level1 && kernel_t[K_OFFSET-1]}),
     .moment_add ({moment_go, moment_t[2:0]}),
-    .moment_madd(moment_t[M_FIRST+1:M_ACCUM-1])
+    .moment_fma (moment_t[M_FIRST+1:M_ACCUM-1]),
+    .kernel_go  (kernel_go),
+    .kernel_waiting(16'(kernel_t[K_SUM-2:0]))
 );

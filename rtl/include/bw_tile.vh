@@ -8,7 +8,7 @@ localparam BW_TILE_SLICES = 8;
 // LANE OPERATIONS
 localparam [2:0] BW_TL_ADD = 3'd0;
 localparam [2:0] BW_TL_MUL = 3'd1;
-localparam [2:0] BW_TL_MADD = 3'd2;
+localparam [2:0] BW_TL_FMA = 3'd2;
 localparam [2:0] BW_TL_EXP = 3'd3;
 localparam [2:0] BW_TL_RECIP = 3'd4;
 localparam [2:0] BW_TL_INIT = 3'd5;  // accumulators from the own attributes
@@ -47,5 +47,4 @@ localparam [6:0] BW_TL_CW = 7'd45;
 localparam [6:0] BW_TL_MM0 = 7'd46;  // 3
 localparam [6:0] BW_TL_O0 = 7'd49;  // 3, representative position
 localparam [6:0] BW_TL_QQ0 = 7'd52;  // 6
-localparam [6:0] BW_TL_MQ0 = 7'd58;  // 6
 // verilator lint_on UNUSEDPARAM

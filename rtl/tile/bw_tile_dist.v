@@ -16,15 +16,14 @@ module bw_tile_dist (
 
   `include "bw_fp.vh"
 
-  localparam TREE_LAT = 5 * BW_FP32_ADD_LAT;
-  localparam FRONT_LAT = 1 + BW_FP32_ADD_LAT + BW_FP32_MUL_LAT + TREE_LAT;
+  localparam TREE_LAT = BW_FP32_MUL_LAT + BW_FP32_FMA_LAT + 4 * BW_FP32_ADD_LAT;
+  localparam FRONT_LAT = 1 + BW_FP32_ADD_LAT + TREE_LAT;
+  localparam ML = BW_FP32_MUL_LAT;
 
-  // LANE DIFFERENCES AND SQUARES
-  wire [31:0] square[0:31];
+  // LANE DIFFERENCES
   wire [31:0] diff[0:31];
   // The tree takes the valid of its left input only.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [31:0] lane_valid;
   wire [31:0] diff_valid;
 
   // Widened operands are registered ahead of the subtraction.
@@ -69,47 +68,65 @@ module bw_tile_dist (
           .out_valid(diff_valid[l]),
           .y        (diff[l])
       );
+    end
+  endgenerate
+
+  // SQUARES OF LANE PAIRS
+  // Lane 2j is squared and rounded, and the square of lane 2j + 1 is fused
+  // into it. Lane 2j + 1 waits in registers while the first square forms.
+  wire [31:0] even_square[0:15];
+  wire [15:0] even_valid;
+  wire [31:0] level1[0:15];
+  wire [15:0] v1;
+
+  genvar n;
+  generate
+    for (n = 0; n < 16; n = n + 1) begin : g_pair
+      reg [31:0] odd_delay[0:ML-1];
+      integer d;
+
+      always @(posedge clk) begin
+        odd_delay[0] <= diff[2*n+1];
+        for (d = 1; d < ML; d = d + 1) odd_delay[d] <= odd_delay[d-1];
+      end
 
       bw_fp32_mul u_square (
           .clk      (clk),
           .rst_n    (rst_n),
           .en       (1'b1),
-          .in_valid (diff_valid[l]),
-          .a        (diff[l]),
-          .b        (diff[l]),
-          .out_valid(lane_valid[l]),
-          .y        (square[l])
+          .in_valid (diff_valid[2*n]),
+          .a        (diff[2*n]),
+          .b        (diff[2*n]),
+          .out_valid(even_valid[n]),
+          .y        (even_square[n])
+      );
+
+      bw_fp32_fma u_pair (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .en       (1'b1),
+          .in_valid (even_valid[n]),
+          .a        (odd_delay[ML-1]),
+          .b        (odd_delay[ML-1]),
+          .c        (even_square[n]),
+          .out_valid(v1[n]),
+          .y        (level1[n])
       );
     end
   endgenerate
 
   // REDUCTION TREE
-  wire [31:0] level1[0:15];
   wire [31:0] level2[0:7];
   wire [31:0] level3[0:3];
   wire [31:0] level4[0:1];
   wire [31:0] slice_sum;
-  wire [15:0] v1;
   wire [7:0] v2;
   wire [3:0] v3;
   wire [1:0] v4;
   /* verilator lint_on UNUSEDSIGNAL */
   wire v5;
 
-  genvar n;
   generate
-    for (n = 0; n < 16; n = n + 1) begin : g_level1
-      bw_fp32_add u_add (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .en       (1'b1),
-          .in_valid (lane_valid[2*n]),
-          .a        (square[2*n]),
-          .b        (square[2*n+1]),
-          .out_valid(v1[n]),
-          .y        (level1[n])
-      );
-    end
     for (n = 0; n < 8; n = n + 1) begin : g_level2
       bw_fp32_add u_add (
           .clk      (clk),

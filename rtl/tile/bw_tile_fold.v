@@ -1,4 +1,4 @@
-// In-order FP32 sum of the probe values of one pixel, several pixels at a time.
+// In-order FP32 fused sum of products over the probes of one pixel, several pixels at a time.
 module bw_tile_fold #(
     parameter ENGINE_BITS = 2
 ) (
@@ -7,7 +7,10 @@ module bw_tile_fold #(
     input  wire         clear,
     input  wire [  3:0] count,    // number of probes, 1 to 10
     input  wire         start,
-    input  wire [319:0] values,   // value of probe p at [32 p +: 32]
+    input  wire [319:0] values,   // value of probe p at [32 p +: 32], the start at p = 0
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [319:0] scales,   // factor of probe p, p = 0 unused
+    /* verilator lint_on UNUSEDSIGNAL */
     output wire         done,
     output wire [ 31:0] sum
 );
@@ -16,8 +19,10 @@ module bw_tile_fold #(
 
   localparam ENGINES = 1 << ENGINE_BITS;
 
-  // A sum takes (count - 1) dependent adds, longer than one frame, so
-  // consecutive pixels take the engines in turn.
+  // The sum starts at the value of probe 0 and takes fma(value, scale, sum)
+  // for the other probes in order. A plain sum has scales of one, which
+  // rounds like an add. A sum takes (count - 1) dependent steps, longer than
+  // one frame, so consecutive pixels take the engines in turn.
   reg [ENGINE_BITS-1:0] next_engine;
 
   always @(posedge clk or negedge rst_n) begin
@@ -35,17 +40,19 @@ module bw_tile_fold #(
   generate
     for (e = 0; e < ENGINES; e = e + 1) begin : g_engine
       reg  [319:0] held;
+      reg  [319:0] held_scale;
       reg  [  3:0] index;  // next probe to add
       reg          load;  // values taken, probe 1 in the operand register next
       reg          first;  // the add of probe 1 is issued
       reg          single;
       reg  [ 31:0] right;  // probe at index, a cycle behind it
-      wire         add_valid;
-      wire [ 31:0] add_y;
+      reg  [ 31:0] right_scale;
+      wire         step_valid;
+      wire [ 31:0] step_y;
       wire         take = start && (next_engine == e[ENGINE_BITS-1:0]);
       wire         more = (index != count);
-      wire         issue = first || (add_valid && more);
-      wire [ 31:0] left = first ? held[31:0] : add_y;
+      wire         issue = first || (step_valid && more);
+      wire [ 31:0] left = first ? held[31:0] : step_y;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -67,26 +74,31 @@ module bw_tile_fold #(
         end
       end
 
-      // The second operand comes from a register, so the adder does not wait
+      // The product operands come from registers, so the operator does not wait
       // on the probe multiplexer. Index holds for the whole add before it.
       always @(posedge clk) begin
-        if (take) held <= values;
-        right <= held[32*index+:32];
+        if (take) begin
+          held       <= values;
+          held_scale <= scales;
+        end
+        right       <= held[32*index+:32];
+        right_scale <= held_scale[32*index+:32];
       end
 
-      bw_fp32_add u_add (
+      bw_fp32_fma u_fma (
           .clk      (clk),
           .rst_n    (rst_n),
           .en       (1'b1),
           .in_valid (issue),
-          .a        (left),
-          .b        (right),
-          .out_valid(add_valid),
-          .y        (add_y)
+          .a        (right),
+          .b        (right_scale),
+          .c        (left),
+          .out_valid(step_valid),
+          .y        (step_y)
       );
 
-      assign engine_done[e] = single || (add_valid && !more);
-      assign engine_sum[e]  = single ? held[31:0] : add_y;
+      assign engine_done[e] = single || (step_valid && !more);
+      assign engine_sum[e]  = single ? held[31:0] : step_y;
     end
   endgenerate
 

@@ -75,15 +75,15 @@ module bw_tile_lane (
   localparam ML = BW_FP32_MUL_LAT + 1;
   localparam AL = BW_FP32_ADD_LAT + 1;
   localparam EL = BW_FP32_EXP_LAT + 1;
-  localparam DL = BW_FP32_MADD_LAT + 1;
+  localparam DL = BW_FP32_FMA_LAT + 1;
   localparam RL = BW_FP32_RECIP_LAT + 1;
 
   // Stream offsets from each stage's go pulse.
   localparam K_SPATIAL = 2;
   localparam K_SCALE = K_SPATIAL + ML + 1;
   localparam K_SUM = K_SCALE + ML + 1;
-  localparam K_OFFSET = K_SUM + AL + 1;
-  localparam K_SPAN = K_OFFSET + AL + 1;
+  localparam K_OFFSET = K_SUM + DL + 1;
+  localparam K_SPAN = K_OFFSET + DL + 1;
   localparam E_EXP = AL + 1;
   localparam E_SPAN = E_EXP + EL + 1;
   localparam R_DEPTH = ML + 1;
@@ -154,8 +154,12 @@ module bw_tile_lane (
   reg [4:0] kernel_px;
   reg [4:0] kernel_py;
   reg [31:0] kernel_n;
+  // The feature distance waits while the spatial term forms, and the next
+  // pixel's kernel starts before that, so two distances are held in turn.
+  reg [31:0] kernel_d[0:1];
+  reg kernel_d_wr;
+  reg kernel_d_rd;
   reg [31:0] kernel_a;
-  reg [31:0] kernel_b;
   reg [31:0] kernel_c;
   reg [31:0] kernel_e;
   reg [31:0] kernel_z;
@@ -184,32 +188,39 @@ module bw_tile_lane (
     if (kernel_go) begin
       kernel_px <= kernel_x;
       kernel_py <= kernel_y;
+      kernel_d[kernel_d_wr] <= kernel_dist;
     end
     if (kernel_t[0]) kernel_n <= dist2_f;
   end
 
-  wire kmul_go = kernel_go || kernel_t[K_SPATIAL-1] || kernel_t[K_SCALE-1];
-  wire [31:0] kmul_a = kernel_go ? kernel_dist : kernel_t[K_SPATIAL-1] ? stat_var : kernel_a;
-  wire [31:0] kmul_b = kernel_go ? scale_f : kernel_t[K_SPATIAL-1] ? kernel_n : scale_x;
+  // The feature term is fused into the scaled spatial term, and the L1
+  // offset is added on the same operator as e times one, which rounds once
+  // like an add.
+  wire kmul_go = kernel_t[K_SPATIAL-1] || kernel_t[K_SCALE-1];
+  wire [31:0] kmul_a = kernel_t[K_SPATIAL-1] ? stat_var : kernel_a;
+  wire [31:0] kmul_b = kernel_t[K_SPATIAL-1] ? kernel_n : scale_x;
   wire kmul_valid;
   wire [31:0] kmul_y;
-  wire kadd_go = kernel_t[K_SUM-1] || (level1 && kernel_t[K_OFFSET-1]);
-  wire [31:0] kadd_a = kernel_t[K_SUM-1] ? kernel_c : kernel_e;
-  wire [31:0] kadd_b = kernel_t[K_SUM-1] ? kernel_b : regs[BW_TL_U[5:0]];
-  wire kadd_valid;
-  wire [31:0] kadd_y;
+  wire kfma_go = kernel_t[K_SUM-1] || (level1 && kernel_t[K_OFFSET-1]);
+  wire [31:0] kfma_a = kernel_t[K_SUM-1] ? kernel_d[kernel_d_rd] : kernel_e;
+  wire [31:0] kfma_b = kernel_t[K_SUM-1] ? scale_f : FP32_ONE;
+  wire [31:0] kfma_c = kernel_t[K_SUM-1] ? kernel_c : regs[BW_TL_U[5:0]];
+  wire kfma_valid;
+  wire [31:0] kfma_y;
   reg kmul_go_q;
-  reg kadd_go_q;
+  reg kfma_go_q;
   reg [31:0] kmul_a_q;
   reg [31:0] kmul_b_q;
-  reg [31:0] kadd_a_q;
-  reg [31:0] kadd_b_q;
+  reg [31:0] kfma_a_q;
+  reg [31:0] kfma_b_q;
+  reg [31:0] kfma_c_q;
 
   always @(posedge clk) begin
     kmul_a_q <= kmul_a;
     kmul_b_q <= kmul_b;
-    kadd_a_q <= kadd_a;
-    kadd_b_q <= kadd_b;
+    kfma_a_q <= kfma_a;
+    kfma_b_q <= kfma_b;
+    kfma_c_q <= kfma_c;
   end
 
   bw_fp32_mul u_kernel_mul (
@@ -223,23 +234,23 @@ module bw_tile_lane (
       .y        (kmul_y)
   );
 
-  bw_fp32_add u_kernel_add (
+  bw_fp32_fma u_kernel_fma (
       .clk      (clk),
       .rst_n    (rst_n),
       .en       (1'b1),
-      .in_valid (kadd_go_q),
-      .a        (kadd_a_q),
-      .b        (kadd_b_q),
-      .out_valid(kadd_valid),
-      .y        (kadd_y)
+      .in_valid (kfma_go_q),
+      .a        (kfma_a_q),
+      .b        (kfma_b_q),
+      .c        (kfma_c_q),
+      .out_valid(kfma_valid),
+      .y        (kfma_y)
   );
 
   always @(posedge clk) begin
-    if (kmul_valid && kernel_t[ML-1]) kernel_b <= kmul_y;
     if (kmul_valid && kernel_t[K_SPATIAL+ML-1]) kernel_a <= kmul_y;
     if (kmul_valid && kernel_t[K_SCALE+ML-1]) kernel_c <= kmul_y;
-    if (kadd_valid && kernel_t[K_SUM+AL-1]) kernel_e <= kadd_y;
-    if (kernel_t[K_OFFSET+AL-1]) kernel_z <= level1 ? kadd_y : kernel_e;
+    if (kfma_valid && kernel_t[K_SUM+DL-1]) kernel_e <= kfma_y;
+    if (kernel_t[K_OFFSET+DL-1]) kernel_z <= level1 ? kfma_y : kernel_e;
   end
 
   // z is held for the scan and the exponential, so the next pixel's kernel
@@ -358,7 +369,7 @@ module bw_tile_lane (
   reg [2:0] pair_a;
   reg [2:0] pair_b;
   reg [2:0] pair_q;
-  reg madd_s;
+  reg fma_s;
   reg add_s;
   reg mul_s;
   reg [31:0] add_sa;
@@ -367,10 +378,10 @@ module bw_tile_lane (
   reg [31:0] mul_sa;
   reg [31:0] mul_sb;
   reg [6:0] mul_sd;
-  reg [31:0] madd_sa;
-  reg [31:0] madd_sb;
-  reg [31:0] madd_sc;
-  reg [6:0] madd_sd;
+  reg [31:0] fma_sa;
+  reg [31:0] fma_sb;
+  reg [31:0] fma_sc;
+  reg [6:0] fma_sd;
   integer m;
 
   // Small fixed views of the register file for the stream operands, so
@@ -420,30 +431,30 @@ module bw_tile_lane (
     pair_a = 3'd0;
     pair_b = 3'd0;
     pair_q = 3'd0;
-    madd_s = 1'b0;
+    fma_s = 1'b0;
     for (m = 0; m < 6; m = m + 1) begin
       if (moment_t[M_ACCUM-1+m]) begin
-        madd_s = 1'b1;
+        fma_s = 1'b1;
         pair_a = (m < 3) ? 3'd0 : (m < 5) ? 3'd1 : 3'd2;
         pair_b = (m < 3) ? m[2:0] : (m < 5) ? m[2:0] - 3'd2 : 3'd2;
         pair_q = m[2:0];
       end
     end
-    madd_sa = product[pair_a];
-    madd_sb = delta[pair_b];
-    madd_sc = second[pair_q];
-    madd_sd = BW_TL_Q0 + {4'd0, pair_q};
+    fma_sa = product[pair_a];
+    fma_sb = delta[pair_b];
+    fma_sc = second[pair_q];
+    fma_sd = BW_TL_Q0 + {4'd0, pair_q};
 
     // The first moments add t times one on the multiply-add, which rounds
     // the exact product and then the sum, so the adder stays free for the
     // next pixel's offsets.
     for (m = 0; m < 3; m = m + 1) begin
       if (moment_t[M_FIRST-1+m]) begin
-        madd_s  = 1'b1;
-        madd_sa = product[m];
-        madd_sb = FP32_ONE;
-        madd_sc = regs[BW_TL_M0[5:0]+m[5:0]];
-        madd_sd = BW_TL_M0 + m[6:0];
+        fma_s  = 1'b1;
+        fma_sa = product[m];
+        fma_sb = FP32_ONE;
+        fma_sc = regs[BW_TL_M0[5:0]+m[5:0]];
+        fma_sd = BW_TL_M0 + m[6:0];
       end
     end
   end
@@ -464,27 +475,27 @@ module bw_tile_lane (
   // SHARED OPERATORS
   wire add_go = add_s || (cmd_valid && cmd_op == BW_TL_ADD);
   wire mul_go = mul_s || (cmd_valid && cmd_op == BW_TL_MUL);
-  wire madd_go = madd_s || (cmd_valid && cmd_op == BW_TL_MADD);
+  wire fma_go = fma_s || (cmd_valid && cmd_op == BW_TL_FMA);
   wire add_valid;
   wire mul_valid;
-  wire madd_valid;
+  wire fma_valid;
   wire recip_valid;
   wire [31:0] add_y;
   wire [31:0] mul_y;
-  wire [31:0] madd_y;
+  wire [31:0] fma_y;
   wire [31:0] recip_y;
 
   reg add_go_q;
   reg mul_go_q;
-  reg madd_go_q;
+  reg fma_go_q;
   reg recip_go_q;
   reg [31:0] add_a_q;
   reg [31:0] add_b_q;
   reg [31:0] mul_a_q;
   reg [31:0] mul_b_q;
-  reg [31:0] madd_a_q;
-  reg [31:0] madd_b_q;
-  reg [31:0] madd_c_q;
+  reg [31:0] fma_a_q;
+  reg [31:0] fma_b_q;
+  reg [31:0] fma_c_q;
   reg [31:0] recip_a_q;
 
   always @(posedge clk) begin
@@ -492,9 +503,9 @@ module bw_tile_lane (
     add_b_q   <= add_s ? add_sb : cmd_opb;
     mul_a_q   <= mul_s ? mul_sa : cmd_opa;
     mul_b_q   <= mul_s ? mul_sb : cmd_opb;
-    madd_a_q  <= madd_s ? madd_sa : cmd_opa;
-    madd_b_q  <= madd_s ? madd_sb : cmd_opb;
-    madd_c_q  <= madd_s ? madd_sc : cmd_opc;
+    fma_a_q  <= fma_s ? fma_sa : cmd_opa;
+    fma_b_q  <= fma_s ? fma_sb : cmd_opb;
+    fma_c_q  <= fma_s ? fma_sc : cmd_opc;
     recip_a_q <= cmd_opa;
   end
 
@@ -520,16 +531,16 @@ module bw_tile_lane (
       .y        (mul_y)
   );
 
-  bw_fp32_madd u_madd (
+  bw_fp32_fma u_fma (
       .clk      (clk),
       .rst_n    (rst_n),
       .en       (1'b1),
-      .in_valid (madd_go_q),
-      .a        (madd_a_q),
-      .b        (madd_b_q),
-      .c        (madd_c_q),
-      .out_valid(madd_valid),
-      .y        (madd_y)
+      .in_valid (fma_go_q),
+      .a        (fma_a_q),
+      .b        (fma_b_q),
+      .c        (fma_c_q),
+      .out_valid(fma_valid),
+      .y        (fma_y)
   );
 
   // MIXING PRODUCTS
@@ -551,7 +562,7 @@ module bw_tile_lane (
     for (i = 1; i < DL; i = i + 1) mix_tag[i] <= mix_tag[i-1];
   end
 
-  bw_fp32_madd u_mix (
+  bw_fp32_fma u_mix (
       .clk      (clk),
       .rst_n    (rst_n),
       .en       (1'b1),
@@ -576,24 +587,24 @@ module bw_tile_lane (
   // DESTINATION TAGS
   reg [12:0] add_tag  [0:AL-1];
   reg [12:0] mul_tag  [0:ML-1];
-  reg [12:0] madd_tag [0:DL-1];
+  reg [12:0] fma_tag [0:DL-1];
   reg [12:0] recip_tag[0:RL-1];
 
   always @(posedge clk) begin
     add_tag[0]   <= add_s ? {6'd0, add_sd} : cmd_tag;
     mul_tag[0]   <= mul_s ? {6'd0, mul_sd} : cmd_tag;
-    madd_tag[0]  <= madd_s ? {6'd0, madd_sd} : cmd_tag;
+    fma_tag[0]  <= fma_s ? {6'd0, fma_sd} : cmd_tag;
     recip_tag[0] <= cmd_tag;
     for (i = 1; i < AL; i = i + 1) add_tag[i] <= add_tag[i-1];
     for (i = 1; i < ML; i = i + 1) mul_tag[i] <= mul_tag[i-1];
-    for (i = 1; i < DL; i = i + 1) madd_tag[i] <= madd_tag[i-1];
+    for (i = 1; i < DL; i = i + 1) fma_tag[i] <= fma_tag[i-1];
     for (i = 1; i < RL; i = i + 1) recip_tag[i] <= recip_tag[i-1];
   end
 
   // STAGE TIMING AND OCCUPANCY
   reg [5:0] pending;
-  wire [2:0] issued = {2'd0, add_go} + {2'd0, mul_go} + {2'd0, madd_go} + {2'd0, mix_valid};
-  wire [2:0] retired = {2'd0, add_valid} + {2'd0, mul_valid} + {2'd0, madd_valid} + {2'd0, mix_done};
+  wire [2:0] issued = {2'd0, add_go} + {2'd0, mul_go} + {2'd0, fma_go} + {2'd0, mix_valid};
+  wire [2:0] retired = {2'd0, add_valid} + {2'd0, mul_valid} + {2'd0, fma_valid} + {2'd0, mix_done};
   wire recip_go = cmd_valid && cmd_op == BW_TL_RECIP;
 
   always @(posedge clk or negedge rst_n) begin
@@ -601,26 +612,30 @@ module bw_tile_lane (
       exp_slot_wr <= 2'd0;
       exp_slot_rd <= 2'd0;
       kmul_go_q <= 1'b0;
-      kadd_go_q <= 1'b0;
+      kfma_go_q <= 1'b0;
+      kernel_d_wr <= 1'b0;
+      kernel_d_rd <= 1'b0;
       eadd_go_q <= 1'b0;
       exp_go_q <= 1'b0;
       wmul_go_q <= 1'b0;
       add_go_q <= 1'b0;
       mul_go_q <= 1'b0;
-      madd_go_q <= 1'b0;
+      fma_go_q <= 1'b0;
       recip_go_q <= 1'b0;
       mix_go_q <= 1'b0;
     end else begin
       if (exp_go) exp_slot_wr <= exp_slot_wr + 2'd1;
       if (exp_valid) exp_slot_rd <= exp_slot_rd + 2'd1;
       kmul_go_q  <= kmul_go;
-      kadd_go_q  <= kadd_go;
+      kfma_go_q  <= kfma_go;
+      if (kernel_go) kernel_d_wr <= ~kernel_d_wr;
+      if (kernel_t[K_SUM-1]) kernel_d_rd <= ~kernel_d_rd;
       eadd_go_q  <= exp_go;
       exp_go_q   <= exp_t[E_EXP-1];
       wmul_go_q  <= wmul_go;
       add_go_q   <= add_go;
       mul_go_q   <= mul_go;
-      madd_go_q  <= madd_go;
+      fma_go_q  <= fma_go;
       recip_go_q <= recip_go;
       mix_go_q   <= mix_valid;
     end
@@ -671,7 +686,7 @@ module bw_tile_lane (
       end
       if (add_valid) write_result(add_tag[AL-1], add_y);
       if (mul_valid) write_result(mul_tag[ML-1], mul_y);
-      if (madd_valid) write_result(madd_tag[DL-1], madd_y);
+      if (fma_valid) write_result(fma_tag[DL-1], fma_y);
       if (mix_done) regs[mix_tag[DL-1][5:0]] <= mix_y;
       if (recip_valid) write_result(recip_tag[RL-1], recip_y);
     end

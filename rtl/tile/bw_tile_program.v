@@ -57,6 +57,8 @@ module bw_tile_program (
   localparam LANE_AL = BW_FP32_ADD_LAT + 1;  // the lanes register every operand
   localparam LANE_ML = BW_FP32_MUL_LAT + 1;
   localparam LANE_RL = BW_FP32_RECIP_LAT + 1;
+  localparam LANE_FL = BW_FP32_FMA_LAT + 1;
+  localparam [31:0] FP32_NEG_ZERO = 32'h8000_0000;
   integer i;
 
   // job_cfg holds for the whole job
@@ -102,35 +104,32 @@ module bw_tile_program (
   reg [31:0] bcast1;
 
   // SCALAR OPERATORS
-  // The scalar operators take their operands from registers, so the step
-  // decode and the sum select end there.
-  reg sc_add_go;
-  reg sc_mul_go;
+  // A product alone runs on the fused operator with an addend of -0, which
+  // gives the rounded product. The operators take their operands from
+  // registers, so the step decode and the sum select end there.
+  reg sc_fma_go;
   reg sc_recip_go;
   reg [31:0] sc_a;
   reg [31:0] sc_b;
-  reg sc_add_go_q;
-  reg sc_mul_go_q;
+  reg [31:0] sc_c;
+  reg sc_fma_go_q;
   reg sc_recip_go_q;
   reg [31:0] sc_a_q;
   reg [31:0] sc_b_q;
-  wire sc_add_done;
-  wire sc_mul_done;
+  reg [31:0] sc_c_q;
+  wire sc_fma_done;
   wire sc_recip_done;
-  wire [31:0] sc_add_y;
-  wire [31:0] sc_mul_y;
+  wire [31:0] sc_fma_y;
   wire [31:0] sc_recip_y;
-  wire sc_done = sc_add_done || sc_mul_done || sc_recip_done;
-  wire [31:0] sc_y = sc_add_done ? sc_add_y : sc_mul_done ? sc_mul_y : sc_recip_y;
+  wire sc_done = sc_fma_done || sc_recip_done;
+  wire [31:0] sc_y = sc_fma_done ? sc_fma_y : sc_recip_y;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sc_add_go_q   <= 1'b0;
-      sc_mul_go_q   <= 1'b0;
+      sc_fma_go_q   <= 1'b0;
       sc_recip_go_q <= 1'b0;
     end else begin
-      sc_add_go_q   <= sc_add_go;
-      sc_mul_go_q   <= sc_mul_go;
+      sc_fma_go_q   <= sc_fma_go;
       sc_recip_go_q <= sc_recip_go;
     end
   end
@@ -138,28 +137,19 @@ module bw_tile_program (
   always @(posedge clk) begin
     sc_a_q <= sc_a;
     sc_b_q <= sc_b;
+    sc_c_q <= sc_c;
   end
 
-  bw_fp32_add u_sc_add (
+  bw_fp32_fma u_sc_fma (
       .clk      (clk),
       .rst_n    (rst_n),
       .en       (1'b1),
-      .in_valid (sc_add_go_q),
+      .in_valid (sc_fma_go_q),
       .a        (sc_a_q),
       .b        (sc_b_q),
-      .out_valid(sc_add_done),
-      .y        (sc_add_y)
-  );
-
-  bw_fp32_mul u_sc_mul (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .en       (1'b1),
-      .in_valid (sc_mul_go_q),
-      .a        (sc_a_q),
-      .b        (sc_b_q),
-      .out_valid(sc_mul_done),
-      .y        (sc_mul_y)
+      .c        (sc_c_q),
+      .out_valid(sc_fma_done),
+      .y        (sc_fma_y)
   );
 
   bw_fp32_recip u_sc_recip (
@@ -191,9 +181,8 @@ module bw_tile_program (
   localparam [9:0] F_MEAN = LANE_RL + 1;
   localparam [9:0] F_POS = F_MEAN + LANE_ML + 1;
   localparam [9:0] F_QQ = F_POS + 3;
-  localparam [9:0] F_MQ = F_QQ + 6;
-  localparam [9:0] F_SPREAD = F_MQ + ((LANE_ML + 1 > 6) ? LANE_ML + 1 : 6);
-  localparam [9:0] F_COV = F_SPREAD + ((LANE_AL + 1 > 6) ? LANE_AL + 1 : 6);
+  localparam [9:0] F_SPREAD = F_QQ + ((LANE_ML + 1 > 6) ? LANE_ML + 1 : 6);
+  localparam [9:0] F_COV = F_SPREAD + ((LANE_FL + 1 > 6) ? LANE_FL + 1 : 6);
   localparam [9:0] F_INIT = F_COV + 6;
   localparam [9:0] FIN_ATTR = F_INIT + 1;
 
@@ -213,6 +202,11 @@ module bw_tile_program (
   wire [ 9:0] attr_offset = step - FIN_ATTR;
   reg  [ 3:0] attr_probe;
   reg  [ 5:0] attr_index;
+
+  // Covariance pair of each spread step: 00 01 02 11 12 22.
+  wire [ 2:0] spread_index = step[2:0] - F_SPREAD[2:0];
+  wire [ 2:0] spread_j = (spread_index < 3'd3) ? 3'd0 : (spread_index < 3'd5) ? 3'd1 : 3'd2;
+  wire [ 2:0] spread_k = (spread_index < 3'd3) ? spread_index : (spread_index < 3'd5) ? spread_index - 3'd2 : 3'd2;
 
   always @(*) begin
     attr_probe = 4'd0;
@@ -279,29 +273,17 @@ module bw_tile_program (
         else if (step >= F_QQ && step < F_QQ + 10'd6)
           issue(BW_TL_MUL, BW_TL_QQ0 + step[6:0] - F_QQ[6:0], BW_TL_Q0 + step[6:0] - F_QQ[6:0],
                 BW_TL_CW, BW_TL_SRC_ZERO);
-        else if (step == F_MQ) issue(BW_TL_MUL, BW_TL_MQ0, BW_TL_MM0, BW_TL_MM0, BW_TL_SRC_ZERO);
-        else if (step == F_MQ + 10'd1)
-          issue(BW_TL_MUL, BW_TL_MQ0 + 7'd1, BW_TL_MM0, BW_TL_MM0 + 7'd1, BW_TL_SRC_ZERO);
-        else if (step == F_MQ + 10'd2)
-          issue(BW_TL_MUL, BW_TL_MQ0 + 7'd2, BW_TL_MM0, BW_TL_MM0 + 7'd2, BW_TL_SRC_ZERO);
-        else if (step == F_MQ + 10'd3)
-          issue(BW_TL_MUL, BW_TL_MQ0 + 7'd3, BW_TL_MM0 + 7'd1, BW_TL_MM0 + 7'd1, BW_TL_SRC_ZERO);
-        else if (step == F_MQ + 10'd4)
-          issue(BW_TL_MUL, BW_TL_MQ0 + 7'd4, BW_TL_MM0 + 7'd1, BW_TL_MM0 + 7'd2, BW_TL_SRC_ZERO);
-        else if (step == F_MQ + 10'd5)
-          issue(BW_TL_MUL, BW_TL_MQ0 + 7'd5, BW_TL_MM0 + 7'd2, BW_TL_MM0 + 7'd2, BW_TL_SRC_ZERO);
         else if (step >= F_SPREAD && step < F_SPREAD + 10'd6) begin
-          issue(BW_TL_ADD, BW_TL_QQ0 + step[6:0] - F_SPREAD[6:0],
-                BW_TL_QQ0 + step[6:0] - F_SPREAD[6:0], BW_TL_MQ0 + step[6:0] - F_SPREAD[6:0],
-                BW_TL_SRC_ZERO);
-          cmd_neg_b = 1'b1;
+          issue(BW_TL_FMA, BW_TL_QQ0 + step[6:0] - F_SPREAD[6:0], BW_TL_MM0 + {4'd0, spread_j},
+                BW_TL_MM0 + {4'd0, spread_k}, BW_TL_QQ0 + step[6:0] - F_SPREAD[6:0]);
+          cmd_neg_a = 1'b1;
         end else if (step >= F_COV && step < F_COV + 10'd6)
           issue(BW_TL_ADD, BW_TL_S0 + step[6:0] - F_COV[6:0], BW_TL_S0 + step[6:0] - F_COV[6:0],
                 BW_TL_QQ0 + step[6:0] - F_COV[6:0], BW_TL_SRC_ZERO);
         else if (step == F_INIT)
           issue(BW_TL_INIT, BW_TL_TA, BW_TL_SRC_ZERO, BW_TL_SRC_ZERO, BW_TL_SRC_ZERO);
         else if (step >= FIN_ATTR && step < fin_scale) begin
-          issue(BW_TL_MADD, BW_TL_DST_ACC, BW_TL_N0 + {3'd0, attr_probe}, BW_TL_SRC_B0,
+          issue(BW_TL_FMA, BW_TL_DST_ACC, BW_TL_N0 + {3'd0, attr_probe}, BW_TL_SRC_B0,
                 BW_TL_SRC_ACC);
           cmd_attr = attr_index;
         end else if (step >= fin_scale && step < fin_scale + 10'd49) begin
@@ -378,32 +360,29 @@ module bw_tile_program (
   wire [31:0] clamped = above_one ? FP32_ONE : below_zero ? 32'd0 : read_q;
 
   always @(*) begin
-    sc_add_go   = 1'b0;
-    sc_mul_go   = 1'b0;
+    sc_fma_go   = 1'b0;
     sc_recip_go = sum_go;
     sc_a        = (seq == Q_CONST) ? acc : sum_value;
     sc_b        = 32'd0;
+    sc_c        = FP32_NEG_ZERO;
     if (!waiting && seq == Q_CONST) begin
       case (const_step)
         4'd0: begin
-          sc_mul_go = 1'b1;
+          sc_fma_go = 1'b1;
           sc_a = beta_x;
           sc_b = beta_x;
         end
-        4'd1, 4'd3, 4'd6: sc_recip_go = 1'b1;
+        4'd1, 4'd3, 4'd5: sc_recip_go = 1'b1;
         4'd2: begin
-          sc_mul_go = 1'b1;
+          sc_fma_go = 1'b1;
           sc_a = beta_f;
           sc_b = beta_f;
         end
         4'd4: begin
-          sc_mul_go = 1'b1;
+          sc_fma_go = 1'b1;
           sc_a = beta_d;
           sc_b = stat_std;
-        end
-        4'd5: begin
-          sc_add_go = 1'b1;
-          sc_b = epsilon;
+          sc_c = epsilon;
         end
         default: ;
       endcase
@@ -432,7 +411,7 @@ module bw_tile_program (
       fin_done <= 1'b0;
       if (fin_start) fin_pending <= 1'b1;
       if (seq == Q_CONST) begin
-        if (sc_add_go || sc_mul_go || sc_recip_go) waiting <= 1'b1;
+        if (sc_fma_go || sc_recip_go) waiting <= 1'b1;
         if (sc_done) waiting <= 1'b0;
       end
       case (seq)
@@ -451,7 +430,7 @@ module bw_tile_program (
               default: acc <= sc_y;
             endcase
             if (const_step == 4'd3 && !level1) seq <= Q_READY;
-            else if (const_step == 4'd6) begin
+            else if (const_step == 4'd5) begin
               seq  <= Q_OFFSET;
               step <= 10'd0;
             end

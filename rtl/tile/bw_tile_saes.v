@@ -64,12 +64,12 @@ module bw_tile_saes (
   localparam P = BW_TILE_PROBES;
   localparam AL = BW_FP32_ADD_LAT;
   localparam [3:0] AL4 = AL;
-  localparam [6:0] AL7 = AL;
+  localparam [6:0] FL7 = BW_FP32_FMA_LAT;
   localparam [6:0] FRONT_SPAN = {3'd0, BW_GGU_BACKPROJ_LAST} + 7'd2;
   localparam [6:0] BACK_SPAN = {3'd0, BW_GGU_EXTRINSIC_LAST} + 7'd2;
   localparam [6:0] CHAIN_SPAN = (FRONT_SPAN > BACK_SPAN) ? FRONT_SPAN : BACK_SPAN;
   localparam [6:0] POS_SPAN = (CHAIN_SPAN + 7'd1) >> 1;  // two chains take pixels in turn
-  localparam LANE_DL = BW_FP32_MADD_LAT + 1;
+  localparam LANE_DL = BW_FP32_FMA_LAT + 1;
   // nine moment products on the multiply-add, each reading its own result of the pixel before
   localparam [6:0] MOMENT_SPAN = (LANE_DL + 2 > 9) ? LANE_DL + 2 : 9;
   localparam [6:0] FIXED_SPAN = (POS_SPAN > MOMENT_SPAN) ? POS_SPAN : MOMENT_SPAN;
@@ -98,7 +98,7 @@ module bw_tile_saes (
   wire [3:0] feed_width = (probe_count < AL4) ? AL4 : probe_count;
   wire [6:0] feed_cycles = {3'd0, feed_width} * {3'd0, slices};
   wire [6:0] mix_cycles = {3'd0, probe_count} + 7'd2;  // the scans and the mixing products
-  wire [6:0] fold_cycles = (((({3'd0, probe_count} - 7'd1) * AL7) + 7'd3) >> 2) + 7'd1;
+  wire [6:0] fold_cycles = (((({3'd0, probe_count} - 7'd1) * FL7) + 7'd3) >> 2) + 7'd1;
   wire [6:0] floor_a = (feed_cycles > mix_cycles) ? feed_cycles : mix_cycles;
   wire [6:0] floor_b = (fold_cycles > FIXED_SPAN) ? fold_cycles : FIXED_SPAN;
   wire [6:0] frame_next = (floor_a > floor_b) ? floor_a : floor_b;
@@ -367,19 +367,35 @@ module bw_tile_saes (
   /* verilator lint_on UNUSEDSIGNAL */
 
   // SERIAL SUMS
+  // The kernel sum adds k in probe order. The interpolated depth starts at
+  // the product of probe 0 and fuses r times the depth of every further
+  // probe. The depth sum reads each lane's r when the product of probe 0 is
+  // out, which is before the next pixel's r because a frame is longer than
+  // one multiply.
+  reg [31:0] depths[0:P-1];
   reg [319:0] k_values;
-  reg [319:0] y_values;
+  reg [319:0] ones;
+  reg [319:0] r_values;
+  reg [319:0] d_values;
   wire sum_done;
   wire [31:0] sum_value;
   wire depth_done;
   wire [31:0] depth_value;
 
+  always @(posedge clk) begin
+    if (probe_depth_we) depths[probe_coord_index] <= probe_depth;
+  end
+
   always @(*) begin
     k_values = 320'd0;
-    y_values = 320'd0;
+    ones     = 320'd0;
+    r_values = 320'd0;
+    d_values = 320'd0;
     for (i = 0; i < P; i = i + 1) begin
       k_values[32*i+:32] = lane_k[i];
-      y_values[32*i+:32] = lane_y[i];
+      ones[32*i+:32]     = 32'h3F80_0000;
+      r_values[32*i+:32] = (i == 0) ? lane_y[0] : lane_r[i];
+      d_values[32*i+:32] = depths[i];
     end
   end
 
@@ -390,6 +406,7 @@ module bw_tile_saes (
       .count (probe_count),
       .start (stream && k_ready[0]),
       .values(k_values),
+      .scales(ones),
       .done  (sum_done),
       .sum   (sum_value)
   );
@@ -400,7 +417,8 @@ module bw_tile_saes (
       .clear (!live),
       .count (probe_count),
       .start (stream && y_ready[0]),
-      .values(y_values),
+      .values(r_values),
+      .scales(d_values),
       .done  (depth_done),
       .sum   (depth_value)
   );

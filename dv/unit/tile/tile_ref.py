@@ -107,6 +107,16 @@ def f_mul(a, b):
     return _b(fp.mul(_f(a), _f(b)))
 
 
+def fma(a, b, c):
+    """RNE(a b + c) with one rounding, elementwise."""
+    fp, _ = _model()
+    return fp.fma(a, b, c)
+
+
+def f_fma(a, b, c):
+    return _b(fma(_f(a), _f(b), _f(c)))
+
+
 def f_exp(a):
     fp, _ = _model()
     return int(fp.exp_bits(a))
@@ -146,15 +156,17 @@ def feature_distance(pixel, probes):
     """Squared distance of one pixel to every probe, lanes then tree then slices.
 
     pixel: S slices of 32 FP16 patterns; probes: a list of the same per probe.
-    NumPy float32 rounds every operation to nearest even, so the vector form
-    gives the bits of the lane order.
+    The first tree level squares lane 2j, rounds it and fuses the square of
+    lane 2j + 1 into it. NumPy float32 rounds every other operation to
+    nearest even, so the vector form gives the bits of the lane order.
     """
     fp, _ = _model()
     pix = fp.to_f32(fp.f16_from_bits(np.asarray(pixel, dtype=np.uint16)))
     ref = fp.to_f32(fp.f16_from_bits(np.asarray(probes, dtype=np.uint16)))
     with np.errstate(all="ignore"):
         t = (pix[None, :, :] + (-ref)).astype(np.float32)
-        lanes = (t * t).astype(np.float32)
+        even, odd = t[:, :, 0::2], t[:, :, 1::2]
+        lanes = fma(odd, odd, (even * even).astype(np.float32))
         while lanes.shape[2] > 1:
             lanes = (lanes[:, :, 0::2] + lanes[:, :, 1::2]).astype(np.float32)
         total = lanes[:, 0, 0]
@@ -180,7 +192,7 @@ def sparse_tile(level1, stats, betas, camera, probes, pixels):
     k_f = _vec(f_recip(f_mul(beta_f, beta_f)))
     offsets = np.zeros(count, dtype=f32)
     if level1:
-        g = f_recip(f_add(f_mul(beta_d, _bits(std)[0]), epsilon))
+        g = f_recip(f_fma(beta_d, _bits(std)[0], epsilon))
         offsets = _vec([f_mul(f_abs(f_add(p["depth"], f_neg(_bits(mean)[0]))), g) for p in probes])
     probe_x = np.array([p["x"] for p in probes])
     probe_y = np.array([p["y"] for p in probes])
@@ -197,7 +209,7 @@ def sparse_tile(level1, stats, betas, camera, probes, pixels):
     for pixel in pixels:
         n = ((pixel["x"] - probe_x) ** 2 + (pixel["y"] - probe_y) ** 2).astype(f32)
         d = feature_distance(pixel["feat"], probe_feat)
-        e = ((var * n).astype(f32) * k_x).astype(f32) + (d * k_f).astype(f32)
+        e = fma(d, k_f, ((var * n).astype(f32) * k_x).astype(f32))
         z = (e + offsets).astype(f32) if level1 else e.astype(f32)
         z_min = z[0]
         for value in z[1:]:
@@ -214,18 +226,17 @@ def sparse_tile(level1, stats, betas, camera, probes, pixels):
         for p in range(1, count):
             if r[winner] < r[p]:
                 winner = p
-        products = (r * probe_depth).astype(f32)
-        depth = products[0]
-        for value in products[1:]:
-            depth = f32(depth + value)
+        depth = f32(r[0] * probe_depth[0])
+        for p in range(1, count):
+            depth = fma(r[p], probe_depth[p], depth)
         world = _vec([int(v) for v in gaussian.position(pixel["x"], pixel["y"], _bits(depth)[0], camera)])
         delta = (world[None, :] - probe_pos).astype(f32)
         weight = (weight + r).astype(f32)
         t = (r[:, None] * delta).astype(f32)
         first = (first + t).astype(f32)
         for j, (a, b) in enumerate(pairs):
-            second[:, j] = (second[:, j] + (t[:, a] * delta[:, b]).astype(f32)).astype(f32)
-        mixing = (mixing + (r[:, None] * r[None, :]).astype(f32)).astype(f32)
+            second[:, j] = fma(t[:, a], delta[:, b], second[:, j])
+        mixing = fma(r[:, None], r[None, :], mixing)
         aliases.append((pixel["slot"], winner))
         weights.append(_bits(r))
     records = []
@@ -243,11 +254,11 @@ def sparse_tile(level1, stats, betas, camera, probes, pixels):
         pos = (_vec(rec["pos"]) + m).astype(f32)
         cov = []
         for j, (a, b) in enumerate(pairs):
-            spread = f32(f32(second[p, j] * c) - f32(m[a] * m[b]))
+            spread = fma(-m[a], m[b], f32(second[p, j] * c))
             cov.append(f32(_vec(rec["cov"][j]) + spread))
         value = attributes[p].copy()
         for q in range(count):
-            value = (value + (mixing[p, q] * attributes[q]).astype(f32)).astype(f32)
+            value = fma(mixing[p, q], attributes[q], value)
         value = (value * c).astype(f32)
         opacity = value[0]
         if f32(1.0) < opacity:

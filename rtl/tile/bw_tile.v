@@ -90,12 +90,12 @@ module bw_tile (
   // JOB PARAMETERS
   // job_cfg holds for the whole job and the first operation comes many cycles
   // after job_start, so the fields are taken through registers.
-  reg  [ 8:0] map_width;
-  reg  [ 8:0] map_height;
-  reg  [ 3:0] slices;
-  reg  [ 2:0] log2t;
-  reg  [31:0] tau_f;
-  reg  [31:0] tau_d;
+  reg [ 8:0] map_width;
+  reg [ 8:0] map_height;
+  reg [ 3:0] slices;
+  reg [ 2:0] log2t;
+  reg [31:0] tau_f;
+  reg [31:0] tau_d;
 
   always @(posedge clk) begin
     map_width  <= job_cfg[BW_JOB_MAP_W+:9];
@@ -535,12 +535,12 @@ module bw_tile (
       tile_start   <= 1'b0;
       probes_ready <= 1'b0;
       fin_start    <= 1'b0;
-      ret_valid   <= 1'b0;
-      queue_build <= 1'b0;
-      queue_start <= 1'b0;
-      perf_l0     <= 1'b0;
-      perf_l1     <= 1'b0;
-      perf_full   <= 1'b0;
+      ret_valid    <= 1'b0;
+      queue_build  <= 1'b0;
+      queue_start  <= 1'b0;
+      perf_l0      <= 1'b0;
+      perf_l1      <= 1'b0;
+      perf_full    <= 1'b0;
       if (gin_valid && gin_ready) gin_valid <= 1'b0;
       if (depth_return) begin
         depth_loaded  <= 1'b1;
@@ -776,7 +776,6 @@ module bw_tile (
     end
   end
 
-  assign idle = (state == ST_IDLE) && port_quiet && !gin_valid && !queue_build &&
-      saes_idle;
+  assign idle = (state == ST_IDLE) && port_quiet && !gin_valid && !queue_build && saes_idle;
 
 endmodule

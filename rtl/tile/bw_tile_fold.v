@@ -5,11 +5,11 @@ module bw_tile_fold #(
     input  wire         clk,
     input  wire         rst_n,
     input  wire         clear,
-    input  wire [  3:0] count,    // number of probes, 1 to 10
+    input  wire [  3:0] count,   // number of probes, 1 to 10
     input  wire         start,
-    input  wire [319:0] values,   // value of probe p at [32 p +: 32], the start at p = 0
+    input  wire [319:0] values,  // value of probe p at [32 p +: 32], the start at p = 0
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [319:0] scales,   // factor of probe p, p = 0 unused
+    input  wire [319:0] scales,  // factor of probe p, p = 0 unused
     /* verilator lint_on UNUSEDSIGNAL */
     output wire         done,
     output wire [ 31:0] sum

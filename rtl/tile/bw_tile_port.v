@@ -80,18 +80,18 @@ module bw_tile_port (
   // LANE ARBITER
   // A request that is not taken is held unchanged until it is, so the lane
   // never withdraws or changes a pending beat.
-  reg          fresh_valid;
-  reg          fresh_write;
-  reg          fresh_pop;
-  reg  [ 12:0] fresh_addr;
-  reg  [511:0] fresh_wdata;
-  reg          hold;
-  reg          hold_write;
-  reg          hold_pop;
-  reg  [ 12:0] hold_addr;
-  reg  [511:0] hold_wdata;
-  reg  [  1:0] hold_kind;
-  reg  [ 12:0] hold_dest;
+  reg         fresh_valid;
+  reg         fresh_write;
+  reg         fresh_pop;
+  reg [ 12:0] fresh_addr;
+  reg [511:0] fresh_wdata;
+  reg         hold;
+  reg         hold_write;
+  reg         hold_pop;
+  reg [ 12:0] hold_addr;
+  reg [511:0] hold_wdata;
+  reg [  1:0] hold_kind;
+  reg [ 12:0] hold_dest;
 
   always @(*) begin
     fresh_valid = 1'b0;

@@ -3,7 +3,7 @@ module bw_tile_program (
     input  wire          clk,
     input  wire          rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [2585:0] job_cfg,        // bandwidths and epsilon only
+    input  wire [2585:0] job_cfg,       // bandwidths and epsilon only
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire          live,
     input  wire          level1,
@@ -12,8 +12,8 @@ module bw_tile_program (
     input  wire [  31:0] stat_std,
     input  wire          probes_ready,
     input  wire          fin_start,
-    output wire          accept,         // pixels may enter
-    input  wire          stream_quiet,   // no pixel in flight
+    output wire          accept,        // pixels may enter
+    input  wire          stream_quiet,  // no pixel in flight
     // reciprocal of the weight sums
     input  wire          sum_go,
     input  wire [  31:0] sum_value,
@@ -37,8 +37,8 @@ module bw_tile_program (
     input  wire [   9:0] lane_busy,
     output reg  [   6:0] rd_sel,
     output reg  [   5:0] rd_attr,
-    input  wire [ 319:0] lane_read,      // read port of lane p at [32 p +: 32]
-    input  wire [ 169:0] probe_slots,    // record slot of probe p at [17 p +: 17]
+    input  wire [ 319:0] lane_read,     // read port of lane p at [32 p +: 32]
+    input  wire [ 169:0] probe_slots,   // record slot of probe p at [17 p +: 17]
     // representatives
     output reg           rep_valid,
     input  wire          rep_ready,
@@ -75,7 +75,7 @@ module bw_tile_program (
   end
 
   // LANE READ PORT
-  reg  [ 3:0] rd_lane;
+  reg [3:0] rd_lane;
   wire [31:0] lane_rd[0:P-1];
   wire [16:0] probe_slot[0:P-1];
 
@@ -186,26 +186,26 @@ module bw_tile_program (
   localparam [9:0] F_INIT = F_COV + 6;
   localparam [9:0] FIN_ATTR = F_INIT + 1;
 
-  reg  [ 4:0] seq;
-  reg         fin_pending;
-  reg  [ 9:0] step;
-  reg         waiting;
-  reg  [31:0] acc;
-  reg  [ 3:0] const_step;
-  reg  [ 3:0] out_lane;
-  reg  [ 3:0] recip_pending;
-  wire        last_out = (out_lane == probe_count - 4'd1);
+  reg [4:0] seq;
+  reg fin_pending;
+  reg [9:0] step;
+  reg waiting;
+  reg [31:0] acc;
+  reg [3:0] const_step;
+  reg [3:0] out_lane;
+  reg [3:0] recip_pending;
+  wire last_out = (out_lane == probe_count - 4'd1);
 
   // Attribute pass of the representatives, one multiply-add per lane and cycle.
-  wire [ 9:0] attr_steps = {probe_count, 6'd0} - {2'd0, probe_count, 4'd0} + {6'd0, probe_count};
-  wire [ 9:0] fin_scale = FIN_ATTR + attr_steps;
-  wire [ 9:0] attr_offset = step - FIN_ATTR;
-  reg  [ 3:0] attr_probe;
-  reg  [ 5:0] attr_index;
+  wire [9:0] attr_steps = {probe_count, 6'd0} - {2'd0, probe_count, 4'd0} + {6'd0, probe_count};
+  wire [9:0] fin_scale = FIN_ATTR + attr_steps;
+  wire [9:0] attr_offset = step - FIN_ATTR;
+  reg [3:0] attr_probe;
+  reg [5:0] attr_index;
 
   // Covariance pair of each spread step: 00 01 02 11 12 22.
-  wire [ 2:0] spread_index = step[2:0] - F_SPREAD[2:0];
-  wire [ 2:0] spread_j = (spread_index < 3'd3) ? 3'd0 : (spread_index < 3'd5) ? 3'd1 : 3'd2;
+  wire [2:0] spread_index = step[2:0] - F_SPREAD[2:0];
+  wire [2:0] spread_j = (spread_index < 3'd3) ? 3'd0 : (spread_index < 3'd5) ? 3'd1 : 3'd2;
   wire [ 2:0] spread_k = (spread_index < 3'd3) ? spread_index : (spread_index < 3'd5) ? spread_index - 3'd2 : 3'd2;
 
   always @(*) begin
@@ -500,7 +500,8 @@ module bw_tile_program (
   // RECIPROCALS IN FLIGHT
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) recip_pending <= 4'd0;
-    else recip_pending <= recip_pending + {3'd0, sc_recip_go && seq == Q_READY} -
+    else
+      recip_pending <= recip_pending + {3'd0, sc_recip_go && seq == Q_READY} -
         {3'd0, sc_recip_done && recip_pending != 4'd0};
   end
 

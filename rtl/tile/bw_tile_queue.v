@@ -202,18 +202,18 @@ module bw_tile_queue (
   localparam [2:0] GEN_DIV = 3'd2;
   localparam [2:0] GEN_RUN = 3'd3;
 
-  reg  [           2:0] state;
-  reg  [          10:0] position;  // queue position of the current pixel
-  reg  [          10:0] skip;  // non-probe pixels before the batch
-  reg  [          10:0] raster;
-  reg  [           3:0] steps;
-  reg  [          10:0] remainder;
-  reg  [           9:0] quotient;
-  reg  [           4:0] cur_x;
-  reg  [           4:0] cur_y;
-  reg  [           3:0] at_or_before;
-  reg  [          10:0] area;
-  wire [          10:0] batch_first = {1'b0, batch, 6'd0};
+  reg  [ 2:0] state;
+  reg  [10:0] position;  // queue position of the current pixel
+  reg  [10:0] skip;  // non-probe pixels before the batch
+  reg  [10:0] raster;
+  reg  [ 3:0] steps;
+  reg  [10:0] remainder;
+  reg  [ 9:0] quotient;
+  reg  [ 4:0] cur_x;
+  reg  [ 4:0] cur_y;
+  reg  [ 3:0] at_or_before;
+  reg  [10:0] area;
+  wire [10:0] batch_first = {1'b0, batch, 6'd0};
 
   // The tile size holds from the probe build to the end of the tile.
   always @(posedge clk) begin
@@ -234,7 +234,7 @@ module bw_tile_queue (
     begin
       on_probe = 1'b0;
       for (q = 0; q < MAX_PROBES; q = q + 1)
-        if (q < probes && probe_x[q] == x && probe_y[q] == y) on_probe = 1'b1;
+      if (q < probes && probe_x[q] == x && probe_y[q] == y) on_probe = 1'b1;
     end
   endfunction
 

@@ -6,7 +6,7 @@ module bw_tile_sparse (
     input  wire [2585:0] job_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     /* verilator lint_off SYMRSVDWORD */
-    input  wire          abort,             // name fixed by the top level
+    input  wire          abort,          // name fixed by the top level
     /* verilator lint_on SYMRSVDWORD */
     input  wire [   3:0] slices,
     input  wire [   3:0] probe_count,
@@ -15,7 +15,7 @@ module bw_tile_sparse (
     input  wire [  31:0] stat_mean,
     input  wire [  31:0] stat_std,
     input  wire          tile_start,
-    input  wire          op_start,          // counters restart with every operation
+    input  wire          op_start,       // counters restart with every operation
     input  wire [  12:0] w_base,
     input  wire [  12:0] w_len,
     // probe batch
@@ -26,12 +26,12 @@ module bw_tile_sparse (
     input  wire [  16:0] probe_rec_pix,
     input  wire [1087:0] probe_rec,
     input  wire [1535:0] probe_sh,
-    input  wire          probe_load,        // probe features are read
+    input  wire          probe_load,     // probe features are read
     output wire          probes_loaded,
-    output wire          probe_zero,        // a probe slice outside the write range
+    output wire          probe_zero,     // a probe slice outside the write range
     input  wire          probes_ready,
     // pixel of the queue
-    input  wire          absorb_pixel,      // an absorbed pixel is at the queue head
+    input  wire          absorb_pixel,   // an absorbed pixel is at the queue head
     input  wire [   6:0] pixel,
     input  wire [   4:0] pixel_x,
     input  wire [   4:0] pixel_y,
@@ -48,7 +48,7 @@ module bw_tile_sparse (
     input  wire          read_fire,
     input  wire          feat_return,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [  12:0] feat_dest,         // bit 12 and the slot bits only
+    input  wire [  12:0] feat_dest,      // bit 12 and the slot bits only
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [ 511:0] feat_data,
     // writer

@@ -65,10 +65,10 @@ module bw_tile_chk (
   // ONE ENTRY PER PIXEL
   // Every pixel of a tile gets its own record or exactly one alias, unless a
   // range violation dropped some of them.
-  reg [11:0] entries;
-  reg        dropped;
-  wire       entry = wr_in_valid && wr_in_ready && (wr_in_kind == 2'd0 || wr_in_kind == 2'd1);
-  wire       tile_end = wr_in_valid && wr_in_ready && (wr_in_kind == 2'd2);
+  reg  [11:0] entries;
+  reg         dropped;
+  wire        entry = wr_in_valid && wr_in_ready && (wr_in_kind == 2'd0 || wr_in_kind == 2'd1);
+  wire        tile_end = wr_in_valid && wr_in_ready && (wr_in_kind == 2'd2);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -158,8 +158,8 @@ module bw_tile_saes_chk (
       value_of = w[31] ? -magnitude : magnitude;
     end
   endfunction
-  bit  finite;
-  bit  done;
+  bit finite;
+  bit done;
 
   always @(posedge clk) begin
     done <= 1'b0;
@@ -263,8 +263,9 @@ module bw_tile_lane_chk (
     input wire [1:0] kernel_fma,
     input wire [3:0] moment_add,
     input wire [8:0] moment_fma,
-    input wire       kernel_go,
-    input wire [15:0] kernel_waiting
+    input wire       spatial_push,
+    input wire [2:0] spatial_count,
+    input wire       kernel_go
 );
 
   default clocking cb @(posedge clk);
@@ -279,26 +280,29 @@ module bw_tile_lane_chk (
   else $error("fused multiply-add taken by the stream and a command");
   assert property ($onehot0(kernel_mul) && $onehot0(kernel_fma))
   else $error("two kernel operations on one operator");
-  assert property (kernel_go |-> $countones(kernel_waiting) <= 1)
-  else $error("a third pixel entered the kernel before the first took its distance");
+  assert property (spatial_push |-> spatial_count != 3'd7 || kernel_go)
+  else $error("spatial term ring overflow");
+  assert property (kernel_go |-> spatial_count != 3'd0)
+  else $error("kernel without a spatial term");
   assert property ($onehot0(moment_add) && $onehot0(moment_fma))
   else $error("two moment operations on one operator");
 
 endmodule
 
 bind bw_tile_lane bw_tile_lane_chk u_lane_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .add_s      (add_s),
-    .mul_s      (mul_s),
-    .fma_s      (fma_s),
-    .add_c      (cmd_valid && cmd_op == 3'd0),
-    .mul_c      (cmd_valid && cmd_op == 3'd1),
-    .fma_c      (cmd_valid && cmd_op == 3'd2),
-    .kernel_mul ({kernel_t[K_SPATIAL-1], kernel_t[K_SCALE-1]}),
-    .kernel_fma ({kernel_t[K_SUM-1], level1 && kernel_t[K_OFFSET-1]}),
-    .moment_add ({moment_go, moment_t[2:0]}),
-    .moment_fma (moment_t[M_FIRST+1:M_ACCUM-1]),
-    .kernel_go  (kernel_go),
-    .kernel_waiting(16'(kernel_t[K_SUM-2:0]))
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .add_s        (add_s),
+    .mul_s        (mul_s),
+    .fma_s        (fma_s),
+    .add_c        (cmd_valid && cmd_op == 3'd0),
+    .mul_c        (cmd_valid && cmd_op == 3'd1),
+    .fma_c        (cmd_valid && cmd_op == 3'd2),
+    .kernel_mul   ({spatial_t[S_SPATIAL-1], spatial_t[S_SCALE-1]}),
+    .kernel_fma   ({kernel_go, level1 && kernel_t[K_OFFSET-1]}),
+    .moment_add   ({moment_go, moment_t[2:0]}),
+    .moment_fma   (moment_t[M_FIRST+1:M_ACCUM-1]),
+    .spatial_push (kmul_valid && spatial_t[S_SCALE+ML-1]),
+    .spatial_count(spatial_wr - spatial_rd),
+    .kernel_go    (kernel_go)
 );

@@ -33,8 +33,10 @@ module bw_tile_lane (
     input  wire [  31:0] scale_x,
     input  wire [  31:0] scale_f,
     input  wire          kernel_go,
-    input  wire [   4:0] kernel_x,
-    input  wire [   4:0] kernel_y,
+    input  wire          flush,        // pixels in flight are dropped
+    input  wire          spatial_go,   // a pixel enters
+    input  wire [   4:0] spatial_x,
+    input  wire [   4:0] spatial_y,
     input  wire [  31:0] kernel_dist,
     output wire          z_ready,
     output reg  [  31:0] z,
@@ -79,10 +81,10 @@ module bw_tile_lane (
   localparam RL = BW_FP32_RECIP_LAT + 1;
 
   // Stream offsets from each stage's go pulse.
-  localparam K_SPATIAL = 2;
-  localparam K_SCALE = K_SPATIAL + ML + 1;
-  localparam K_SUM = K_SCALE + ML + 1;
-  localparam K_OFFSET = K_SUM + DL + 1;
+  localparam S_SPATIAL = 2;
+  localparam S_SCALE = S_SPATIAL + ML + 1;
+  localparam S_SPAN = S_SCALE + ML;
+  localparam K_OFFSET = DL + 1;
   localparam K_SPAN = K_OFFSET + DL + 1;
   localparam E_EXP = AL + 1;
   localparam E_SPAN = E_EXP + EL + 1;
@@ -149,23 +151,21 @@ module bw_tile_lane (
   wire [31:0] cmd_opb = {raw_b[31] ^ cmd_neg_b, raw_b[30:0]};
   wire [12:0] cmd_tag = {cmd_attr, cmd_dst};
 
-  // KERNEL STAGE
-  reg [K_SPAN:0] kernel_t;
-  reg [4:0] kernel_px;
-  reg [4:0] kernel_py;
-  reg [31:0] kernel_n;
-  // The feature distance waits while the spatial term forms, and the next
-  // pixel's kernel starts before that, so two distances are held in turn.
-  reg [31:0] kernel_d[0:1];
-  reg kernel_d_wr;
-  reg kernel_d_rd;
-  reg [31:0] kernel_a;
-  reg [31:0] kernel_c;
-  reg [31:0] kernel_e;
-  reg [31:0] kernel_z;
+  // SPATIAL TERM
+  // The spatial term of a pixel needs only its coordinates, so it is formed
+  // when the pixel enters and waits in a ring until the pixel's distance is
+  // out. A pixel's distance takes longer than eight frames at no size.
+  reg [S_SPAN:0] spatial_t;
+  reg [4:0] spatial_px;
+  reg [4:0] spatial_py;
+  reg [31:0] spatial_n;
+  reg [31:0] spatial_a;
+  reg [31:0] spatial_ring[0:7];
+  reg [2:0] spatial_wr;
+  reg [2:0] spatial_rd;
 
-  wire signed [5:0] dx = $signed({1'b0, kernel_px}) - $signed({1'b0, probe_x});
-  wire signed [5:0] dy = $signed({1'b0, kernel_py}) - $signed({1'b0, probe_y});
+  wire signed [5:0] dx = $signed({1'b0, spatial_px}) - $signed({1'b0, probe_x});
+  wire signed [5:0] dy = $signed({1'b0, spatial_py}) - $signed({1'b0, probe_y});
   wire [11:0] dist2 = dx * dx + dy * dy;
   reg [31:0] dist2_f;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -185,39 +185,45 @@ module bw_tile_lane (
   end
 
   always @(posedge clk) begin
-    if (kernel_go) begin
-      kernel_px <= kernel_x;
-      kernel_py <= kernel_y;
-      kernel_d[kernel_d_wr] <= kernel_dist;
+    if (spatial_go) begin
+      spatial_px <= spatial_x;
+      spatial_py <= spatial_y;
     end
-    if (kernel_t[0]) kernel_n <= dist2_f;
+    if (spatial_t[0]) spatial_n <= dist2_f;
   end
 
-  // The feature term is fused into the scaled spatial term, and the L1
-  // offset is added on the same operator as e times one, which rounds once
-  // like an add.
-  wire kmul_go = kernel_t[K_SPATIAL-1] || kernel_t[K_SCALE-1];
-  wire [31:0] kmul_a = kernel_t[K_SPATIAL-1] ? stat_var : kernel_a;
-  wire [31:0] kmul_b = kernel_t[K_SPATIAL-1] ? kernel_n : scale_x;
+  wire kmul_go = spatial_t[S_SPATIAL-1] || spatial_t[S_SCALE-1];
+  wire [31:0] kmul_a = spatial_t[S_SPATIAL-1] ? stat_var : spatial_a;
+  wire [31:0] kmul_b = spatial_t[S_SPATIAL-1] ? spatial_n : scale_x;
   wire kmul_valid;
   wire [31:0] kmul_y;
-  wire kfma_go = kernel_t[K_SUM-1] || (level1 && kernel_t[K_OFFSET-1]);
-  wire [31:0] kfma_a = kernel_t[K_SUM-1] ? kernel_d[kernel_d_rd] : kernel_e;
-  wire [31:0] kfma_b = kernel_t[K_SUM-1] ? scale_f : FP32_ONE;
-  wire [31:0] kfma_c = kernel_t[K_SUM-1] ? kernel_c : regs[BW_TL_U[5:0]];
-  wire kfma_valid;
-  wire [31:0] kfma_y;
   reg kmul_go_q;
-  reg kfma_go_q;
   reg [31:0] kmul_a_q;
   reg [31:0] kmul_b_q;
+
+  always @(posedge clk) begin
+    kmul_a_q <= kmul_a;
+    kmul_b_q <= kmul_b;
+  end
+
+  // KERNEL STAGE
+  // The feature term is fused into the spatial term, and the L1 offset is
+  // added on the same operator as e times one, which rounds once like an add.
+  reg [K_SPAN:0] kernel_t;
+  reg [31:0] kernel_e;
+  reg [31:0] kernel_z;
+  wire kfma_go = kernel_go || (level1 && kernel_t[K_OFFSET-1]);
+  wire [31:0] kfma_a = kernel_go ? kernel_dist : kernel_e;
+  wire [31:0] kfma_b = kernel_go ? scale_f : FP32_ONE;
+  wire [31:0] kfma_c = kernel_go ? spatial_ring[spatial_rd] : regs[BW_TL_U[5:0]];
+  wire kfma_valid;
+  wire [31:0] kfma_y;
+  reg kfma_go_q;
   reg [31:0] kfma_a_q;
   reg [31:0] kfma_b_q;
   reg [31:0] kfma_c_q;
 
   always @(posedge clk) begin
-    kmul_a_q <= kmul_a;
-    kmul_b_q <= kmul_b;
     kfma_a_q <= kfma_a;
     kfma_b_q <= kfma_b;
     kfma_c_q <= kfma_c;
@@ -247,9 +253,9 @@ module bw_tile_lane (
   );
 
   always @(posedge clk) begin
-    if (kmul_valid && kernel_t[K_SPATIAL+ML-1]) kernel_a <= kmul_y;
-    if (kmul_valid && kernel_t[K_SCALE+ML-1]) kernel_c <= kmul_y;
-    if (kfma_valid && kernel_t[K_SUM+DL-1]) kernel_e <= kfma_y;
+    if (kmul_valid && spatial_t[S_SPATIAL+ML-1]) spatial_a <= kmul_y;
+    if (kmul_valid && spatial_t[S_SCALE+ML-1]) spatial_ring[spatial_wr] <= kmul_y;
+    if (kfma_valid && kernel_t[DL-1]) kernel_e <= kfma_y;
     if (kernel_t[K_OFFSET+DL-1]) kernel_z <= level1 ? kfma_y : kernel_e;
   end
 
@@ -431,10 +437,10 @@ module bw_tile_lane (
     pair_a = 3'd0;
     pair_b = 3'd0;
     pair_q = 3'd0;
-    fma_s = 1'b0;
+    fma_s  = 1'b0;
     for (m = 0; m < 6; m = m + 1) begin
       if (moment_t[M_ACCUM-1+m]) begin
-        fma_s = 1'b1;
+        fma_s  = 1'b1;
         pair_a = (m < 3) ? 3'd0 : (m < 5) ? 3'd1 : 3'd2;
         pair_b = (m < 3) ? m[2:0] : (m < 5) ? m[2:0] - 3'd2 : 3'd2;
         pair_q = m[2:0];
@@ -503,9 +509,9 @@ module bw_tile_lane (
     add_b_q   <= add_s ? add_sb : cmd_opb;
     mul_a_q   <= mul_s ? mul_sa : cmd_opa;
     mul_b_q   <= mul_s ? mul_sb : cmd_opb;
-    fma_a_q  <= fma_s ? fma_sa : cmd_opa;
-    fma_b_q  <= fma_s ? fma_sb : cmd_opb;
-    fma_c_q  <= fma_s ? fma_sc : cmd_opc;
+    fma_a_q   <= fma_s ? fma_sa : cmd_opa;
+    fma_b_q   <= fma_s ? fma_sb : cmd_opb;
+    fma_c_q   <= fma_s ? fma_sc : cmd_opc;
     recip_a_q <= cmd_opa;
   end
 
@@ -587,13 +593,13 @@ module bw_tile_lane (
   // DESTINATION TAGS
   reg [12:0] add_tag  [0:AL-1];
   reg [12:0] mul_tag  [0:ML-1];
-  reg [12:0] fma_tag [0:DL-1];
+  reg [12:0] fma_tag  [0:DL-1];
   reg [12:0] recip_tag[0:RL-1];
 
   always @(posedge clk) begin
     add_tag[0]   <= add_s ? {6'd0, add_sd} : cmd_tag;
     mul_tag[0]   <= mul_s ? {6'd0, mul_sd} : cmd_tag;
-    fma_tag[0]  <= fma_s ? {6'd0, fma_sd} : cmd_tag;
+    fma_tag[0]   <= fma_s ? {6'd0, fma_sd} : cmd_tag;
     recip_tag[0] <= cmd_tag;
     for (i = 1; i < AL; i = i + 1) add_tag[i] <= add_tag[i-1];
     for (i = 1; i < ML; i = i + 1) mul_tag[i] <= mul_tag[i-1];
@@ -613,8 +619,8 @@ module bw_tile_lane (
       exp_slot_rd <= 2'd0;
       kmul_go_q <= 1'b0;
       kfma_go_q <= 1'b0;
-      kernel_d_wr <= 1'b0;
-      kernel_d_rd <= 1'b0;
+      spatial_wr <= 3'd0;
+      spatial_rd <= 3'd0;
       eadd_go_q <= 1'b0;
       exp_go_q <= 1'b0;
       wmul_go_q <= 1'b0;
@@ -626,16 +632,21 @@ module bw_tile_lane (
     end else begin
       if (exp_go) exp_slot_wr <= exp_slot_wr + 2'd1;
       if (exp_valid) exp_slot_rd <= exp_slot_rd + 2'd1;
-      kmul_go_q  <= kmul_go;
-      kfma_go_q  <= kfma_go;
-      if (kernel_go) kernel_d_wr <= ~kernel_d_wr;
-      if (kernel_t[K_SUM-1]) kernel_d_rd <= ~kernel_d_rd;
+      kmul_go_q <= kmul_go;
+      kfma_go_q <= kfma_go;
+      if (flush) begin
+        spatial_wr <= 3'd0;
+        spatial_rd <= 3'd0;
+      end else begin
+        if (kmul_valid && spatial_t[S_SCALE+ML-1]) spatial_wr <= spatial_wr + 3'd1;
+        if (kernel_go) spatial_rd <= spatial_rd + 3'd1;
+      end
       eadd_go_q  <= exp_go;
       exp_go_q   <= exp_t[E_EXP-1];
       wmul_go_q  <= wmul_go;
       add_go_q   <= add_go;
       mul_go_q   <= mul_go;
-      fma_go_q  <= fma_go;
+      fma_go_q   <= fma_go;
       recip_go_q <= recip_go;
       mix_go_q   <= mix_valid;
     end
@@ -645,19 +656,21 @@ module bw_tile_lane (
     if (!rst_n) begin
       pending  <= 6'd0;
       kernel_t <= {(K_SPAN + 1) {1'b0}};
+      spatial_t <= {(S_SPAN + 1) {1'b0}};
       exp_t    <= {(E_SPAN + 1) {1'b0}};
       weight_t <= {(R_SPAN + 1) {1'b0}};
       moment_t <= {(M_SPAN + 1) {1'b0}};
     end else begin
       pending  <= pending + {3'd0, issued} + {5'd0, recip_go} - {3'd0, retired} - {5'd0, recip_valid};
       kernel_t <= {kernel_t[K_SPAN-1:0], kernel_go};
+      spatial_t <= flush ? {(S_SPAN + 1) {1'b0}} : {spatial_t[S_SPAN-1:0], spatial_go};
       exp_t <= {exp_t[E_SPAN-1:0], exp_go};
       weight_t <= {weight_t[R_SPAN-1:0], weight_go};
       moment_t <= {moment_t[M_SPAN-1:0], moment_go};
     end
   end
 
-  assign busy = (pending != 6'd0) || (|kernel_t) || (|exp_t) || (|weight_t) || (|moment_t);
+  assign busy = (pending != 6'd0) || (|spatial_t) || (|kernel_t) || (|exp_t) || (|weight_t) || (|moment_t);
 
   // WRITE BACK
   task automatic write_result;

@@ -151,6 +151,9 @@ module bw_tile_saes (
   reg [5:0] inflight;  // entered and not yet through the mixing products
   reg [5:0] owed;  // entered and alias not yet taken by the writer
   reg [4:0] in_slot;
+  reg spatial_go;
+  reg [4:0] spatial_x;
+  reg [4:0] spatial_y;
   reg [44:0] info[0:31];  // slot, global y, x, local y, x
 
   wire live = !abort && !tile_start;
@@ -207,6 +210,14 @@ module bw_tile_saes (
 
   always @(posedge clk) begin
     if (take) info[in_slot] <= {pix_slot, pix_y, pix_x, pix_local_y, pix_local_x};
+    spatial_x <= pix_local_x;
+    spatial_y <= pix_local_y;
+  end
+
+  // The lanes start the spatial term of a pixel when it enters.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) spatial_go <= 1'b0;
+    else spatial_go <= take;
   end
 
   // DISTANCE STAGE
@@ -249,7 +260,6 @@ module bw_tile_saes (
   // LANES
   wire stream = live && (inflight != 6'd0);
   reg kernel_go;
-  reg [4:0] kernel_slot;
   reg exp_go;
   reg [2:0] exp_slot;
   reg [31:0] zmin;
@@ -327,8 +337,10 @@ module bw_tile_saes (
           .scale_x    (kx),
           .scale_f    (kf),
           .kernel_go  (kernel_go),
-          .kernel_x   (info[kernel_slot][4:0]),
-          .kernel_y   (info[kernel_slot][9:5]),
+          .flush      (!live),
+          .spatial_go (spatial_go),
+          .spatial_x  (spatial_x),
+          .spatial_y  (spatial_y),
           .kernel_dist(dist_buf[g]),
           .z_ready    (z_ready[g]),
           .z          (lane_z[g]),
@@ -498,26 +510,25 @@ module bw_tile_saes (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      kernel_go     <= 1'b0;
-      kernel_slot   <= 5'd0;
-      exp_go        <= 1'b0;
-      exp_slot      <= 3'd0;
-      weight_go     <= 1'b0;
-      weight_slot   <= 4'd0;
-      moment_go     <= 1'b0;
-      moment_slot   <= 4'd0;
-      min_scan      <= 1'b0;
-      min_lane      <= 4'd0;
-      winner_scan   <= 1'b0;
-      lane          <= 4'd0;
-      alias_push    <= 1'b0;
-      win_slot      <= 5'd0;
-      pos_slot      <= 5'd0;
-      mix_run       <= 1'b0;
-      mix_valid     <= 1'b0;
-      mix_index     <= 4'd0;
-      mix_slot      <= 4'd0;
-      pos_pending   <= 3'd0;
+      kernel_go   <= 1'b0;
+      exp_go      <= 1'b0;
+      exp_slot    <= 3'd0;
+      weight_go   <= 1'b0;
+      weight_slot <= 4'd0;
+      moment_go   <= 1'b0;
+      moment_slot <= 4'd0;
+      min_scan    <= 1'b0;
+      min_lane    <= 4'd0;
+      winner_scan <= 1'b0;
+      lane        <= 4'd0;
+      alias_push  <= 1'b0;
+      win_slot    <= 5'd0;
+      pos_slot    <= 5'd0;
+      mix_run     <= 1'b0;
+      mix_valid   <= 1'b0;
+      mix_index   <= 4'd0;
+      mix_slot    <= 4'd0;
+      pos_pending <= 3'd0;
     end else begin
       kernel_go <= 1'b0;
       exp_go <= 1'b0;
@@ -527,7 +538,6 @@ module bw_tile_saes (
       mix_valid <= 1'b0;
       pos_pending <= pos_pending + {2'd0, stream && depth_done} - {2'd0, pos_done && pos_pending != 3'd0};
       if (!live) begin
-        kernel_slot <= 5'd0;
         exp_slot    <= 3'd0;
         weight_slot <= 4'd0;
         moment_slot <= 4'd0;
@@ -540,7 +550,6 @@ module bw_tile_saes (
       end else if (stream) begin
         // distances to kernel
         if (dist_valid && dist_probe == probe_count - 4'd1) kernel_go <= 1'b1;
-        if (kernel_go) kernel_slot <= kernel_slot + 5'd1;
 
         // minimum of z
         if (z_ready[0]) begin
@@ -634,8 +643,8 @@ module bw_tile_saes (
   assign alias_probe = alias_mem[alias_rd[4:0]][3:0];
 
   // TILE PROGRAM
-  reg  [319:0] lane_read;
-  reg  [169:0] probe_slots;
+  reg [319:0] lane_read;
+  reg [169:0] probe_slots;
 
   always @(*) begin
     for (i = 0; i < P; i = i + 1) begin

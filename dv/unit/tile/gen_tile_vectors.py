@@ -11,6 +11,9 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import tile_ref  # noqa: E402
 
+tile_ref._model()
+from bwmodel import vec  # noqa: E402
+
 INCLUDE = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..",
                        "..", "rtl", "include")
 
@@ -229,7 +232,7 @@ def probe_record(rng, x, y, depth, camera):
 
 
 def sparse_emit(stream, rng, geo, order, path, stats, flavour="random", quat_probe=None,
-                expect_fault=0):
+                expect_fault=0, probe_feats=None, probe_depths=None):
     """EMIT every batch of an L0 or L1 tile with its expected writer items."""
     cfg = stream.cfg
     slices = cfg["slices"]
@@ -244,9 +247,12 @@ def sparse_emit(stream, rng, geo, order, path, stats, flavour="random", quat_pro
         # absorbed pixels share the one-hot pattern of a probe, one at a time
         for i, (x, y) in enumerate(order[count:]):
             feats[(x, y)] = [list(s) for s in feats[order[i % count]]]
+    if probe_feats is not None:
+        for i in range(count):
+            feats[order[i]] = probe_feats[i]
     probes = []
     for p, (x, y) in enumerate(probes_local):
-        depth = f32(rng.uniform(2.0, 4.0))
+        depth = f32(rng.uniform(2.0, 4.0)) if probe_depths is None else probe_depths[p]
         gx, gy = geo["x0"] + x, geo["y0"] + y
         rec = probe_record(rng, gx, gy, depth, cfg["camera"])
         probes.append(dict(x=gx, y=gy, slot=tile_ref.slot(geo, x, y), depth=depth,
@@ -317,6 +323,36 @@ def sparse_run(stream, rng, tx, ty, path, flavour="random", quat_probe=None):
     sparse_emit(stream, rng, geo, order, want, (var, mean, std), flavour, quat_probe)
 
 
+def stats_run(stream, rng, tx, ty, equal):
+    """DECIDE on the statistics word of the reference REDUCE over the probes.
+
+    equal="depths" gives every probe one depth and spread features, which must
+    take L1. equal="features" gives every probe one feature vector, which must
+    take L0. The EMIT batches of the tile follow on the path taken.
+    """
+    cfg = stream.cfg
+    side, slices = cfg["side"], cfg["slices"]
+    geo = tile_ref.geometry(tx, ty, side, cfg["width"], cfg["height"])
+    order = tile_ref.queue(geo, side)
+    count = len(tile_ref.probes(geo, side))
+    if equal == "depths":
+        feats = [[[half(v) for v in rng.normal(0.0, 1.0, 32)] for _ in range(slices)] for _ in range(count)]
+        depths = [f32(rng.uniform(2.0, 4.0))] * count
+    else:
+        shared = [[half(v) for v in rng.normal(0.0, 1.0, 32)] for _ in range(slices)]
+        feats = [[list(s) for s in shared] for _ in range(count)]
+        depths = [f32(rng.uniform(2.0, 4.0)) for _ in range(count)]
+    values = np.array(feats, dtype=np.uint16).view(np.float16).astype(np.float32)
+    depth_values = np.array(depths, dtype=np.uint32).view(np.float32)
+    var, mean, std = (f32(v) for v in vec.tile_statistics(values, depth_values))
+    want = tile_ref.decide(var, std, cfg["tau_f"], cfg["tau_d"], HAS_SAES)
+    assert want == (1 if equal == "depths" else 0), f"equal {equal}: statistics {var:x} {std:x} give path {want}"
+    stream.op(instr(OPC_BEGIN, ops=tx | (ty << 6)), path=2)
+    stream.poke(0x1000, var | (mean << 32) | (std << 64))
+    stream.op(instr(OPC_DECIDE, ra=(0x1000, 1)), path=want)
+    sparse_emit(stream, rng, geo, order, want, (var, mean, std), probe_feats=feats, probe_depths=depths)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
@@ -384,6 +420,13 @@ def main():
         sparse_run(stream, rng, 0, 0, 0, flavour="flat")
         sparse_run(stream, rng, 1, 0, 1, flavour="onehot")
         sparse_run(stream, rng, 0, 1, 1, quat_probe=2)
+        # statistics of probes with equal depths and with equal features
+        stream.job(16, 16, 64, 3)
+        stats_run(stream, rng, 0, 0, "depths")
+        stats_run(stream, rng, 1, 1, "features")
+        stream.job(20, 18, 32, 4)
+        stats_run(stream, rng, 1, 1, "depths")
+        stats_run(stream, rng, 0, 1, "features")
         # two probes with equal weight: a three-wide border tile with flat features
         stream.job(7, 4, 32, 2)
         sparse_run(stream, rng, 1, 0, 0, flavour="flat")

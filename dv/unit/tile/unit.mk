@@ -15,7 +15,17 @@ $(TILE_DIR)/minimal: $(TILE_RTL) dv/unit/tile/tb_tile.sv dv/sva/bw_tile_chk.sv
 	verilator $(VL_FLAGS) -DBW_NO_SAES -Mdir $(TILE_DIR)/obj_minimal -f rtl/common/common.f -f rtl/tile/tile.f \
 	  dv/unit/tile/tb_tile.sv dv/sva/bw_tile_chk.sv --top-module tb_tile -o ../minimal > $(TILE_DIR)/minimal.log 2>&1
 
-$(TILE_DIR)/vectors.txt: dv/unit/tile/tile_ref.py dv/unit/tile/gen_tile_vectors.py dv/model/bwmodel/fp.py dv/model/bwmodel/gaussian.py | venv
+$(TILE_DIR)/dist: $(TILE_RTL) dv/unit/tile/tb_tile_dist.sv
+	mkdir -p $(TILE_DIR)
+	verilator $(VL_FLAGS) -Mdir $(TILE_DIR)/obj_dist -f rtl/common/common.f rtl/tile/bw_tile_dist.v \
+	  dv/unit/tile/tb_tile_dist.sv --top-module tb_tile_dist -o ../dist > $(TILE_DIR)/dist.log 2>&1
+
+$(TILE_DIR)/dist.txt: dv/unit/tile/gen_dist_vectors.py dv/model/bwmodel/fp.py dv/model/bwmodel/sparse.py | venv
+	mkdir -p $(TILE_DIR)
+	$(PY) dv/unit/tile/gen_dist_vectors.py --seed 3 --out $@
+
+$(TILE_DIR)/vectors.txt: dv/unit/tile/tile_ref.py dv/unit/tile/gen_tile_vectors.py dv/model/bwmodel/fp.py dv/model/bwmodel/gaussian.py \
+  dv/model/bwmodel/vec.py | venv
 	mkdir -p $(TILE_DIR)
 	$(PY) dv/unit/tile/gen_tile_vectors.py --seed 1 --out $@
 
@@ -23,12 +33,14 @@ $(TILE_DIR)/minimal.txt: dv/unit/tile/tile_ref.py dv/unit/tile/gen_tile_vectors.
 	mkdir -p $(TILE_DIR)
 	$(PY) dv/unit/tile/gen_tile_vectors.py --seed 2 --no-saes --out $@
 
-test-tile: $(TILE_DIR)/tb $(TILE_DIR)/minimal $(TILE_DIR)/vectors.txt $(TILE_DIR)/minimal.txt
+test-tile: $(TILE_DIR)/tb $(TILE_DIR)/minimal $(TILE_DIR)/dist $(TILE_DIR)/vectors.txt $(TILE_DIR)/minimal.txt \
+  $(TILE_DIR)/dist.txt
 	@set -o pipefail; status=0; rm -f $(TILE_DIR)/results.txt; \
 	for run in "tb +vectors=$(TILE_DIR)/vectors.txt +seed=1 +ready=100" \
 	           "tb +vectors=$(TILE_DIR)/vectors.txt +seed=2 +ready=50" \
 	           "tb +vectors=$(TILE_DIR)/vectors.txt +seed=3 +ready=15" \
-	           "minimal +vectors=$(TILE_DIR)/minimal.txt +seed=4 +ready=60"; do \
+	           "minimal +vectors=$(TILE_DIR)/minimal.txt +seed=4 +ready=60" \
+	           "dist +vectors=$(TILE_DIR)/dist.txt +seed=5"; do \
 	  $(TILE_DIR)/$$run $(VL_RUN_FLAGS) | tee -a $(TILE_DIR)/results.txt | grep -E "FAIL|passed|Assert|rror" || status=1; \
 	done; \
 	$(call sim_run,-Irtl/include -f rtl/common/common.f -f rtl/tile/tile.f dv/unit/tile/tb_tile.sv \
@@ -36,7 +48,7 @@ test-tile: $(TILE_DIR)/tb $(TILE_DIR)/minimal $(TILE_DIR)/vectors.txt $(TILE_DIR
 	  | tee -a $(TILE_DIR)/results.txt | grep -E "FAIL|passed|rror" || status=1; \
 	awk -v status=$$status '/: [0-9]+ passed, [0-9]+ failed/ {p += $$(NF-3); f += $$(NF-1); n++} \
 	  /Assertion failed|%Error/ {f++} \
-	  END {if (n != 5) f++; printf "test-tile: %d passed, %d failed\n", p, f; exit (f > 0 || status != 0)}' \
+	  END {if (n != 6) f++; printf "test-tile: %d passed, %d failed\n", p, f; exit (f > 0 || status != 0)}' \
 	  $(TILE_DIR)/results.txt
 
 # EMIT cycles per pixel over the whole batches of 64 pixels, by path and channel count, with no backpressure

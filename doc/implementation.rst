@@ -253,12 +253,12 @@ constraints as ``make synth``:
      - -297
      - +4
    * - ``bw_tile``
-     - 906,463
-     - 139,849
-     - 148,733
-     - -493
-     - -80
-     - -380
+     - 985,504
+     - 143,442
+     - 158,174
+     - -323
+     - -31
+     - -160
    * - ``bw_wr``
      - 128,001
      - 35,451
@@ -401,33 +401,53 @@ stage would close it, but then the three dependent steps of the
 back-projection no longer fit one 16-cycle stage, and the chain has to run on
 into the next pipeline stage.
 
-Most of ``bw_tile`` is the soft-assignment engine of the L0 and L1 paths
-(``bw_tile_saes``). Absorbed pixels stream through it in stages, and a new
-pixel enters every frame of F cycles, where
+``bw_tile`` keeps the sequencer of the four PATH operations and hands the
+rest to modules of their own: the scratchpad lane with its arbiter, read
+tags and gather write queue (``bw_tile_port``), the clipped geometry, tile
+index and first slot of PATH.BEGIN (``bw_tile_geometry``), the probe set and
+pixel queue (``bw_tile_queue``), and the L0 and L1 emission side
+(``bw_tile_sparse``), which reads the probe and pixel features and holds the
+soft-assignment engine (``bw_tile_saes``). The engine is most of the unit.
+Its tile-level program (tile constants on a fused multiply-add and a
+reciprocal, probe offsets, representatives and their read-out) is
+``bw_tile_program``. Absorbed pixels stream through the engine in stages,
+and a new pixel enters every frame of F cycles, where
 
-  F = max(S max(\|P\|, L_add), \|P\| + 2, ceil((\|P\| - 1) L_add / 4) + 1, ceil(L_chain / 2), max(9, L_madd + 3))
+  F = max(S max(\|P\|, L_add), \|P\| + 2, ceil((\|P\| - 1) L_fma / 4) + 1, ceil(L_chain / 2), max(9, L_fma + 3))
 
-with S = C/32, L_add and L_madd the latencies of the shared FP32 adder and
-multiply-add, and L_chain the back-projection half of the position chain
-plus two cycles. The stages are the 32-lane distance datapath
+with S = C/32, L_add and L_fma the latencies of the shared FP32 adder and
+fused multiply-add, and L_chain the back-projection half of the position
+chain plus two cycles. The stages are the 32-lane distance datapath
 (``bw_tile_dist``), the kernel, the scan for the minimum of z, the shifted
 exponential, the serial sum of k and its reciprocal, the weights with the
 scan for the winner, the serial sum of the interpolated depth, the position
-chains (``bw_tile_position``) and the moments. Each of the ten probe lanes
-(``bw_tile_lane``) has its own multiplier and adder for the kernel, an adder
-and the exponential for the shifted kernel and a multiplier for the weights.
-The moments run on the lane's adder, multiplier and multiply-add, which also
-run the tile-level program (probe offsets and representatives), and the
-mixing products have a multiply-add of their own. The first moments are
-added on the multiply-add as t times one, which gives the same bits as the
-add of the specification, so the adder only takes the offsets and the
-weight sum and the nine moment products of a pixel follow each other on the
-multiply-add. Every lane operator takes its operands from a register of its
-own. Each serial sum has four engines (``bw_tile_fold``) that take the
-pixels in turn. Two position chains take the pixels in turn, and each
-back-projects one pixel while the extrinsics of the one before run on a copy
-of its results. The pixel features are double-buffered, so the next pixel's
-slices arrive while the current one is fed to the distance datapath.
+chains (``bw_tile_position``) and the moments. The first level of the
+distance tree squares the even lane of each pair on a multiplier and fuses
+the square of the odd lane into it, with the odd lane held in registers for
+the multiplier's latency. Each of the ten probe lanes (``bw_tile_lane``) has
+its own multiplier and fused multiply-add for the kernel, an adder and the
+exponential for the shifted kernel and a multiplier for the weights. The
+scaled spatial term needs only the pixel's coordinates, so the multiplier
+forms it when the pixel enters and it waits in a ring of eight for the
+pixel's distance. The kernel then fuses the feature term into it and adds
+the L1 offset on the same fused operator as e times one, which rounds like
+an add, so the kernel takes two fused operations after the distance. The
+moments run on the lane's adder, multiplier and fused multiply-add, which
+also run the tile-level program,
+and the mixing products have a fused multiply-add of their own. The first
+moments are added on the fused operator as t times one, which gives the same
+bits as the add of the specification, so the adder only takes the offsets
+and the weight sum and the nine moment products of a pixel follow each other
+on the fused operator. Every lane operator takes its operands from a
+register of its own. Each serial sum has four engines (``bw_tile_fold``) on
+a fused multiply-add that take the pixels in turn. The sum of k takes each k
+times one, and the interpolated depth starts at the rounded product of
+probe 0 and fuses r times the depth of every further probe, reading each
+lane's r before the next pixel's weight replaces it. Two position chains
+take the pixels in turn, and each back-projects one pixel while the
+extrinsics of the one before run on a copy of its results. The pixel
+features are double-buffered, so the next pixel's slices arrive while the
+current one is fed to the distance datapath.
 
 Up to 31 pixels are in flight between their entry and their mixing
 products, and the per-pixel state (coordinates, weights, aliases) is held in
@@ -450,48 +470,50 @@ batches of 64 pixels of the unit test with no backpressure:
      - 3.1
    * - L0, T = 16 and 32, C = 32
      - 10 and 12
-     - 14.7
+     - 14.5
    * - L1, T = 16 and 32, C = 32
      - 10 and 12
-     - 14.2
+     - 14.1
    * - L0, T = 32, C = 64
      - 20
-     - 23.9
+     - 23.7
    * - L1, T = 16, C = 128
      - 32
-     - 35.8
+     - 35.6
 
-With the present latencies (adder 4, multiply-add 7, back-projection phases
-0 to 15) the lanes take a pixel every \|P\| S cycles whenever \|P\| S is at
-least \|P\| + 2, which is C = 64 and up at every T. At C = 32 the frame is
-the two scans over the probes (\|P\| + 2, so 12 at T = 32), or the nine
-moment products and the chain of one multiply-add result into the next
-pixel's (10 at T = 16 and 8). A batch also ends with the latency from its
+With the present latencies (adder 4, multiply 3, fused multiply-add 4,
+back-projection phases 0 to 15) the lanes take a pixel every \|P\| S cycles
+whenever \|P\| S is at least \|P\| + 2, which is C = 64 and up at every T.
+At C = 32 the frame is the two scans over the probes (\|P\| + 2, so 10 at
+T = 16 and 12 at T = 32), or the nine moment products and half the span of
+a position chain (9 at T = 8). A batch also ends with the latency from its
 last pixel's entry to that pixel's alias (about 200 cycles), because the
 batch's flush must follow its aliases, and this adds about three cycles per
 pixel. The serial sums in probe order are the largest part of it. An L0 or
 L1 EMIT at 32 channels therefore takes about 4.7 times as long per pixel as
 a Full EMIT, and the record rate of a Full tile is not reached.
 
-The worst register-to-register path of ``bw_tile`` (-493 ps) runs into the
-first stage of the extended multiply-add of a position chain
-(``g_chain[0].u_position.u_backproj.u_fma``, from the phase counter through
-the operand select), which is the Gaussian unit's own chain. The next are
-inside the library operators of the lanes, a stage of the exponential
-(-418 ps) and the seed stage of the reciprocal (-381 ps), whose operands
-come straight from registers. The tile origin, slot and probe-set paths of
-PATH.BEGIN, which failed by 399 and 278 ps, now take two cycles (the slot
-from the registered origin, the subgrid cells from registered cell edges,
-and each probe candidate checked in the cycle after it is formed) and meet
-the clock. The worst paths of the scheduler's own logic are now the tile
-index of PATH.BEGIN (-172 ps, from the tile side through the tiles-per-row
-product) and the operand select of the scalar multiplier in
-``bw_tile_saes`` (-166 ps). The failing input path (-80 ps) and output path
-(``spm_req_addr`` from the queue position, -380 ps) are under the
-unit-alone port budget. The second position chain, the mixing multiply-adds
-and the larger pixel rings took the unit from 846,137 to 906,463 cells. By
-the synthesis tool's count the lane register files are still about half of
-its gates.
+The worst register-to-register path of ``bw_tile`` (-323 ps) still runs
+from the phase counter of a position chain through the operand select into
+the first stage of the Gaussian unit's extended multiply-add
+(``g_chain[0].u_position.u_backproj.u_fma``), which is that unit's own
+chain. The next are inside the library operators of the lanes, the seed
+stage of the reciprocal (-309 ps) and a stage of the exponential
+(-276 ps), and the first stages of the multipliers and fused multiply-adds
+behind the lanes' operand registers. No path of the scheduler's own logic
+fails in the report. The tile index and first slot of PATH.BEGIN now settle
+over two registered stages from a tiles-per-row register, the scalar
+operators of the engine take their operands from registers, and the queue
+keeps its probe, past-tile and probe-skip flags in registers, so the paths
+from the take signal back into the queue no longer pass the probe
+comparisons. The layout estimate meets the clock on every
+register-to-register path (+42 ps worst, in the reciprocal). The failing
+input path (-31 ps, the camera translation into a position chain) and
+output path (``spm_req_valid`` from the queue position, -16 ps, -160 ps in
+the estimate) are under the unit-alone port budget. The fused multiply-adds
+of the distance pairs, the kernels, the serial sums and the scalar
+constants, and the ring of spatial terms, took the unit from 906,463 to
+985,504 cells.
 
 The vector unit streams one beat a cycle through a chain of stages, each
 with 32 FP32 lanes: three adds, three multiplies, the exponential, and the

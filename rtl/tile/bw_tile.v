@@ -190,7 +190,6 @@ module bw_tile (
 
   wire starting = queue_start || !queue_running;
 
-  assign begin_load = (state == ST_BEGIN) && !begin_armed && begin_legal && !abort;
 
   // PIXEL LOOP
   reg [6:0] pixel;  // index within the batch
@@ -212,6 +211,8 @@ module bw_tile (
   wire gather_dest_ok = (gather_dest < {3'd0, w_len});
   wire [8:0] global_x = tile_x0 + {4'd0, pixel_x};
   wire [8:0] global_y = tile_y0 + {4'd0, pixel_y};
+
+  assign begin_load = (state == ST_BEGIN) && !begin_armed && begin_legal && !abort;
 
   // SCRATCHPAD LANE
   wire read_fire;

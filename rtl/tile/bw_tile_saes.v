@@ -147,6 +147,7 @@ module bw_tile_saes (
   assign feat_free = 1'b1;
 
   // ADMISSION
+  wire program_accept;
   reg [6:0] gap;
   reg [5:0] inflight;  // entered and not yet through the mixing products
   reg [5:0] owed;  // entered and alias not yet taken by the writer
@@ -290,7 +291,6 @@ module bw_tile_saes (
   wire [5:0] rd_attr;
   wire norm_valid;
   wire [31:0] norm_value;
-  wire program_accept;
   wire program_idle;
   wire [31:0] lane_rd[0:P-1];
   wire [31:0] lane_z[0:P-1];

@@ -38,7 +38,7 @@ Basic operators
      - ``BW_FP32_ADD_LAT`` (4)
    * - ``bw_fp32_mul``
      - RNE(a × b)
-     - ``BW_FP32_MUL_LAT`` (3)
+     - ``BW_FP32_MUL_LAT`` (4)
    * - ``bw_fp32_fma``
      - RNE(a × b + c), one rounding
      - ``BW_FP32_FMA_LAT`` (4)

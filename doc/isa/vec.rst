@@ -364,22 +364,22 @@ unit's own ports with a scratchpad model that never stalls:
      - Vectors per cycle
    * - softmax and expectation, ``D`` = 128
      - 1,024
-     - 1,413
-     - 0.725
+     - 1,402
+     - 0.730
    * - softmax and expectation, ``D`` = 256
      - 2,048
-     - 2,499
-     - 0.820
+     - 2,458
+     - 0.833
    * - LayerNorm, 256 channels
      - 1,536
-     - 1,900
-     - 0.808
+     - 1,881
+     - 0.817
 
 The target is 0.8 for each, and softmax with expectation at ``D`` = 128
 misses it. At ``D`` = 128 the 64 pixels make eight groups, one per context,
 so no younger group is left to fill the waits of the last ones. A wait for a
-sum takes about 78 cycles (read, chain, accumulator and tree) and a wait for
-a scalar step about 45. Softmax needs 800 beats and 512 result words, and its
+sum takes about 68 cycles (read, chain with its accumulating multiply-add,
+and tree) and a wait for a scalar step about 40. Softmax needs 800 beats and 512 result words, and its
 output step writes two words a beat on the one write lane. The first output
 step can start only after about 330 cycles of one group's dependent steps,
 so the write lane finishes well after the last read, and softmax alone takes

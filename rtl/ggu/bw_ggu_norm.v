@@ -1,10 +1,11 @@
 // Reciprocal of the squared norm: an FP32 seed and one Newton step in split products.
 module bw_ggu_norm (
     input  wire        clk,
+    input  wire        rst_n,
     input  wire        en,
     input  wire [ 3:0] phase,
     input  wire [83:0] norm,        // count of 2^-48, from phase 2
-    output wire        seed_valid,  // the seed goes to the shared reciprocal
+    output wire [ 3:0] seed_valid,  // the seed goes to the shared reciprocal, four copies
     output wire [31:0] seed_a,
     input  wire [31:0] seed_y,      // its result a reciprocal latency later
     output reg  [ 6:0] lead,        // floor(log2 norm)
@@ -44,7 +45,17 @@ module bw_ggu_norm (
   wire [72:0] error = two - product[72:0];
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign seed_valid = (phase == SEED_PHASE);
+  // The seed slot is decoded a phase ahead, because it selects the operand of
+  // the shared reciprocal, and each copy drives eight bits of that select. The
+  // phase advances only with en.
+  (* keep *)reg  [ 3:0] seed_slot;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) seed_slot <= 4'd0;
+    else if (en) seed_slot <= {4{phase == SEED_PHASE - 4'd1}};
+  end
+
+  assign seed_valid = seed_slot;
   assign seed_a = {1'b0, 8'd127, big_n[46:24]};
 
   bw_ggu_mul #(

@@ -71,18 +71,25 @@ module bw_ggu_wigner_lane #(
       .coeffs (done_coeffs)
   );
 
-  reg     [     3*SLOTS-1:0] selects;  // one bit per group of each product slot
-  reg     [       SLOTS-1:0] negates;
+  // The selects and negations each gate a whole product, so they are held in
+  // two copies, one for each half of the product bits.
+  localparam COPIES = 2;
+
+  (* keep *)reg     [     3*SLOTS-1:0] selects     [0:COPIES-1];  // one bit per group of each product slot
+  (* keep *)reg     [       SLOTS-1:0] negates     [0:COPIES-1];
   reg     [41*CONSTANTS-1:0] constants;
   reg                        write;
   reg     [             5:0] write_index;
   integer                    f;
+  integer                    h;
 
   always @(posedge clk) begin
     if (en) begin
       for (f = 0; f < SLOTS; f = f + 1) begin
-        selects[3*f+:3] <= {3{sum_members[4*f+3]}} & (3'b001 << sum_members[4*f+1+:2]);
-        negates[f]      <= sum_members[4*f];
+        for (h = 0; h < COPIES; h = h + 1) begin
+          selects[h][3*f+:3] <= {3{sum_members[4*f+3]}} & (3'b001 << sum_members[4*f+1+:2]);
+          negates[h][f]      <= sum_members[4*f];
+        end
       end
       constants <= scale_coeffs[41*CONSTANTS-1:0];
     end
@@ -104,20 +111,25 @@ module bw_ggu_wigner_lane #(
   // GROUP SUMS, TRUNCATED
   // A negated product enters as its complement plus one, so that no product is
   // negated on its own. Slots a group never takes are left out of its adder.
-  reg     [85:0] group_sum[0:2];
+  reg     [85:0] group_sum [0:2];
   reg     [85:0] addend;
-  reg            take;
+  reg     [85:0] take;
+  reg     [85:0] flip;
   integer        g_sum;
   integer        s;
+  integer        bit_index;
 
   always @(*) begin
     for (g_sum = 0; g_sum < 3; g_sum = g_sum + 1) begin
       group_sum[g_sum] = 86'd0;
       for (s = 0; s < SLOTS; s = s + 1) begin
         if (USES[SLOTS*g_sum+s]) begin
-          take = selects[3*s+g_sum];
-          addend = {{4{products[82*s+81]}}, products[82*s+:82]} ^ {86{negates[s]}};
-          group_sum[g_sum] = group_sum[g_sum] + (addend & {86{take}}) + {85'd0, take & negates[s]};
+          for (bit_index = 0; bit_index < 86; bit_index = bit_index + 1) begin
+            take[bit_index] = selects[(bit_index*COPIES)/86][3*s+g_sum];
+            flip[bit_index] = negates[(bit_index*COPIES)/86][s];
+          end
+          addend = {{4{products[82*s+81]}}, products[82*s+:82]} ^ flip;
+          group_sum[g_sum] = group_sum[g_sum] + (addend & take) + {85'd0, take[0] & flip[0]};
         end
       end
     end
@@ -132,35 +144,41 @@ module bw_ggu_wigner_lane #(
   genvar g;
   generate
     for (g = 0; g < CONSTANTS; g = g + 1) begin : g_scale
-      reg [47:0] truncated;
+      // One copy of the truncated sum for each piece of the constant.
+      (* keep *) reg [47:0] truncated[0:1];
 
       always @(posedge clk) begin
-        if (en) truncated <= group_sum[g][DROP+:48];
+        if (en) begin
+          truncated[0] <= group_sum[g][DROP+:48];
+          truncated[1] <= group_sum[g][DROP+:48];
+        end
       end
 
       bw_ggu_mul #(
-          .AW(41),
-          .BW(24),
-          .AP(21),
-          .BP(12)
+          .AW     (41),
+          .BW     (24),
+          .AP     (21),
+          .BP     (12),
+          .BCOPIES(2)
       ) u_high (
           .clk(clk),
           .en (en),
           .a  (constants[41*g+:41]),
-          .b  (truncated[47:24]),
+          .b  ({truncated[1][47:24], truncated[0][47:24]}),
           .y  (scaled_high[g])
       );
 
       bw_ggu_mul #(
-          .AW(41),
-          .BW(25),
-          .AP(21),
-          .BP(13)
+          .AW     (41),
+          .BW     (25),
+          .AP     (21),
+          .BP     (13),
+          .BCOPIES(2)
       ) u_low (
           .clk(clk),
           .en (en),
           .a  (constants[41*g+:41]),
-          .b  ({1'b0, truncated[23:0]}),
+          .b  ({1'b0, truncated[1][23:0], 1'b0, truncated[0][23:0]}),
           .y  (scaled_low[g])
       );
     end

@@ -187,7 +187,10 @@ yet.
      - ``make test-model`` (the cases ``mx_drain_ties`` and
        ``mx_int8_drain_ties`` through the model, with the tie of the example,
        outputs that tell the fused drain from the unfused one, and INT32 sums
-       beyond 2^24 that round onto an FP16 tie)
+       beyond 2^24 that round onto an FP16 tie); ``make test-mx`` (drain runs
+       with the tie and INT32 sums above 2^24); the top-level case
+       ``mx_drain_ties`` at 60 cycles of latency on the fused designs, where
+       the unfused drain fails it (runs at 400 cycles not completed)
    * - 23
      - Two products meeting in one add give two results: fma(a, a,
        round(b^2)) and fma(b, b, round(a^2)) differ for 22 percent of random
@@ -200,7 +203,11 @@ yet.
      - ``make test-model`` (the fused multiply-add against SoftFloat on
        200,000 random and 33 directed triples, the fused lane sums, and the
        cases ``vec_fused_random`` and ``bilinear_projective_cost`` through the
-       model)
+       model); the homography alone on random operands in ``make test-smp``;
+       the top-level cases ``bilinear_projective_cost``, ``sparse_l0`` and
+       ``sparse_l1`` at 60 cycles of latency on the fused designs, and
+       ``vec_fused_random`` on an earlier state of them (runs at 400 cycles
+       not completed)
    * - 24
      - A T = 4 tile with four equal probe depths: a one-pass variance in the
        fused form is round(d^2) - d^2, about -1.3e-7, its root is NaN, the
@@ -211,4 +218,5 @@ yet.
        statistics use squared deviations, which are never negative.
      - ``make test-model`` (the case ``stats_equal_probes``, REDUCE and DECIDE
        on equal probe depths and on equal probe features, takes L1 and L0 in
-       the model)
+       the model); the same top-level case at 60 cycles of latency on an
+       earlier state of the fused designs (runs at 400 cycles not completed)

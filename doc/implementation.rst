@@ -59,6 +59,12 @@ boxes. The total adds up the cells and area of the parts and takes the worst
 slack of any part. The ``bw_ggu`` and ``bw_mx`` rows count every place of
 their kept elements (32 pipelines and 1,024 elements).
 
+The table was taken on the RTL before the fused multiply-add, the retimed FP
+operators and the shared position chain of the Gaussian pipeline. ``make
+synth`` has not been run again on the present RTL, so the rows below are out
+of date. The unit rows further down were taken again, unit by unit, on the
+present RTL where they say so.
+
 .. list-table::
    :header-rows: 1
 
@@ -997,8 +1003,9 @@ with the terms that follow it, so no stage holds a product and its
 carry-propagate add. The operators and their stages:
 
 * ``bw_fp32_mul``: reduction, add, normalizing shift, rounding. This is the
-  only latency that changed (from 3 to 4 cycles), and ``BW_FP32_MADD_LAT``
-  follows as the sum of the multiplier and adder latencies.
+  only latency that changed (from 3 to 4 cycles). The unfused multiply-add
+  that followed it has left the library, because every multiply followed by
+  an add is now one ``bw_fp32_fma``.
 * ``bw_fp32_add``: a near path for differences of operands whose exponents
   differ by at most one, and a far path for everything else. The far path
   aligns in stage 2, adds in stage 3 and rounds with at most a one-bit shift

@@ -4,7 +4,6 @@ rtl/common/bw_csa_tree.v
 rtl/common/bw_mul_csa.v
 rtl/common/bw_fp32_add.v
 rtl/common/bw_fp32_mul.v
-rtl/common/bw_fp32_madd.v
 rtl/common/bw_fp32_fma.v
 rtl/common/bw_fp16_mac.v
 rtl/common/bw_fp32_recip_rom.v

@@ -4,7 +4,6 @@
 
 localparam BW_FP32_ADD_LAT = 4;
 localparam BW_FP32_MUL_LAT = 4;
-localparam BW_FP32_MADD_LAT = BW_FP32_MUL_LAT + BW_FP32_ADD_LAT;  // unfused a * b + c
 localparam BW_FP16_MAC_LAT = 3;  // exact FP16 product plus FP32, one rounding
 localparam BW_INT32_TO_FP32_LAT = 2;
 localparam BW_FP32_RECIP_LAT = 6;

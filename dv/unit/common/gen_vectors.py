@@ -13,7 +13,7 @@ import fp_ref
 QNAN32 = 0x7FC00000
 QNAN16 = 0x7E00
 
-OPS = ["add", "mul", "madd", "mac", "h2f", "f2h", "i2f", "cmp", "recip", "rsqrt", "exp", "sigmoid", "gelu"]
+OPS = ["add", "mul", "mac", "h2f", "f2h", "i2f", "cmp", "recip", "rsqrt", "exp", "sigmoid", "gelu"]
 
 SPECIAL32 = [
     0x00000000, 0x80000000, 0x00000001, 0x80000001, 0x007FFFFF, 0x807FFFFF, 0x00800000, 0x80800000,
@@ -105,19 +105,14 @@ def vectors(op, count, seed):
     rows = []
     for index in range(count):
         a = b = c = 0
-        if op in ("add", "mul", "madd"):
+        if op in ("add", "mul"):
             a, b, c = operands.f32(), operands.f32(), operands.f32()
             if op == "add" and index % 3 == 0:
                 b = operands.near(a) ^ 0x80000000
-            if op == "madd" and index % 4 == 0:
-                product = canon32(sf.f32_mul(b32(a), b32(b)))
-                c = operands.near(product) ^ 0x80000000
         if op == "add":
             expected = canon32(sf.f32_add(b32(a), b32(b)))
         elif op == "mul":
             expected = canon32(sf.f32_mul(b32(a), b32(b)))
-        elif op == "madd":
-            expected = canon32(sf.f32_add(sf.f32_mul(b32(a), b32(b)), b32(c)))
         elif op == "mac":
             a, b, c = operands.f16(), operands.f16(), operands.f32()
             product = sf.f32_mul(b16(a).to_f32(), b16(b).to_f32())

@@ -10,7 +10,6 @@ module tb_fp;
   typedef enum int {
     OP_ADD,
     OP_MUL,
-    OP_MADD,
     OP_MAC,
     OP_H2F,
     OP_F2H,
@@ -27,7 +26,6 @@ module tb_fp;
   string op_names[OP_COUNT] = '{
       "add",
       "mul",
-      "madd",
       "mac",
       "h2f",
       "f2h",
@@ -51,8 +49,8 @@ module tb_fp;
   always #5 clk = !clk;
 
   // PIPELINED OPERATORS
-  wire add_valid, mul_valid, madd_valid, mac_valid, i2f_valid, recip_valid, rsqrt_valid, exp_valid;
-  wire [31:0] add_y, mul_y, madd_y, mac_y, i2f_y, recip_y, rsqrt_y, exp_y;
+  wire add_valid, mul_valid, mac_valid, i2f_valid, recip_valid, rsqrt_valid, exp_valid;
+  wire [31:0] add_y, mul_y, mac_y, i2f_y, recip_y, rsqrt_y, exp_y;
 
   bw_fp32_add u_add (
       .clk(clk), .rst_n(rst_n), .en(en), .in_valid(in_valid[OP_ADD]), .a(a), .b(b),
@@ -60,9 +58,6 @@ module tb_fp;
   bw_fp32_mul u_mul (
       .clk(clk), .rst_n(rst_n), .en(en), .in_valid(in_valid[OP_MUL]), .a(a), .b(b),
       .out_valid(mul_valid), .y(mul_y));
-  bw_fp32_madd u_madd (
-      .clk(clk), .rst_n(rst_n), .en(en), .in_valid(in_valid[OP_MADD]), .a(a), .b(b), .c(c),
-      .out_valid(madd_valid), .y(madd_y));
   bw_fp16_mac u_mac (
       .clk(clk), .rst_n(rst_n), .en(en), .in_valid(in_valid[OP_MAC]), .a(a[15:0]), .b(b[15:0]),
       .c(c), .out_valid(mac_valid), .y(mac_y));
@@ -150,7 +145,6 @@ module tb_fp;
     case (op)
       OP_ADD: return add_valid;
       OP_MUL: return mul_valid;
-      OP_MADD: return madd_valid;
       OP_MAC: return mac_valid;
       OP_I2F: return i2f_valid;
       OP_RECIP: return recip_valid;
@@ -166,7 +160,6 @@ module tb_fp;
     case (op)
       OP_ADD: return add_y;
       OP_MUL: return mul_y;
-      OP_MADD: return madd_y;
       OP_MAC: return mac_y;
       OP_RECIP: return recip_y;
       OP_RSQRT: return rsqrt_y;

@@ -63,16 +63,26 @@ synth_unit = $(call synth_run,rtl/common/common.f rtl/$(1)/$(1).f,bw_$(1),,$(2),
 # PLACE AND ROUTE
 # The router runs the stock OpenROAD-flow-scripts in place of openroad, from the netlist of synth_run.
 PNR_BIN ?= $(shell command -v laypnr)
-PNR_THREADS ?= 8
+PNR_THREADS ?= 2
 PNR_TARGET ?= finish
 
-# $(call pnr_run,FILELIST,TOP,PARAMS,OUTDIR,SDC,CONFIG): synthesis, layout and equivalence of the routed netlist
-pnr_run = $(call synth_run,$(1),$(2),$(3),$(4)/synth,$(5),stages=$(4)/synth/stages "keep=$(SYN_TOP_KEEP)") && \
+# $(call pnr_run,FILELIST,TOP,PARAMS,OUTDIR,SDC,CONFIG[,KEEP]): synthesis, layout and equivalence of
+# the routed netlist of TOP, each step logged in OUTDIR; only a proof (exit 0) passes
+pnr_run = $(call synth_run,$(1),$(2),$(3),$(4)/synth,$(5),stages=$(4)/synth/stages "keep=$(7)") && \
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(6)) WORK_HOME=$(abspath $(4)/flow) \
-	OPENROAD_EXE=$(PNR_BIN) SYNTH_NETLIST_FILES=$(abspath $(4)/synth/$(2).v) NUM_CORES=$(PNR_THREADS) \
-	$(PNR_TARGET) 2>&1 | tee $(4)/flow.log; test $${PIPESTATUS[0]} -eq 0 && \
-	tools/equiv.sh $(4)/equiv $(4)/flow/results/asap7/$(2)/base/6_final.v $(4)/synth/stages \
-	$(1) $(2) "$(3)" $(SYN_LIBS) 2>&1 | tee $(4)/equiv.log; test $${PIPESTATUS[0]} -eq 0
+	DESIGN_NAME=$(2) OPENROAD_EXE=$(PNR_BIN) SYNTH_NETLIST_FILES=$(abspath $(4)/synth/$(2).v) \
+	NUM_CORES=$(PNR_THREADS) $(PNR_TARGET) > $(4)/flow.log 2>&1 && \
+	$(call pnr_equiv,$(1),$(2),$(3),$(4))
+
+# $(call pnr_equiv,FILELIST,TOP,PARAMS,OUTDIR): equivalence of the routed netlist alone
+pnr_equiv = tools/equiv.sh $(4)/equiv $(4)/flow/results/asap7/$(2)/base/6_final.v $(4)/synth/stages \
+	$(1) $(2) "$(3)" $(SYN_LIBS) > $(4)/equiv.log 2>&1; echo $$? > $(4)/equiv.rc; test `cat $(4)/equiv.rc` -eq 0
+
+# $(call gate_sim,SOURCES,TOP): a netlist from unknown register contents, with the kit's functional
+# cell models and their timing left out
+ASAP7_SIM_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+gate_sim = $(SIM_BIN) sim -nospecify --timescale 1ns/1ps $(ASAP7_SIM_MODELS) $(1) --top $(2) --seed 1
 
 # $(call sim_launcher,SOURCES,TOP,DUT,SCRIPT): write SCRIPT, which compiles SOURCES in the team
 # simulator from a random two-state start in DUT and runs TOP with the plusargs it is given

@@ -91,7 +91,35 @@ $(SYN_TOP)/glue/done: $(SYN_FLOW) rtl/top/bw_top.v
 	rm -rf $(@D)
 	$(MAKE) --no-print-directory synth-glue
 	touch $@
-pnr:
-	$(call pnr_run,rtl/bw_default.f,bw_top,MX_DIM=8 GGU_PIPES=8,$(BUILD)/pnr,syn/bw_top.sdc,syn/config.mk)
+
+# LAYOUT: unit by unit at MX_DIM=8 and GGU_PIPES=8, each unit a layout of its own from one config and
+# SDC. The matrix array and the Gaussian pipelines are laid out as their repeated element, because
+# their flat layouts are far past what the router finishes in an hour. The small units come first.
+PNR := $(BUILD)/pnr
+PNR_UNITS := reg cmd wr dma dcache spm smp tile vec mx_pe ggu_pipe
+PNR_TOP_mx_pe := bw_mx_pe
+PNR_TOP_ggu_pipe := bw_ggu_pipe
+PNR_PARAMS_reg := MX_DIM=8 GGU_PIPES=8
+PNR_PARAMS_spm := $(SYN_PARAMS_spm)
+.PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_UNITS))
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+	$(MAKE) --no-print-directory pnr-report
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
+	$(call pnr_run,rtl/bw_default.f,$(or $(PNR_TOP_$*),bw_$*),$(PNR_PARAMS_$*),$(PNR)/$*,syn/bw_top.sdc,syn/config.mk)
+pnr-equiv-%:
+	$(call pnr_equiv,rtl/bw_default.f,$(or $(PNR_TOP_$*),bw_$*),$(PNR_PARAMS_$*),$(PNR)/$*)
+
+# GATE LEVEL: the synthesized netlist of the layout build leaves reset with every output known
+GATE_RESET_NETLIST ?= $(PNR)/reg/synth/bw_reg.v
+.PHONY: gate-reset-reg
+gate-reset-reg:
+	@test -f $(GATE_RESET_NETLIST) || (echo "no netlist $(GATE_RESET_NETLIST), run make pnr-reg"; exit 1)
+	$(call gate_sim,-Irtl/include $(GATE_RESET_NETLIST) dv/gate/tb_gate_reset_reg.sv,tb_gate_reset_reg) > $(PNR)/reg/gate_reset.log 2>&1; \
+	  status=$$?; tail -3 $(PNR)/reg/gate_reset.log; test $$status -eq 0 && grep -q "1 passed, 0 failed" $(PNR)/reg/gate_reset.log
+
+# One table of the layouts; a missing report, an unparsed line or an undecided proof fails it.
+pnr-report:
+	python3 syn/pnr_table.py $(PNR) $(foreach unit,$(PNR_UNITS),$(unit)=$(or $(PNR_TOP_$(unit)),bw_$(unit))) | tee $(PNR)/table.rst; test $${PIPESTATUS[0]} -eq 0
+
 synth-%:
 	$(call synth_unit,$*,$(BUILD)/syn/$*,syn/bw_top.sdc)

@@ -19,7 +19,20 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN
-export CORE_UTILIZATION ?= 40
+# Units with many port bits for their area need a lower utilization, so that the die perimeter
+# holds every pin on the M4 and M5 tracks.
+UTILIZATION_bw_tile = 10
+export CORE_UTILIZATION ?= $(or $(UTILIZATION_$(DESIGN_NAME)),40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
+
+# TIMING REPAIR
+# Hold is repaired 20 ps past zero, because the repair after global routing is timed on estimated
+# wires and the detailed routes at BC came out up to 29 ps shorter in delay.
+export HOLD_SLACK_MARGIN = 20
+export TNS_END_PERCENT = 100
+
+# REPORTS
+# Per-corner slack, area and unrouted nets for the layout table.
+export POST_FINAL_REPORT_TCL = $(abspath $(SYN_DIR))/pnr_report.tcl

@@ -74,7 +74,9 @@ def equivalence(path):
         return "proved"
     if code == 1:
         raise ReportError(f"{path}: not equivalent")
-    raise ReportError(f"{path}: undecided (exit code {code})")
+    if code == 2:
+        raise ReportError(f"{path}: undecided")
+    raise ReportError(f"{path}: proof did not run (exit code {code})")
 
 
 def unit_row(root, unit, top):

@@ -1,7 +1,12 @@
 # 384 MHz single clock
 set clk_period 2604
 create_clock -name clk -period $clk_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
+set_clock_uncertainty -setup 50 [get_clocks clk]
+
+# Hold compares launch and capture on the same edge, so jitter drops out, and after the clock tree
+# the skew is in the propagated latencies. At the setup figure hold repair on bw_cmd ran out of
+# buffers with 16,000 endpoints still short, so hold keeps only a margin for the wire estimates.
+set_clock_uncertainty -hold 20 [get_clocks clk]
 
 # Every input is launched by a register on a tree balanced with ours, so no input changes earlier
 # than the tree's insertion delay after the edge. The minimum delays count from there, or hold

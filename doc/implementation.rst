@@ -704,41 +704,89 @@ and with 1,024 at 0.962. The unit holds 32 macros in all.
 Layout
 ------
 
-The layout build of ``bw_top`` is impractical in its present form. At
-``MX_DIM=8`` and ``GGU_PIPES=8`` the units that do not scale with these
-parameters still add up to about 1.7 million cells (``bw_smp``, ``bw_vec``,
-``bw_spm``, ``bw_wr``, ``bw_dcache``), and the eight pipelines of ``bw_ggu``
-add about 3.2 million more, together with the 56 scratchpad macros. That is far
-past the 40,000 cells at which a layout is taken unit by unit.
+The whole block at the layout size (``MX_DIM=8``, ``GGU_PIPES=8``) is
+millions of cells. The units that do not scale with these parameters add up
+to about 1.7 million (``bw_smp``, ``bw_vec``, ``bw_spm``, ``bw_wr``,
+``bw_dcache``), and the eight Gaussian pipelines to about 3.2 million more.
+That is far past the 40,000 cells at which a layout is taken unit by unit, so
+``make pnr`` lays out each unit of ``bw_top`` on its own, from the one
+``syn/config.mk`` and ``syn/bw_top.sdc``:
 
-To check ``syn/config.mk`` and the flow, we laid out ``bw_tile`` alone with
-``pnr_run`` (``DESIGN_NAME=bw_tile`` and ``CORE_UTILIZATION=10``, because its
-6,306 port bits need a die perimeter of at least 605 um):
+* ``make pnr-<unit>`` synthesizes the unit at the parameters that ``bw_top``
+  gives it at the layout size, runs the flow to the final layout, and proves
+  the routed netlist equal to the RTL. The units are ``reg``, ``cmd``,
+  ``wr``, ``dma``, ``dcache``, ``spm``, ``smp``, ``tile`` and ``vec``.
+* ``bw_mx`` and ``bw_ggu`` are laid out as their repeated element
+  (``make pnr-mx_pe`` and ``make pnr-ggu_pipe``), because a flat layout of
+  either would not finish within an hour. The rest of those two units (the
+  drain, the issue logic, the pipeline scheduler) has no target yet, because
+  it needs an abstract of the element to be placed around.
+* ``make pnr`` runs every unit, one after the other, and then
+  ``make pnr-report``. That runs ``syn/pnr_table.py``, which reads each
+  unit's reports and writes the table below to ``build/pnr/table.rst``. A
+  missing report, a line it cannot parse, a failed or undecided proof, a
+  negative slack, an unrouted net or a DRC violation fails the target.
+
+The figures come from a report that ``syn/pnr_report.tcl`` writes at the end
+of the flow (``POST_FINAL_REPORT_TCL``): the worst setup and hold slack at
+each corner, the cells without fill and taps, their area and the core
+utilization, and the signal nets with pins but no wire. DRC violations are
+counted in the router's own report.
+
+Constraints
+~~~~~~~~~~~
+
+The clock is 2,604 ps, with 50 ps of uncertainty for setup and 20 ps for
+hold. Every port has separate minimum and maximum delays. A first trial on
+``bw_tile`` alone, with the reset timed like a data input (40 percent of the
+cycle, 20 ps minimum, both from the clock root), met setup of the data paths
+at WC but failed reset recovery by 97 ps and removal by 68 ps at 2,698
+endpoints, and hold at BC stayed 29 ps short after repair. We changed four
+things:
+
+* The minimum input delays start at the clock tree's lowest insertion delay
+  (40 ps), because every input is launched by a register on a tree balanced
+  with ours. The routed ``bw_reg`` has an insertion delay of about 97 ps at
+  BC and 155 ps at WC, so the figure is conservative.
+* The reset is released by the last register of the SoC's synchronizer,
+  which drives the port with no logic between. Its maximum delay is a quarter
+  of the cycle after the tree's latency, so that our reset buffer tree gets
+  the rest. Its minimum delay is the same as that of a data input.
+* Hold is timed with 20 ps of uncertainty, not 50 ps. Launch and capture
+  share one edge, so jitter drops out, and after the clock tree the skew is
+  in the propagated latencies. With 50 ps, hold repair on ``bw_cmd`` reached
+  its limit of inserted buffers (13,504 after the clock tree and 16,197 after
+  global routing) and left 12,206 endpoints short, the worst by 50 ps at BC.
+* Hold is repaired to 20 ps past zero (``HOLD_SLACK_MARGIN``), because the
+  repair after global routing is timed on estimated wires.
+
+The maximum delays of the data ports stay at 40 percent of the cycle from
+the clock root, and the setup uncertainty is unchanged, so synthesis figures
+do not move.
+
+Results
+~~~~~~~
+
+Taken with ``make pnr-<unit>`` and ``make pnr-report``, two threads each:
 
 .. list-table::
    :header-rows: 1
 
-   * - Figure
-     - Value
-   * - standard cells after routing (without fill and taps)
-     - 39,134
-   * - cell area
-     - 4,453 um2
-   * - router DRC violations, antenna violations
-     - 0, 0
-   * - worst setup slack, WC
-     - -97 ps (recovery of ``rst_n``), 5 endpoints
-   * - worst hold slack, BC
-     - -68 ps (removal of ``rst_n``), 2,698 endpoints
-   * - worst register-to-register hold slack, BC
-     - -29 ps (``tag_dest`` shift register)
+LAYOUT_TABLE
 
-Setup of the data paths is met at WC. The reset port fails recovery and
-removal because its input delays do not allow for the clock tree, and hold
-at BC still fails after the flow's repair. Both must be fixed in
-``syn/bw_top.sdc`` and ``syn/config.mk`` before a unit layout can pass. The
-equivalence check of the routed ``bw_tile`` netlist was started but its
-result is not recorded here.
+Gate level
+~~~~~~~~~~
+
+``make gate-reset-reg`` runs the synthesized netlist of ``bw_reg`` from the
+layout build in the simulator, with the kit's functional cell models and no
+timing. Every register starts unknown, and the test first checks that the
+outputs are unknown before reset. It asserts reset, checks in reset and for
+eight cycles after release that every output is known (``apb_pready``,
+``apb_pslverr``, ``irq``, ``job_start``, ``ring_head_wr_valid`` and the
+register contents), and fails otherwise. It passed on the synthesized and on
+the routed netlist (``GATE_RESET_NETLIST``). With the reset pin of the
+``job_start`` register tied off in a copy of the netlist, it failed as it
+should.
 
 Not run
 -------
@@ -752,5 +800,15 @@ Not run
   with the element kept as a module. ``bw_ggu``
   as a whole was not synthesized alone, and ``bw_reg`` and the top-level
   glue have no figure at low effort.
-* ``make pnr`` on ``bw_top`` was not run, for the reason given above.
-* No gate-level simulation of a synthesized netlist was run.
+* ``make pnr`` as a whole was not run. Of its units, ``bw_wr`` and
+  ``bw_dma`` were queued but not started, because the equivalence check of
+  ``bw_cmd`` took most of the time that was left on the shared machine.
+  ``bw_dcache``, ``bw_spm``, ``bw_smp``, ``bw_tile``, ``bw_vec``,
+  ``bw_mx_pe`` and ``bw_ggu_pipe`` were not run, because their RTL was being
+  retimed at the time. ``make pnr-report`` therefore fails on their missing
+  reports.
+* The parts of ``bw_mx`` and ``bw_ggu`` around the repeated element have no
+  layout target.
+* No stitched netlist of the layout build exists, so no top-level test was
+  run at gate level. Only the reset of ``bw_reg`` was simulated at gate
+  level.

@@ -772,7 +772,51 @@ Taken with ``make pnr-<unit>`` and ``make pnr-report``, two threads each:
 .. list-table::
    :header-rows: 1
 
-LAYOUT_TABLE
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Utilization (%)
+     - Setup WC (ps)
+     - Hold WC (ps)
+     - Setup BC (ps)
+     - Hold BC (ps)
+     - Unrouted nets
+     - DRC violations
+     - Equivalence
+   * - ``bw_reg``
+     - 26,748
+     - 3,941
+     - 45.4
+     - +148
+     - +57
+     - +425
+     - +22
+     - 0
+     - 0
+     - proved
+   * - ``bw_cmd``
+     - 76,210
+     - 10,503
+     - 46.5
+     - +557
+     - +66
+     - +1100
+     - +18
+     - 0
+     - 0
+     - proved
+
+Both layouts meet every target: every net routed, no DRC violation from the
+router, no negative setup slack at WC and no negative hold slack at BC, and
+the routed netlist proved equal to the RTL. The hold slacks include the
+removal checks of the reset, and the setup slacks its recovery checks. Hold repair still adds many
+buffers, because a short path between registers needs 40 ps beyond the
+register's hold time. The routed ``bw_reg`` holds 4,460 repair buffers
+(346 um2) after the hold uncertainty came down to 20 ps, against 14,206 at
+50 ps, and ``bw_cmd`` holds 14,718 (1,236 um2) at 20 ps. The cells in
+the table exclude fill and taps, and include tie cells and the clock tree.
+The equivalence proof of ``bw_cmd`` took 18 minutes of its 30-minute
+budget, that of ``bw_reg`` under a minute.
 
 Gate level
 ~~~~~~~~~~

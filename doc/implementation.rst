@@ -805,10 +805,31 @@ Taken with ``make pnr-<unit>`` and ``make pnr-report``, two threads each:
      - 0
      - 0
      - proved
+   * - ``bw_wr``
+     - 150,622
+     - 21,137
+     - 44.3
+     - -9
+     - +66
+     - +255
+     - +19
+     - 0
+     - 0
+     - not finished
 
-Both layouts meet every target: every net routed, no DRC violation from the
-router, no negative setup slack at WC and no negative hold slack at BC, and
-the routed netlist proved equal to the RTL. The hold slacks include the
+The layouts of ``bw_reg`` and ``bw_cmd`` meet every target: every net
+routed, no DRC violation from the router, no negative setup slack at WC and
+no negative hold slack at BC, and the routed netlist proved equal to the RTL.
+
+``bw_wr`` misses setup at WC by 9 ps (-15 ps in all) on the path from the
+input ``wr_in_aux[0]`` to ``chunk_data[14]``, under the 40 percent budget of
+a top-level port. Its worst path between registers has 99 ps to spare.
+Synthesis had already named a path from ``wr_in_aux[0]`` into ``chunk_data``
+as its latest. The path must be shortened in the RTL, or the port registered,
+before the unit can pass. Its row in the table was written by hand from the
+flow's reports, because its equivalence check had not finished when the
+figures were taken, so ``make pnr-report`` still fails on it. This was the
+first attempt at ``bw_wr``; there was no time for a second. The hold slacks include the
 removal checks of the reset, and the setup slacks its recovery checks. Hold repair still adds many
 buffers, because a short path between registers needs 40 ps beyond the
 register's hold time. The routed ``bw_reg`` holds 4,460 repair buffers
@@ -844,9 +865,10 @@ Not run
   with the element kept as a module. ``bw_ggu``
   as a whole was not synthesized alone, and ``bw_reg`` and the top-level
   glue have no figure at low effort.
-* ``make pnr`` as a whole was not run. Of its units, ``bw_wr`` and
-  ``bw_dma`` were queued but not started, because the equivalence check of
-  ``bw_cmd`` took most of the time that was left on the shared machine.
+* ``make pnr`` as a whole was not run. ``bw_dma`` was queued but not
+  started, because the equivalence check of ``bw_cmd`` took most of the time
+  that was left on the shared machine, and the equivalence check of ``bw_wr``
+  had not finished.
   ``bw_dcache``, ``bw_spm``, ``bw_smp``, ``bw_tile``, ``bw_vec``,
   ``bw_mx_pe`` and ``bw_ggu_pipe`` were not run, because their RTL was being
   retimed at the time. ``make pnr-report`` therefore fails on their missing

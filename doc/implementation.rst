@@ -815,7 +815,7 @@ Taken with ``make pnr-<unit>`` and ``make pnr-report``, two threads each:
      - +19
      - 0
      - 0
-     - not finished
+     - proved
 
 The layouts of ``bw_reg`` and ``bw_cmd`` meet every target: every net
 routed, no DRC violation from the router, no negative setup slack at WC and
@@ -826,10 +826,9 @@ input ``wr_in_aux[0]`` to ``chunk_data[14]``, under the 40 percent budget of
 a top-level port. Its worst path between registers has 99 ps to spare.
 Synthesis had already named a path from ``wr_in_aux[0]`` into ``chunk_data``
 as its latest. The path must be shortened in the RTL, or the port registered,
-before the unit can pass. Its row in the table was written by hand from the
-flow's reports, because its equivalence check had not finished when the
-figures were taken, so ``make pnr-report`` still fails on it. This was the
-first attempt at ``bw_wr``; there was no time for a second. The hold slacks include the
+before the unit can pass. Its routed netlist was proved equal to the RTL in
+about a minute. ``make pnr-report`` fails on the setup miss. This was the
+first attempt at ``bw_wr``, and there was no time for a second. The hold slacks include the
 removal checks of the reset, and the setup slacks its recovery checks. Hold repair still adds many
 buffers, because a short path between registers needs 40 ps beyond the
 register's hold time. The routed ``bw_reg`` holds 4,460 repair buffers
@@ -865,10 +864,9 @@ Not run
   with the element kept as a module. ``bw_ggu``
   as a whole was not synthesized alone, and ``bw_reg`` and the top-level
   glue have no figure at low effort.
-* ``make pnr`` as a whole was not run. ``bw_dma`` was queued but not
-  started, because the equivalence check of ``bw_cmd`` took most of the time
-  that was left on the shared machine, and the equivalence check of ``bw_wr``
-  had not finished.
+* ``make pnr`` as a whole was not run. ``bw_dma`` was started last and had
+  not finished when these notes were written, because the equivalence check
+  of ``bw_cmd`` took most of the time that was left on the shared machine.
   ``bw_dcache``, ``bw_spm``, ``bw_smp``, ``bw_tile``, ``bw_vec``,
   ``bw_mx_pe`` and ``bw_ggu_pipe`` were not run, because their RTL was being
   retimed at the time. ``make pnr-report`` therefore fails on their missing

@@ -828,12 +828,13 @@ Synthesis had already named a path from ``wr_in_aux[0]`` into ``chunk_data``
 as its latest. The path must be shortened in the RTL, or the port registered,
 before the unit can pass. Its routed netlist was proved equal to the RTL in
 about a minute. ``make pnr-report`` fails on the setup miss. This was the
-first attempt at ``bw_wr``, and there was no time for a second. The hold slacks include the
-removal checks of the reset, and the setup slacks its recovery checks. Hold repair still adds many
-buffers, because a short path between registers needs 40 ps beyond the
+first attempt at ``bw_wr``, and there was no time for a second.
+
+The hold slacks include the removal checks of the reset, and the setup
+slacks its recovery checks. Hold repair still adds many buffers, because a short path between registers needs 40 ps beyond the
 register's hold time. The routed ``bw_reg`` holds 4,460 repair buffers
 (346 um2) after the hold uncertainty came down to 20 ps, against 14,206 at
-50 ps, and ``bw_cmd`` holds 14,718 (1,236 um2) at 20 ps. The cells in
+50 ps, ``bw_cmd`` holds 14,718 (1,236 um2) and ``bw_wr`` 17,491 (1,488 um2). The cells in
 the table exclude fill and taps, and include tie cells and the clock tree.
 The equivalence proof of ``bw_cmd`` took 18 minutes of its 30-minute
 budget, that of ``bw_reg`` under a minute.

@@ -816,6 +816,17 @@ Taken with ``make pnr-<unit>`` and ``make pnr-report``, two threads each:
      - 0
      - 0
      - proved
+   * - ``bw_dma``
+     - 211,285
+     - 49,558
+     - 44.0
+     - +26
+     - +65
+     - +257
+     - +12
+     - 0
+     - 0
+     - not finished
 
 The layouts of ``bw_reg`` and ``bw_cmd`` meet every target: every net
 routed, no DRC violation from the router, no negative setup slack at WC and
@@ -865,9 +876,10 @@ Not run
   with the element kept as a module. ``bw_ggu``
   as a whole was not synthesized alone, and ``bw_reg`` and the top-level
   glue have no figure at low effort.
-* ``make pnr`` as a whole was not run. ``bw_dma`` was started last and had
-  not finished when these notes were written, because the equivalence check
-  of ``bw_cmd`` took most of the time that was left on the shared machine.
+* ``make pnr`` as a whole was not run. The layout of ``bw_dma`` met its
+  timing, but its equivalence check had not finished when these notes were
+  written, so its row was copied by hand from the flow's reports and it
+  counts as not passed.
   ``bw_dcache``, ``bw_spm``, ``bw_smp``, ``bw_tile``, ``bw_vec``,
   ``bw_mx_pe`` and ``bw_ggu_pipe`` were not run, because their RTL was being
   retimed at the time. ``make pnr-report`` therefore fails on their missing

@@ -503,15 +503,19 @@ batches of 64 pixels of the unit test with no backpressure:
      - 32
      - 35.6
 
-With the present latencies (adder 4, multiply 3, fused multiply-add 4,
+With the present latencies (adder 4, multiply 4, fused multiply-add 4,
 back-projection phases 0 to 15) the lanes take a pixel every \|P\| S cycles
 whenever \|P\| S is at least \|P\| + 2, which is C = 64 and up at every T.
 At C = 32 the frame is the two scans over the probes (\|P\| + 2, so 10 at
-T = 16 and 12 at T = 32), or the nine moment products and half the span of
-a position chain (9 at T = 8). A batch also ends with the latency from its
-last pixel's entry to that pixel's alias (about 200 cycles), because the
-batch's flush must follow its aliases, and this adds about three cycles per
-pixel. The serial sums in probe order are the largest part of it. An L0 or
+T = 16 and 12 at T = 32), or the moment stage and half the span of a
+position chain (10 at T = 8). The moment stage needs the nine fused
+moment operations, and also the multiply latency plus six cycles, because
+the last second moment (Q_22) reads the offset delta_2 a lane multiply
+after its product did and the next pixel's offsets must not land before
+that read. ``bw_tile_saes`` derives this span from the library latencies.
+A batch also ends with the latency from its last pixel's entry to that
+pixel's alias (about 200 cycles), because the batch's flush must follow its
+aliases, and this adds about three cycles per pixel. The serial sums in probe order are the largest part of it. An L0 or
 L1 EMIT at 32 channels therefore takes about 4.7 times as long per pixel as
 a Full EMIT, and the record rate of a Full tile is not reached.
 

@@ -251,22 +251,29 @@ bind bw_tile_position bw_tile_position_chk u_position_chk (
 // A stream operation and a tile-level command never meet on one operator,
 // and no two stages of the stream issue to one operator in the same cycle.
 module bw_tile_lane_chk (
-    input wire       clk,
-    input wire       rst_n,
-    input wire       add_s,
-    input wire       mul_s,
-    input wire       fma_s,
-    input wire       add_c,
-    input wire       mul_c,
-    input wire       fma_c,
-    input wire [1:0] kernel_mul,
-    input wire [1:0] kernel_fma,
-    input wire [3:0] moment_add,
-    input wire [8:0] moment_fma,
-    input wire       spatial_push,
-    input wire [2:0] spatial_count,
-    input wire       kernel_go
+    input wire        clk,
+    input wire        rst_n,
+    input wire        add_s,
+    input wire        mul_s,
+    input wire        fma_s,
+    input wire        add_c,
+    input wire        mul_c,
+    input wire        fma_c,
+    input wire [ 1:0] kernel_mul,
+    input wire [ 1:0] kernel_fma,
+    input wire [ 3:0] moment_add,
+    input wire [ 8:0] moment_fma,
+    input wire        add_done,
+    input wire [12:0] add_dst,
+    input wire        delta0_read,
+    input wire        delta1_read,
+    input wire        delta2_read,
+    input wire        spatial_push,
+    input wire [ 2:0] spatial_count,
+    input wire        kernel_go
 );
+
+  `include "bw_tile.vh"
 
   default clocking cb @(posedge clk);
   endclocking
@@ -287,6 +294,17 @@ module bw_tile_lane_chk (
   assert property ($onehot0(moment_add) && $onehot0(moment_fma))
   else $error("two moment operations on one operator");
 
+  // The next pixel's offsets land only after the second moments of the
+  // pixel before have read them.
+  wire [2:0] delta_write = {3{add_done}} & {
+    add_dst == {6'd0, BW_TL_DL0 + 7'd2}, add_dst == {6'd0, BW_TL_DL0 + 7'd1}, add_dst == {6'd0, BW_TL_DL0}
+  };
+
+  wire [2:0] delta_read = {delta2_read, delta1_read, delta0_read};
+
+  assert property ((delta_write & delta_read) == 3'd0)
+  else $error("offset overwritten while the pixel before still reads it");
+
 endmodule
 
 bind bw_tile_lane bw_tile_lane_chk u_lane_chk (
@@ -302,6 +320,11 @@ bind bw_tile_lane bw_tile_lane_chk u_lane_chk (
     .kernel_fma   ({kernel_go, level1 && kernel_t[K_OFFSET-1]}),
     .moment_add   ({moment_go, moment_t[2:0]}),
     .moment_fma   (moment_t[M_FIRST+1:M_ACCUM-1]),
+    .add_done     (add_valid),
+    .add_dst      (add_tag[AL-1]),
+    .delta0_read  (|moment_t[M_ACCUM-2:AL]),
+    .delta1_read  (|moment_t[M_ACCUM+1:AL+1]),
+    .delta2_read  (|moment_t[M_ACCUM+3:AL+2]),
     .spatial_push (kmul_valid && spatial_t[S_SCALE+ML-1]),
     .spatial_count(spatial_wr - spatial_rd),
     .kernel_go    (kernel_go)

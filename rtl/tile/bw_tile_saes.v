@@ -69,9 +69,21 @@ module bw_tile_saes (
   localparam [6:0] BACK_SPAN = {3'd0, BW_GGU_EXTRINSIC_LAST} + 7'd2;
   localparam [6:0] CHAIN_SPAN = (FRONT_SPAN > BACK_SPAN) ? FRONT_SPAN : BACK_SPAN;
   localparam [6:0] POS_SPAN = (CHAIN_SPAN + 7'd1) >> 1;  // two chains take pixels in turn
+  localparam LANE_AL = BW_FP32_ADD_LAT + 1;  // the lanes register every operand
+  localparam LANE_ML = BW_FP32_MUL_LAT + 1;
   localparam LANE_DL = BW_FP32_FMA_LAT + 1;
+
+  // MOMENT SPACING
   // nine moment products on the multiply-add, each reading its own result of the pixel before
-  localparam [6:0] MOMENT_SPAN = (LANE_DL + 2 > 9) ? LANE_DL + 2 : 9;
+  localparam MOMENT_FMA_SPAN = (LANE_DL + 2 > 9) ? LANE_DL + 2 : 9;
+  // The last second moment reads the offset delta_2 a multiply after the
+  // product t_2 reads it, so the next pixel's offsets must not land before.
+  localparam MOMENT_DELTA_SPAN = LANE_ML + 5;
+  localparam MOMENT_WEIGHT_SPAN = LANE_AL + 3;  // r is held for the three products
+  localparam MOMENT_OFFSET_SPAN =
+      (MOMENT_DELTA_SPAN > MOMENT_WEIGHT_SPAN) ? MOMENT_DELTA_SPAN : MOMENT_WEIGHT_SPAN;
+  localparam [6:0] MOMENT_SPAN =
+      (MOMENT_FMA_SPAN > MOMENT_OFFSET_SPAN) ? MOMENT_FMA_SPAN : MOMENT_OFFSET_SPAN;
   localparam [6:0] FIXED_SPAN = (POS_SPAN > MOMENT_SPAN) ? POS_SPAN : MOMENT_SPAN;
 
   // PROBE STORAGE

@@ -489,10 +489,10 @@ batches of 64 pixels of the unit test with no backpressure:
      - Cycles per pixel
    * - Full, T = 16 and 32, C = 32
      - none
-     - 3.1
+     - 3.0
    * - L0, T = 16 and 32, C = 32
      - 10 and 12
-     - 14.5
+     - 14.6
    * - L1, T = 16 and 32, C = 32
      - 10 and 12
      - 14.1
@@ -516,7 +516,7 @@ that read. ``bw_tile_saes`` derives this span from the library latencies.
 A batch also ends with the latency from its last pixel's entry to that
 pixel's alias (about 200 cycles), because the batch's flush must follow its
 aliases, and this adds about three cycles per pixel. The serial sums in probe order are the largest part of it. An L0 or
-L1 EMIT at 32 channels therefore takes about 4.7 times as long per pixel as
+L1 EMIT at 32 channels therefore takes about 4.8 times as long per pixel as
 a Full EMIT, and the record rate of a Full tile is not reached.
 
 The worst register-to-register path of ``bw_tile`` (-323 ps) still runs

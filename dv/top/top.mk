@@ -37,7 +37,8 @@ TOP_SHORT_CASES := fence_only ring_wrap dma_roundtrip store_then_load illegal_op
   bilinear_range quat_zero quat_zero_thresh0 quat_nan emit_write_error hazard_mix_1 compute_mix \
   decide_paths decide_paths_minimal gaussian_directed minimal_rejects_sh2 e2e_small \
   $(TOP_ERROR_CASES) $(TOP_MODE_CASES) emit_write_decerr grid_small_k24 grid_minimal_sh0 \
-  grid_minimal_t16 grid_minimal_t32 frame_twice frame_twice_lag stall_free fence_fields_ignored
+  grid_minimal_t16 grid_minimal_t32 frame_twice frame_twice_lag stall_free fence_fields_ignored \
+  mx_drain_ties mx_int8_drain_ties stats_equal_probes vec_fused_random bilinear_projective_cost
 TOP_SHORT_RUNS := 60:2 400:3
 # The measurement cases run in their own targets.
 TOP_SWEEP_CASES = $(filter-out perf_%,$(CASE_NAMES))

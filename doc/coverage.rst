@@ -39,7 +39,7 @@ testbench (``dv/tb/bw_tb.sv``), listed in ``doc/verification.rst``. Verilator
 returns zero from ``get_coverage()``, so the report reads the count of every
 bin from the merged data file. It prints each bin with its count and then the
 bins that no run hit. A bin that is not hit does not fail the report, because
-some bins need runs that CI leaves out (see below).
+some bins need runs that the coverage flow leaves out (see below).
 
 When the report fails
 ---------------------
@@ -66,8 +66,9 @@ Running it
      - Every unit test and the top-level tests with coverage, then the
        merged report.
    * - ``make coverage-units``
-     - Every unit test with coverage. CI runs the unit tests this way only,
-       so they are not run a second time without coverage.
+     - Every unit test with coverage. Together with ``make test-other`` it
+       runs every test of ``make test`` once, so that a run with coverage
+       need not repeat the unit tests without it.
    * - ``make coverage-top``
      - The top-level tests in Verilator with coverage.
    * - ``make test-other``

@@ -174,8 +174,10 @@ yet.
      - The count includes R, the normalisation and the Newton step, about
        400 wide products on about 26 wide multipliers, within 300,000 cells
        per pipeline.
-     - none run with the fused operators yet (``make perf-ggu`` and
-       ``make synth-ggu-pipe`` are the runs that cover it)
+     - ``make perf-ggu`` (2.001 Gaussians per cycle at the unit's ports, one
+       Gaussian every 16 cycles per pipeline); ``make synth-ggu-pipe``
+       (354,905 cells, so the budget is missed, with the split of the cells in
+       the implementation notes)
    * - 22
      - Drain with an accumulator of 1 + 2^-11, a scale of 1 and a bias of
        2^-30: rounding the fused result to FP32 and then to FP16 gives 0x3C00
@@ -184,13 +186,11 @@ yet.
      - high
      - The drain is f32_to_f16(fma(x, scale, bias)), x the FP32 accumulator
        or i32_to_f32 of the INT32 one, each step rounding to nearest even.
-     - ``make test-model`` (the cases ``mx_drain_ties`` and
-       ``mx_int8_drain_ties`` through the model, with the tie of the example,
-       outputs that tell the fused drain from the unfused one, and INT32 sums
-       beyond 2^24 that round onto an FP16 tie); ``make test-mx`` (drain runs
-       with the tie and INT32 sums above 2^24); the top-level case
-       ``mx_drain_ties`` at 60 cycles of latency on the fused designs, where
-       the unfused drain fails it (runs at 400 cycles not completed)
+     - ``make test-mx`` (drain runs with the tie of the example and with
+       INT32 sums above 2^24); ``make test-model`` (the cases
+       ``mx_drain_ties`` and ``mx_int8_drain_ties`` through the model); the
+       same two cases at 60 and 400 cycles of latency in ``make
+       test-top-cases``
    * - 23
      - Two products meeting in one add give two results: fma(a, a,
        round(b^2)) and fma(b, b, round(a^2)) differ for 22 percent of random
@@ -201,13 +201,14 @@ yet.
        fused at each node and the order of chained terms, and the model
        follows it.
      - ``make test-model`` (the fused multiply-add against SoftFloat on
-       200,000 random and 33 directed triples, the fused lane sums, and the
-       cases ``vec_fused_random`` and ``bilinear_projective_cost`` through the
-       model); the homography alone on random operands in ``make test-smp``;
-       the top-level cases ``bilinear_projective_cost``, ``sparse_l0`` and
-       ``sparse_l1`` at 60 cycles of latency on the fused designs, and
-       ``vec_fused_random`` on an earlier state of them (runs at 400 cycles
-       not completed)
+       200,000 random and 33 directed triples, and the fused lane sums);
+       ``make test-common`` (the operator against SoftFloat on 1,002,571
+       triples); the homography alone on 4,096 random operand sets in ``make
+       test-smp``; 2,845 random distances in ``make test-tile``; the fused
+       runs of ``make test-vec``; the top-level cases
+       ``bilinear_projective_cost``, ``vec_fused_random``, ``sparse_l0`` and
+       ``sparse_l1`` at 60 and 400 cycles of latency in ``make
+       test-top-cases``
    * - 24
      - A T = 4 tile with four equal probe depths: a one-pass variance in the
        fused form is round(d^2) - d^2, about -1.3e-7, its root is NaN, the
@@ -216,7 +217,7 @@ yet.
      - A variance formed as a mean of squares minus a squared mean is clamped
        at +0 before its root, reciprocal root or comparison. The tile
        statistics use squared deviations, which are never negative.
-     - ``make test-model`` (the case ``stats_equal_probes``, REDUCE and DECIDE
-       on equal probe depths and on equal probe features, takes L1 and L0 in
-       the model); the same top-level case at 60 cycles of latency on an
-       earlier state of the fused designs (runs at 400 cycles not completed)
+     - ``make test-tile`` (DECIDE on the reference statistics of equal probe
+       depths, which takes L1, and of equal probe features, which takes L0);
+       ``make test-model`` and the top-level case ``stats_equal_probes`` at 60
+       and 400 cycles of latency in ``make test-top-cases``

@@ -272,22 +272,19 @@ steps are:
    * - Lint
      - ``make lint``
    * - Tests and proofs
-     - ``make test-other coverage-units formal mutants-proof``, with at most
-       four equivalence jobs
+     - ``make test formal mutants-proof``, with at most four equivalence
+       jobs
    * - Elaboration
      - ``make elab``
    * - Mutants
-     - ``make mutants-ci``, each copy starting from ``build/cov``
-   * - Coverage
-     - ``make coverage-top``, then ``make coverage-report``
+     - ``make mutants-ci``, each copy starting from the unit folders of the
+       test step
 
-The unit tests run once, built with coverage, and their results count as
-those of ``make test``. A failed unit test fails the coverage report at the
-end of the run. The top-level cases run in the team simulator in
-``test-other`` at 60 and 400 cycles of latency, and a shorter list runs again
-in Verilator for coverage (``doc/coverage.rst``). Checks outside CI are
-``make test-top-sweep``, ``make test-top-full``, the throughput targets,
-``make synth``, ``make pnr`` and ``make mutants`` over every unit.
+Coverage is not part of CI yet, because its figures have not been taken on
+every unit and the top level (``doc/coverage.rst``). Checks outside CI are
+``make coverage``, ``make accuracy``, ``make test-top-sweep``, ``make
+test-top-full``, the throughput targets, ``make synth``, ``make pnr`` and
+``make mutants`` over every unit.
 
 We measured the CPU time of the steps one at a time on a machine shared with
 other jobs (user plus system time from ``/usr/bin/time``):
@@ -312,8 +309,7 @@ other jobs (user plus system time from ``/usr/bin/time``):
      - finished, total not recorded because the run was stopped in smp
 
 The machine ran at a load of 20 to 40 on eight cores during these runs, so
-the remaining steps (``test-other``, ``formal``, ``mutants-proof``,
-``elab``, ``mutants-ci`` and ``coverage-top``) were not measured, and the
-two-core wall time of ``.ci/run`` is not known. The last full run took 31.6
+the remaining steps were not measured one at a time, and the two-core wall
+time of ``.ci/run`` is not known. The last full run took 31.6
 minutes on eight cores before coverage was added. Whether a two-core run
 fits in 90 minutes has not been shown.

@@ -252,12 +252,12 @@ constraints as ``make synth``:
      - -5
      - +34
    * - ``bw_dcache``
-     - 100,611
-     - 18,747
-     - 33,253
-     - -115
-     - -285
-     - +68
+     - 131,042
+     - 22,478
+     - 37,374
+     - -177
+     - -448
+     - +8
    * - ``bw_tile``
      - 985,504
      - 143,442
@@ -946,7 +946,12 @@ every unit.
 
 The ``bw_smp`` and ``bw_dcache`` rows were taken with ``make synth-smp`` and
 ``make synth-dcache`` at the default effort, after the homography and the
-committed position moved to ``bw_fp32_fma``. Every failing register-to-register
+committed position moved to ``bw_fp32_fma``. The ``bw_dcache`` row was taken
+again on the final RTL of this release, with the retimed operators: its worst
+register-to-register path (-177 ps) now runs from the subtract flag of the
+fused multiply-add's first stage (``u_position.s1_subtract``) into the
+leading-zero count of its second stage, the same fan-out that ``make
+synth-vec`` reports, while alone the operator meets the clock with +133 ps. Every failing register-to-register
 path of both units lies inside a shared FP operator (``bw_fp32_mul``,
 ``bw_fp16_mac``, ``bw_fp32_add``, ``bw_fp32_recip``, ``bw_fp32_fma``). The
 failing paths from inputs start at ``job_cfg`` or ``commit_depth``, under the
@@ -1301,7 +1306,7 @@ Taken with ``make pnr-<unit>`` and ``make pnr-report``, two threads each:
      - +12
      - 0
      - 0
-     - not finished
+     - undecided
 
 The layouts of ``bw_reg`` and ``bw_cmd`` meet every target: every net
 routed, no DRC violation from the router, no negative setup slack at WC and
@@ -1352,9 +1357,10 @@ Not run
   as a whole was not synthesized alone, and ``bw_reg`` and the top-level
   glue have no figure at low effort.
 * ``make pnr`` as a whole was not run. The layout of ``bw_dma`` met its
-  timing, but its equivalence check had not finished when these notes were
-  written, so its row was copied by hand from the flow's reports and it
-  counts as not passed.
+  timing, and its row was copied by hand from the flow's reports. Its
+  equivalence check (``make pnr-equiv-dma``) ended undecided when its time
+  budget ran out, with 4,654 registers of the reference paired to none in
+  the routed netlist, so it counts as not passed.
   ``bw_dcache``, ``bw_spm``, ``bw_smp``, ``bw_tile``, ``bw_vec``,
   ``bw_mx_pe`` and ``bw_ggu_pipe`` were not run, because their RTL was being
   retimed at the time. ``make pnr-report`` therefore fails on their missing

@@ -273,12 +273,12 @@ constraints as ``make synth``:
      - -280
      - +36
    * - ``bw_smp``
-     - 697,170
-     - 148,080
-     - 187,345
-     - -358
-     - -391
-     - +30
+     - 872,516
+     - 163,142
+     - 210,273
+     - -223
+     - -340
+     - +2
    * - ``bw_ggu_pipe`` (one of 32)
      - 354,905
      - 46,928
@@ -881,6 +881,8 @@ the Gaussian conversion specification gives):
      - 6 and 7
      - 14 and 15, then 0 to 12
 
+The table below was taken before the retimed operators were merged, so its
+``bw_smp`` and ``bw_dcache`` rows are out of date (see the two rows above).
 The worst register-to-register paths elsewhere, which do not depend on port
 budgets:
 
@@ -946,12 +948,16 @@ every unit.
 
 The ``bw_smp`` and ``bw_dcache`` rows were taken with ``make synth-smp`` and
 ``make synth-dcache`` at the default effort, after the homography and the
-committed position moved to ``bw_fp32_fma``. The ``bw_dcache`` row was taken
-again on the final RTL of this release, with the retimed operators: its worst
-register-to-register path (-177 ps) now runs from the subtract flag of the
+committed position moved to ``bw_fp32_fma``. The ``bw_dcache`` and ``bw_smp`` rows were taken
+again on the final RTL of this release, with the retimed operators. The worst
+path of ``bw_smp`` (-223 ps) lies between the second and third stages of an
+FP16 multiply-add of the matching cost (``u_exec.g_channel[*].u_mac11``). The worst
+path of ``bw_dcache`` (-177 ps) runs from the subtract flag of the
 fused multiply-add's first stage (``u_position.s1_subtract``) into the
 leading-zero count of its second stage, the same fan-out that ``make
-synth-vec`` reports, while alone the operator meets the clock with +133 ps. Every failing register-to-register
+synth-vec`` reports, while alone the operator meets the clock with +133 ps.
+The retimed operators are larger, so ``bw_smp`` grew from 697,170 to 872,516
+cells. Every failing register-to-register
 path of both units lies inside a shared FP operator (``bw_fp32_mul``,
 ``bw_fp16_mac``, ``bw_fp32_add``, ``bw_fp32_recip``, ``bw_fp32_fma``). The
 failing paths from inputs start at ``job_cfg`` or ``commit_depth``, under the

@@ -287,12 +287,12 @@ constraints as ``make synth``:
      - +355
      - +40
    * - ``bw_mx`` at ``DIM=8``
-     - 367,338
-     - 69,593
-     - 56,987
-     - -387
-     - +861
-     - +6
+     - 452,548
+     - 76,006
+     - 68,564
+     - -535
+     - +768
+     - +0
    * - ``bw_mx`` at ``DIM=32``
      - 3,300,683
      - 602,369
@@ -317,7 +317,13 @@ constraints as ``make synth``:
 
 The ``bw_mx`` row at ``DIM=8`` is the layout size, from ``make
 synth-mx-dim8`` at medium effort and with the memory limit at the default
-4,096 bits, which it passes. Its area includes two macros (the activation
+4,096 bits, which it passes. It was taken again on the final RTL of this
+release, with the retimed operators. Its worst path (-535 ps) now runs from
+an element's operand register (``u_pe.a_q``) into the first stage of the
+retimed ``bw_fp16_mac`` (``u_mac.s1_sum``), where the operand shift and the
+start of the product reduction share the stage, and the layout estimate
+meets the clock with no margin. The figures that follow describe the run
+before the retimed operators. Its area includes two macros (the activation
 banks), because the weight banks of 4,096 bits stay in flops at this size.
 Every failing register-to-register path lies inside a shared FP block: the
 second stage of ``bw_fp16_mac`` in the elements (-387 ps, a shift decode of

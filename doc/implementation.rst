@@ -259,12 +259,12 @@ constraints as ``make synth``:
      - -448
      - +8
    * - ``bw_tile``
-     - 985,504
-     - 143,442
-     - 158,174
-     - -323
-     - -31
-     - -160
+     - 1,085,604
+     - 158,747
+     - 172,596
+     - -412
+     - +104
+     - -141
    * - ``bw_wr``
      - 128,001
      - 35,451
@@ -531,11 +531,12 @@ aliases, and this adds about three cycles per pixel. The serial sums in probe or
 L1 EMIT at 32 channels therefore takes about 4.8 times as long per pixel as
 a Full EMIT, and the record rate of a Full tile is not reached.
 
-The worst register-to-register path of ``bw_tile`` (-323 ps) still runs
-from the phase counter of a position chain through the operand select into
-the first stage of the Gaussian unit's extended multiply-add
-(``g_chain[0].u_position.u_backproj.u_fma``), which is that unit's own
-chain. The next are inside the library operators of the lanes, the seed
+Before the last merges the worst register-to-register path of ``bw_tile``
+(-323 ps) ran from the phase counter of a position chain through the
+operand select into the first stage of the Gaussian unit's extended
+multiply-add (``g_chain[0].u_position.u_backproj.u_fma``). With the selects
+of that chain registered, the worst path on the final RTL (-412 ps) lies
+between stages 2 and 3 of the extrinsic half's extended multiply-add. The next are inside the library operators of the lanes, the seed
 stage of the reciprocal (-309 ps) and a stage of the exponential
 (-276 ps), and the first stages of the multipliers and fused multiply-adds
 behind the lanes' operand registers. No path of the scheduler's own logic
@@ -886,6 +887,12 @@ the Gaussian conversion specification gives):
    * - SH rotation, 21 of 41 by 12
      - 6 and 7
      - 14 and 15, then 0 to 12
+
+The ``bw_tile`` row was also taken again on the final RTL. Its worst path
+(-412 ps) lies inside the fused multiply-add of the extrinsic half of a
+position chain (``u_position.u_extrinsic.u_fma``, from the sign of stage 2
+to stage 3), and the estimate misses by 141 ps on the ``spm_req_valid``
+output, a port path under the unit-alone budget.
 
 The table below was taken before the retimed operators were merged, so its
 ``bw_smp`` and ``bw_dcache`` rows are out of date (see the two rows above).

@@ -159,7 +159,7 @@ the RTL before the fused multiply-add" were not measured again on this RTL.
 | Record write rate against min(32, 4096 / (latency + 16)) B per cycle | reported against the bound | 15.3, 11.5 and 6.65 B per cycle at 60, 200 and 400 cycles (48, 61 and 68 percent of the bound), on an earlier RTL | `make perf-records-top` |
 | Scratchpad grant bound | stated bound | 23 cycles with fifteen lanes on one bank; proved at 4 lanes and 2 banks | `make test-spm`, `make formal-spm` |
 | FP operators alone at 384 MHz | no negative register-to-register slack | every operator met: fused multiply-add +133 ps, multiplier +148, adder +458, FP16 multiply-add +209, reciprocal +33, root +53, exponential +89, integer conversion +422 ps | `make synth-fp32-fma`, `make synth-fp` |
-| Units at 384 MHz | no negative register-to-register slack | missed inside the shared operators (see known issues): `bw_vec` -200 ps, `bw_ggu_pipe` -200 ps, `bw_tile` -323 ps, `bw_mx` -535 ps at `MX_DIM=8`, `bw_smp` -223 ps, `bw_dcache` -177 ps | `make synth-<unit>` and the rows of `doc/implementation.rst` |
+| Units at 384 MHz | no negative register-to-register slack | missed inside the shared operators (see known issues): `bw_vec` -200 ps, `bw_ggu_pipe` -200 ps, `bw_tile` -412 ps, `bw_mx` -535 ps at `MX_DIM=8`, `bw_smp` -223 ps, `bw_dcache` -177 ps | `make synth-<unit>` and the rows of `doc/implementation.rst` |
 | One Gaussian pipeline | at most 300,000 cells | 354,905 | `make synth-ggu-pipe` |
 | Layout at `MX_DIM=8`, `GGU_PIPES=8`, unit by unit | routed, no DRC violation, no negative slack at WC and BC, proved equal to the RTL | `bw_reg` and `bw_cmd` met and proved; `bw_wr` -9 ps setup at WC on an input path; `bw_dma` met, equivalence undecided; the other units not laid out | `make pnr-<unit>` |
 | RTL line and branch coverage | 90% | measured on an intermediate RTL of this release for seven units (`bw_mx` lowest, 93.4% of lines and 92.4% of branches); the other units and the top level not measured (see known issues) | `make coverage` |
@@ -180,8 +180,8 @@ with its reason. Failing top-level cases stay in the suite and are listed in
 - Register-to-register slack is still negative in unit synthesis, now only
   inside the shared FP operators where a unit places many of them: `bw_vec`
   -200 ps (multiplier, exponential, root, fused multiply-add and reciprocal
-  stages), `bw_ggu_pipe` -200 ps, `bw_tile` -323 ps (inside the Gaussian
-  unit's back-projection and the library reciprocal and exponential),
+  stages), `bw_ggu_pipe` -200 ps, `bw_tile` -412 ps (inside the extended
+  multiply-add of a position chain's extrinsic half),
   `bw_mx` -535 ps at `MX_DIM=8` (the first stage of the retimed
   `bw_fp16_mac` in the elements, where the operand shift and the start of
   the reduction share a stage), `bw_smp` -223 ps (an FP16
@@ -189,9 +189,9 @@ with its reason. Failing top-level cases stay in the suite and are listed in
   (`make synth-fp`, `make synth-fp32-fma`), and the units' own logic meets
   it. In a unit, the subtract flag of the fused multiply-add's first stage
   fans out to the whole second stage and misses by up to 177 ps, which
-  calls for copies of that flag. The `bw_tile` and `bw_ggu_pipe` rows were
-  taken before the last merges of the retimed operators and the shared
-  position chain, and figures of one unit move by up to 180 ps between runs
+  calls for copies of that flag. The `bw_ggu_pipe` row was taken before
+  the retimed FP16 multiply-add and the last library changes were merged,
+  and figures of one unit move by up to 180 ps between runs
   on the same RTL.
 - `make synth` of the whole block was not run on this RTL, so its table in
   `doc/implementation.rst` (-599 ps, 18.5 million cells) predates the fused
@@ -302,7 +302,13 @@ with its reason. Failing top-level cases stay in the suite and are listed in
   the induction invariant it needs. It is proved by the miter of `make
   formal-tile` instead and is the only waived row. Rows of code rewritten in
   earlier releases that left the table were not replaced by new draws.
-- CI_LINE
+- `.ci/run` passed in 41.6 minutes on 8 cores in a clean clone with an
+  empty HOME (lint 8.0, tests with the proofs and the mutant equivalence
+  jobs 17.1, elaboration 0.3, mutants 15.9 minutes), against an aim of half
+  an hour. It used 220 minutes of CPU time, so restricted to two cores it
+  needs at least 110 minutes against the 90 allowed. The mutant rows of
+  `bw_tile` (nine runs of about ten minutes each) and the top-level cases
+  take most of it. The two-core run itself was not made.
 - Layout (`make pnr`) covers four units so far. `bw_reg` and `bw_cmd` meet
   every target and are proved equal to their RTL. `bw_wr` misses setup at
   WC by 9 ps from the input `wr_in_aux[0]`, under the unit-alone port

@@ -107,7 +107,10 @@ module bw_wr (
   wire record_data_step = is_record && (step < record_beats);
   wire last_step = !is_record || (step == record_beats);
 
-  wire [31:0] pix_value = is_record ? record_count : tile_first + wr_in_aux;
+  // A pixel entry of an absorbed pixel is tile_first plus the offset in wr_in_aux. The add is
+  // made after the chunk register, because from the input port it missed the clock.
+  wire pix_offset = !record_data_step && !is_tile && !is_record;
+  wire [31:0] pix_base = is_record ? record_count : tile_first;
   wire [31:0] tile_count = record_count - tile_first;
   wire [34:0] pix_beat = pix_base_beat + {21'd0, wr_in_pix[16:3]};
   wire [34:0] tile_beat = tile_base_beat + {21'd0, wr_in_aux[15:2]};
@@ -127,7 +130,7 @@ module bw_wr (
     end else begin
       next_beat  = pix_beat;
       next_lanes = 8'b0000_0001 << wr_in_pix[2:0];
-      next_data  = {8{pix_value}};
+      next_data  = {8{pix_base}};
     end
   end
 
@@ -136,6 +139,8 @@ module bw_wr (
   reg [34:0] chunk_beat;
   reg [7:0] chunk_lanes;
   reg [255:0] chunk_data;
+  reg chunk_offset_add;
+  reg [31:0] chunk_offset;
   wire chunk_ready;
   wire chunk_free = !chunk_valid || chunk_ready;
   wire comb_empty;
@@ -167,11 +172,17 @@ module bw_wr (
 
   always @(posedge clk) begin
     if (send) begin
-      chunk_beat  <= next_beat;
+      chunk_beat <= next_beat;
       chunk_lanes <= next_lanes;
-      chunk_data  <= next_data;
+      chunk_data <= next_data;
+      chunk_offset_add <= pix_offset;
+      chunk_offset <= wr_in_aux;
     end
   end
+
+  // PIXEL OFFSET
+  wire [ 31:0] chunk_pix_value = chunk_data[31:0] + chunk_offset;
+  wire [255:0] chunk_write_data = chunk_offset_add ? {8{chunk_pix_value}} : chunk_data;
 
   // ITEM SEQUENCE
   always @(posedge clk or negedge rst_n) begin
@@ -214,7 +225,7 @@ module bw_wr (
       .chunk_ready(chunk_ready),
       .chunk_beat(chunk_beat),
       .chunk_lanes(chunk_lanes),
-      .chunk_data(chunk_data),
+      .chunk_data(chunk_write_data),
       .flush(flushing),
       .empty(comb_empty),
       .aw_valid(aw_valid),

@@ -114,13 +114,17 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 pnr-equiv-%:
 	$(call pnr_equiv,rtl/bw_default.f,$(or $(PNR_TOP_$*),bw_$*),$(PNR_PARAMS_$*),$(PNR)/$*)
 
-# GATE LEVEL: the synthesized netlist of the layout build leaves reset with every output known
-GATE_RESET_NETLIST ?= $(PNR)/reg/synth/bw_reg.v
-.PHONY: gate-reset-reg
-gate-reset-reg:
-	@test -f $(GATE_RESET_NETLIST) || (echo "no netlist $(GATE_RESET_NETLIST), run make pnr-reg"; exit 1)
-	$(call gate_sim,-Irtl/include $(GATE_RESET_NETLIST) dv/gate/tb_gate_reset_reg.sv,tb_gate_reset_reg) > $(PNR)/reg/gate_reset.log 2>&1; \
-	  status=$$?; tail -3 $(PNR)/reg/gate_reset.log; test $$status -eq 0 && grep -q "1 passed, 0 failed" $(PNR)/reg/gate_reset.log
+# GATE LEVEL: the synthesized netlist of each laid-out unit leaves reset with every control output
+# known. GATE_NETLIST takes another netlist of the unit, such as the routed one.
+GATE_UNITS := reg cmd wr dma spm
+GATE_MACRO_MODELS := $(wildcard rtl/common/macros_sim/*.v)
+.PHONY: gate-reset $(addprefix gate-reset-,$(GATE_UNITS))
+gate-reset: $(addprefix gate-reset-,$(GATE_UNITS))
+$(addprefix gate-reset-,$(GATE_UNITS)): gate-reset-%:
+	@netlist=$(or $(GATE_NETLIST),$(PNR)/$*/synth/bw_$*.v); \
+	  test -f $$netlist || { echo "no netlist $$netlist, run make pnr-$*"; exit 1; }; \
+	  $(call gate_sim,-Irtl/include $(GATE_MACRO_MODELS) $$netlist dv/gate/tb_gate_reset_$*.sv,tb_gate_reset_$*) > $(PNR)/$*/gate_reset.log 2>&1; \
+	  status=$$?; tail -3 $(PNR)/$*/gate_reset.log; test $$status -eq 0 && grep -q "gate reset $*: 1 passed, 0 failed" $(PNR)/$*/gate_reset.log
 
 # One table of the layouts; a missing report, an unparsed line or an undecided proof fails it.
 pnr-report:

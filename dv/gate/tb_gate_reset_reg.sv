@@ -80,8 +80,9 @@ module tb_gate_reset_reg;
   task automatic check_known(input [8*24-1:0] when);
     begin
       if (^control === 1'bx) begin
-        $error("control output unknown %0s: pready %b pslverr %b irq %b job_start %b head_wr_valid %b",
-               when, apb_pready, apb_pslverr, irq, job_start, ring_head_wr_valid);
+        $error(
+            "control output unknown %0s: pready %b pslverr %b irq %b job_start %b head_wr_valid %b",
+            when, apb_pready, apb_pslverr, irq, job_start, ring_head_wr_valid);
         errors = errors + 1;
       end
       if (^data === 1'bx) begin

@@ -27,10 +27,15 @@ module bw_spm #(
   localparam [BW-1:0] WGT_FIRST = 16;
   localparam [BW-1:0] TILE_FIRST = 24;
   localparam [AW-1:0] SPM_END = BW_SPM_WORDS;
+  localparam KW = 8;  // arbitration key
 
   // ADDRESS DECODE
   wire [LANES*BW-1:0] lane_bank;
   wire [LANES*RW-1:0] lane_row;
+  wire [LANES*KW-1:0] lane_key;
+  wire [   LANES-1:0] lane_in_range;
+  wire [   LANES-1:0] lane_busy;
+  wire [   BANKS-1:0] bank_busy;
 
   genvar lane;
   generate
@@ -57,24 +62,39 @@ module bw_spm #(
 
       assign lane_bank[lane*BW+:BW] = bank;
       assign lane_row[lane*RW+:RW]  = row;
+
+      // The arbiter compares a key and looks up the busy bank straight from the address bits,
+      // not from the bank index, because the ready path from the address missed the clock.
+      wire in_feature = addr < BW_SPM_WGT_BASE;
+      wire in_weight = !in_feature && (addr < BW_SPM_TILE_BASE);
+      wire in_tile = !in_feature && !in_weight && (addr < SPM_END);
+      wire [15:0] feature_busy = bank_busy[15:0];
+      wire [7:0] weight_busy = bank_busy[23:16];
+      wire [3:0] tile_busy = bank_busy[27:24];
+
+      assign lane_key[lane*KW+:KW] = {
+        in_feature, in_weight, in_tile, addr[4:3] & {2{in_feature}}, addr[2] & in_weight, addr[1:0]
+      };
+      assign lane_in_range[lane] = in_feature || in_weight || in_tile;
+      assign lane_busy[lane] = (in_feature && feature_busy[{addr[4:3], addr[1:0]}]) ||
+          (in_weight && weight_busy[addr[2:0]]) || (in_tile && tile_busy[addr[1:0]]);
     end
   endgenerate
 
   // ARBITRATION
-  wire [BANKS-1:0] bank_busy;
   wire [LANES-1:0] accept;
 
   bw_spm_arb #(
       .LANES(LANES),
-      .BANKS(BANKS),
-      .BW   (BW)
+      .KW   (KW)
   ) u_arb (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .req_valid(lane_req_valid),
-      .req_bank (lane_bank),
-      .bank_busy(bank_busy),
-      .grant    (accept)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .req_valid   (lane_req_valid),
+      .req_key     (lane_key),
+      .req_in_range(lane_in_range),
+      .req_busy    (lane_busy),
+      .grant       (accept)
   );
 
   assign lane_req_ready = accept;

@@ -1,18 +1,16 @@
 // Aging arbiter for all scratchpad banks: the oldest waiting lane of a bank wins.
 module bw_spm_arb #(
     parameter LANES = 10,
-    parameter BANKS = 28,
-    parameter BW    = 5    // bank index bits, index BANKS means no bank
+    parameter KW    = 8    // bank key bits
 ) (
     input  wire                clk,
     input  wire                rst_n,
     input  wire [   LANES-1:0] req_valid,
-    input  wire [LANES*BW-1:0] req_bank,
-    input  wire [   BANKS-1:0] bank_busy,
+    input  wire [LANES*KW-1:0] req_key,       // equal exactly when two lanes in range share a bank
+    input  wire [   LANES-1:0] req_in_range,
+    input  wire [   LANES-1:0] req_busy,      // the lane's bank is busy
     output wire [   LANES-1:0] grant
 );
-
-  localparam [BW-1:0] NO_BANK = BANKS;
 
   // WAITING STATE
   reg                    alive;  // low in reset so nothing is granted
@@ -38,20 +36,18 @@ module bw_spm_arb #(
   // GRANTS
   generate
     for (i = 0; i < LANES; i = i + 1) begin : g_grant
-      wire [BW-1:0] bank = req_bank[i*BW+:BW];
+      wire [KW-1:0] key = req_key[i*KW+:KW];
       wire [LANES-1:0] blocked_by;
-      wire in_range = (bank != NO_BANK);
-      wire busy = in_range && bank_busy[bank];
 
       for (j = 0; j < LANES; j = j + 1) begin : g_rival
         if (i == j) begin : g_self
           assign blocked_by[j] = 1'b0;
         end else begin : g_other
-          assign blocked_by[j] = req_valid[j] && (req_bank[j*BW+:BW] == bank) && !beats[i*LANES+j];
+          assign blocked_by[j] = req_valid[j] && (req_key[j*KW+:KW] == key) && !beats[i*LANES+j];
         end
       end
 
-      assign grant[i] = alive && req_valid[i] && !busy && (!in_range || !(|blocked_by));
+      assign grant[i] = alive && req_valid[i] && !req_busy[i] && (!req_in_range[i] || !(|blocked_by));
     end
   endgenerate
 

@@ -16,18 +16,28 @@ module spm_arb_bound (
 
   wire [LANES-1:0] grant;
   reg  [BANKS-1:0] bank_busy = '0;
+  reg  [LANES-1:0] in_range;
+  reg  [LANES-1:0] busy;
+
+  // The bank index serves as the key, and the bank past the last stands for an address outside.
+  always @(*) begin
+    for (int l = 0; l < LANES; l++) begin
+      in_range[l] = req_bank[l*BW+:BW] < BANKS;
+      busy[l] = in_range[l] && bank_busy[req_bank[l*BW+:BW]];
+    end
+  end
 
   bw_spm_arb #(
       .LANES(LANES),
-      .BANKS(BANKS),
-      .BW   (BW)
+      .KW   (BW)
   ) u_arb (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .req_valid(req_valid),
-      .req_bank (req_bank),
-      .bank_busy(bank_busy),
-      .grant    (grant)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .req_valid   (req_valid),
+      .req_key     (req_bank),
+      .req_in_range(in_range),
+      .req_busy    (busy),
+      .grant       (grant)
   );
 
   // A granted partial write makes its bank busy for one cycle.
@@ -35,7 +45,7 @@ module spm_arb_bound (
     for (int b = 0; b < BANKS; b++) begin
       bank_busy[b] <= 1'b0;
       for (int l = 0; l < LANES; l++)
-        if (grant[l] && partial[l] && req_bank[l*BW+:BW] == b) bank_busy[b] <= 1'b1;
+      if (grant[l] && partial[l] && req_bank[l*BW+:BW] == b) bank_busy[b] <= 1'b1;
     end
   end
 

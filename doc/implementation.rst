@@ -224,12 +224,12 @@ constraints as ``make synth``:
      - +42
      - -14
    * - ``bw_spm``
-     - 333,722
-     - 37,901
-     - 200,473
-     - +737
-     - -15
-     - -3
+     - 351,570
+     - 39,019
+     - 204,466
+     - +620
+     - -68
+     - +8
    * - ``bw_ggu_backproj``
      - 10,341
      - 1,320
@@ -266,12 +266,12 @@ constraints as ``make synth``:
      - +104
      - -141
    * - ``bw_wr``
-     - 128,001
-     - 35,451
-     - 19,147
-     - +209
-     - -280
-     - +36
+     - 128,059
+     - 35,484
+     - 19,171
+     - +219
+     - -78
+     - +39
    * - ``bw_smp``
      - 872,516
      - 163,142
@@ -407,10 +407,13 @@ before the move). Both budgets of that path are the unit-alone port budgets.
 The area of ``bw_spm`` includes its 56 macros (156,408 um2), and that of
 ``bw_dma`` its 8 macros (22,015 um2). ``bw_dma`` has four load engines, one per
 stream, and a read buffer of 64 bursts, which together doubled its logic and
-its macros. The row of ``bw_spm`` is from ``make synth-spm`` with 13 lanes
-(four of them the Gaussian unit's, before the vector unit's two further
-lanes), which added about 47,000 cells of crossbar and arbitration to the
-ten-lane scratchpad.
+its macros. The row of ``bw_spm`` is from ``make synth-part-spm``, with the
+15 lanes that ``bw_top`` gives it at every size, after the arbiter change
+described under "Layout". The row of ``bw_wr`` is from the synthesis step of
+``make pnr-wr``, after the pixel-table change described there. Its worst
+input path (-78 ps before repair) runs from ``wr_in_kind[1]`` into
+``chunk_beat``, where synthesis shares one adder among the three beat sums,
+and the routed layout meets it.
 
 The rows of ``bw_ggu_backproj`` and ``bw_ggu_extrinsic``, the two halves of
 the extended-precision position chain, come from ``make synth-ggu-chain``.
@@ -1266,7 +1269,9 @@ do not move.
 Results
 ~~~~~~~
 
-Taken with ``make pnr-<unit>`` and ``make pnr-report``, two threads each:
+Taken with ``make pnr-<unit>`` and ``make pnr-report``, two threads each,
+on this RTL. The rows of the units that were not laid out on it read
+"not run" and are left out here:
 
 .. list-table::
    :header-rows: 1
@@ -1293,75 +1298,136 @@ Taken with ``make pnr-<unit>`` and ``make pnr-report``, two threads each:
      - 0
      - 0
      - proved
-   * - ``bw_cmd``
-     - 76,210
-     - 10,503
-     - 46.5
-     - +557
-     - +66
-     - +1100
-     - +18
-     - 0
-     - 0
-     - proved
    * - ``bw_wr``
-     - 150,622
-     - 21,137
-     - 44.3
-     - -9
-     - +66
-     - +255
-     - +19
+     - 144,731
+     - 20,758
+     - 43.4
+     - +77
+     - +62
+     - +288
+     - +20
      - 0
      - 0
      - proved
    * - ``bw_dma``
-     - 211,285
-     - 49,558
-     - 44.0
-     - +26
+     - 205,777
+     - 49,140
+     - 43.7
+     - +28
      - +65
-     - +257
-     - +12
+     - +268
+     - +13
      - 0
      - 0
-     - undecided
+     - proved
 
-The layouts of ``bw_reg`` and ``bw_cmd`` meet every target: every net
-routed, no DRC violation from the router, no negative setup slack at WC and
-no negative hold slack at BC, and the routed netlist proved equal to the RTL.
+``bw_reg`` meets every target: every net routed, no DRC violation from the
+router, no negative setup slack at WC and no negative hold slack at BC, and
+the routed netlist proved equal to the RTL. ``bw_wr`` now meets every target
+too. Before this release it missed setup at WC by 9 ps, from the input
+``wr_in_aux[0]`` through the 32-bit add of a pixel-table entry
+(``tile_first`` plus the offset in ``wr_in_aux``) into ``chunk_data``. The
+chunk register now holds the base value and the offset, and the add is made
+behind it, on the way into the combining store, so no add follows that port.
+``make test-wr`` passes (22 runs), and the layout has 77 ps of setup slack at
+WC.
 
-``bw_wr`` misses setup at WC by 9 ps (-15 ps in all) on the path from the
-input ``wr_in_aux[0]`` to ``chunk_data[14]``, under the 40 percent budget of
-a top-level port. Its worst path between registers has 99 ps to spare.
-Synthesis had already named a path from ``wr_in_aux[0]`` into ``chunk_data``
-as its latest. The path must be shortened in the RTL, or the port registered,
-before the unit can pass. Its routed netlist was proved equal to the RTL in
-about a minute. ``make pnr-report`` fails on the setup miss. This was the
-first attempt at ``bw_wr``, and there was no time for a second.
+``bw_dma`` meets every target as well. Its layout had met timing before
+this release, but the equivalence check had ended undecided. It is now
+proved equal to the RTL in 7 minutes (below).
+
+``bw_cmd`` was laid out on the RTL before this release (76,210 cells,
+10,503 um2, +557 ps setup at WC, +18 ps hold at BC, no unrouted net, no DRC
+violation, proved equal to the RTL in 18 minutes). Its layout was not
+repeated on this RTL, so its row reads "not run".
 
 The hold slacks include the removal checks of the reset, and the setup
-slacks its recovery checks. Hold repair still adds many buffers, because a short path between registers needs 40 ps beyond the
-register's hold time. The routed ``bw_reg`` holds 4,460 repair buffers
-(346 um2) after the hold uncertainty came down to 20 ps, against 14,206 at
-50 ps, ``bw_cmd`` holds 14,718 (1,236 um2) and ``bw_wr`` 17,491 (1,488 um2). The cells in
-the table exclude fill and taps, and include tie cells and the clock tree.
-The equivalence proof of ``bw_cmd`` took 18 minutes of its 30-minute
-budget, that of ``bw_reg`` under a minute.
+slacks its recovery checks. Hold repair adds many buffers, because a short
+path between registers needs 40 ps beyond the register's hold time. The
+routed ``bw_reg`` holds 4,460 repair buffers (346 um2) after the hold
+uncertainty came down to 20 ps, against 14,206 at 50 ps. The cells in the
+table exclude fill and taps, and include tie cells and the clock tree.
+
+Equivalence
+~~~~~~~~~~~
+
+The reference of ``bw_dma`` has 42,270 register bits and its routed netlist
+37,616, so 4,654 have no partner. Synthesis removed 4,136 and merged 37.
+The removed ones are mostly fields of queue entries that no consumer reads
+(each load engine's two run queues carry the whole walk descriptor, and
+each side reads only its part), and the merged ones are copies such as the
+``alive`` flags of the queues. The floorplan step of the router then removed
+533 registers whose outputs drive nothing (``u_st.prev_word``, 512 bits, 20
+high bits of the load engines' word index and one bit of the store walk).
+The synthesis stages record the fate of each register and the check takes
+them as hints, so none of these kept the check open.
+
+A check of the synthesized ``bw_dma`` netlist, with every unknown value of
+the reference left free, ended undecided at its 30-minute budget with 11
+compare points open, among them every bit of the read address of the
+reorder buffer's beat array (``u_rob.ram_rd_addr``). That address comes from
+``head_slot[rd_pick]`` and ``beat_index[rd_pick]``, and ``rd_pick`` is three
+bits wide for six clients. The reference reads an unknown value past the end
+of those arrays, so the check had to prove that ``rd_pick`` never exceeds 5
+before it could compare the address. Synthesis may give any value there, so
+the check now takes an unknown value of the reference as a don't-care
+wherever the reference has one, and the claim of a pass says so
+(``tools/README.rst``). The references of ``bw_reg`` and ``bw_wr`` have
+such values too, and both were proved in the same way. With that, the routed
+``bw_dma`` was proved equal to its RTL in 7 minutes on two threads.
 
 Gate level
 ~~~~~~~~~~
 
-``make gate-reset-reg`` runs the synthesized netlist of ``bw_reg`` from the
-layout build in the simulator, with the kit's functional cell models and no
-timing. Every register starts unknown, and the test first checks that the
-outputs are unknown before reset. It asserts reset, checks in reset and for
-eight cycles after release that every output is known (``apb_pready``,
-``apb_pslverr``, ``irq``, ``job_start``, ``ring_head_wr_valid`` and the
-register contents), and fails otherwise. It passed on the synthesized and on
-the routed netlist (``GATE_RESET_NETLIST``). With the reset pin of the
-``job_start`` register tied off in a copy of the netlist, it failed as it
-should.
+``make gate-reset`` runs the synthesized netlist of each laid-out unit
+(``make gate-reset-<unit>`` for one of ``reg``, ``cmd``, ``wr``, ``dma`` and
+``spm``) in the simulator, with the kit's functional cell models, our own
+macro models and no timing. ``GATE_NETLIST`` takes another netlist of the
+unit, such as the routed one. Every register starts unknown, and each
+testbench first checks that some control output is unknown before reset. It
+then holds every input idle, asserts reset, and checks in reset and for
+eight cycles after release that every control output is known. The
+testbenches of ``bw_cmd``, ``bw_wr``, ``bw_dma`` and ``bw_spm`` also check
+that no valid or ready is high in reset, and that ``bw_wr`` is idle and
+``bw_cmd`` not busy after release. Data outputs fed by unreset
+registers are not checked, except the register contents of ``bw_reg``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Control outputs checked
+     - Synthesized netlist
+     - Routed netlist
+   * - ``bw_reg``
+     - ``apb_pready``, ``apb_pslverr``, ``irq``, ``job_start``,
+       ``ring_head_wr_valid``
+     - passed
+     - passed
+   * - ``bw_cmd``
+     - ``busy``, ``done``, ``fault``, ``fault_code``, ``fault_index``,
+       ``head``, ``fetch_req_valid``, ``fetch_rsp_ready``, ``op_valid``,
+       ``abort``, ``frame_start``, ``wnote_valid``, ``wring_full``,
+       ``wring_open``, ``perf_retired``, ``perf_stall``
+     - passed (``make synth-part-cmd``)
+     - not run
+   * - ``bw_wr``
+     - ``idle``, ``wr_in_ready``, ``wr_flush_done``, ``wr_flush_resp``,
+       ``wr_aw_valid``, ``wr_w_valid``, ``perf_record``
+     - passed
+     - passed
+   * - ``bw_dma``
+     - ``idle``, every valid and ready, ``perf_rd_beat``, ``perf_wr_beat``
+     - passed
+     - passed
+   * - ``bw_spm``
+     - ``lane_req_ready``, ``lane_rsp_valid``
+     - passed (``make synth-part-spm``)
+     - not run
+
+With the reset pin of the ``chunk_valid`` register of ``bw_wr`` tied off in a
+copy of the netlist, ``make gate-reset-wr`` failed on ``idle`` in reset, as
+it should. The same had been done for ``job_start`` of ``bw_reg``.
 
 Not run
 -------
@@ -1375,17 +1441,24 @@ Not run
   with the element kept as a module. ``bw_ggu``
   as a whole was not synthesized alone, and ``bw_reg`` and the top-level
   glue have no figure at low effort.
-* ``make pnr`` as a whole was not run. The layout of ``bw_dma`` met its
-  timing, and its row was copied by hand from the flow's reports. Its
-  equivalence check (``make pnr-equiv-dma``) ended undecided when its time
-  budget ran out, with 4,654 registers of the reference paired to none in
-  the routed netlist, so it counts as not passed.
-  ``bw_dcache``, ``bw_spm``, ``bw_smp``, ``bw_tile``, ``bw_vec``,
-  ``bw_mx_pe`` and ``bw_ggu_pipe`` were not run, because their RTL was being
-  retimed at the time. ``make pnr-report`` therefore fails on their missing
-  reports.
+* ``bw_spm`` was not laid out on this RTL. Its synthesis at the layout build
+  (15 lanes) met the clock between registers (+625 ps) but missed from its
+  inputs under the unit-alone port budget: -174 ps from ``lane_req_addr``
+  through the arbitration into a bank's command register, and -76 ps from
+  ``lane_req_addr`` to ``lane_req_ready``, with a layout estimate of -66 ps.
+  The arbiter now compares a bank key and looks up the busy bank straight
+  from the address bits, not from the decoded bank index. After the change
+  ``make synth-part-spm`` gives -68 ps and -52 ps on those two paths before
+  repair, and a layout estimate that meets the clock by 8 ps. ``make
+  test-spm`` and ``make formal-spm`` pass. The layout of the earlier RTL was
+  stopped after 30 minutes in macro placement on a loaded machine, and no
+  layout of the new RTL was started in the time left.
+* ``bw_dcache``, ``bw_smp``, ``bw_tile``, ``bw_vec``, ``bw_mx_pe`` and
+  ``bw_ggu_pipe`` were not laid out, because their timing fixes had not
+  reached the main line during this work.
+* ``make pnr`` as a whole was not run, and ``make pnr-report`` fails on the
+  missing reports of ``bw_cmd`` and the units above.
 * The parts of ``bw_mx`` and ``bw_ggu`` around the repeated element have no
   layout target.
-* No stitched netlist of the layout build exists, so no top-level test was
-  run at gate level. Only the reset of ``bw_reg`` was simulated at gate
-  level.
+* No stitched netlist of the layout build exists, because most units have
+  no layout on this RTL, so no top-level test was run at gate level.

@@ -2,7 +2,7 @@
 array set opt {
   params {} defines {} sdc {} lefs {} dont_use {} tie_low {} tie_high {}
   threads 1 effort medium stages {} paths 40 mem_max_bits 4096 keep {} include {} blackbox {}
-  endpoints 100000
+  endpoints 100000 aim 1
 }
 foreach word $argv {
   set split [string first = $word]
@@ -106,6 +106,10 @@ if {$opt(sdc) ne ""} {
 }
 
 # SYNTHESIS
+# The netlist is built for aim= of the period (0.88 from the Makefile), because the tool judges a path by
+# its own layout estimate and left chained adders that the report then timed as misses at the full period.
+# The reports below still time every path against the period of the constraints.
+set_layout_estimate -figures [list aim $opt(aim)]
 set synth_args [list -effort $opt(effort)]
 if {$opt(stages) ne ""} {
   lappend synth_args -stages $opt(stages)

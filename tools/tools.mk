@@ -29,6 +29,9 @@ SYN_LEFS := $(ASAP7_LEF_DIR)/asap7_tech_1x_201209.lef \
 SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYN_THREADS ?= 8
 SYN_EFFORT ?= medium
+# Share of the 2,604 ps clock that synthesis aims at, 12 percent inside it, because its layout estimate
+# left chained adders that then missed the clock in the report. Figures are still taken at 2,604 ps.
+SYN_AIM ?= 0.88
 
 # Every array over 4,096 bits must go through a RAM wrapper, so synthesis refuses a larger flop array.
 SYN_MEM_MAX_BITS ?= 4096
@@ -39,7 +42,7 @@ SYN_KEEP ?=
 synth_run = mkdir -p $(4) && $(SYN_BIN) tools/synth.tcl top=$(2) "flist=$(1)" out=$(4) sdc=$(5) \
 	"params=$(3)" defines=BW_USE_MACROS "libs=$(SYN_LIBS)" "lefs=$(SYN_LEFS)" "dont_use=$(SYN_DONT_USE)" \
 	"tie_low=TIELOx1_ASAP7_75t_R L" "tie_high=TIEHIx1_ASAP7_75t_R H" \
-	threads=$(SYN_THREADS) effort=$(SYN_EFFORT) mem_max_bits=$(SYN_MEM_MAX_BITS) "keep=$(SYN_KEEP)" $(6) 2>&1 | tee $(4)/synth.log; \
+	threads=$(SYN_THREADS) effort=$(SYN_EFFORT) aim=$(SYN_AIM) mem_max_bits=$(SYN_MEM_MAX_BITS) "keep=$(SYN_KEEP)" $(6) 2>&1 | tee $(4)/synth.log; \
 	test $${PIPESTATUS[0]} -eq 0
 
 # $(call synth_top,FILELIST,PARAMS,OUTDIR,SDC[,EXTRA]): bw_top at low effort, with the repeated

@@ -413,7 +413,8 @@ described under "Layout". The row of ``bw_wr`` is from the synthesis step of
 ``make pnr-wr``, after the pixel-table change described there. Its worst
 input path (-78 ps before repair) runs from ``wr_in_kind[1]`` into
 ``chunk_beat``, where synthesis shares one adder among the three beat sums,
-and the routed layout meets it.
+and the routed layout meets it. Both rows were taken at the full period,
+before synthesis aimed inside the clock (``SYN_AIM``).
 
 The rows of ``bw_ggu_backproj`` and ``bw_ggu_extrinsic``, the two halves of
 the extended-precision position chain, come from ``make synth-ggu-chain``.
@@ -1270,7 +1271,8 @@ Results
 ~~~~~~~
 
 Taken with ``make pnr-<unit>`` and ``make pnr-report``, two threads each,
-on this RTL. The rows of the units that were not laid out on it read
+on this RTL, with the netlists synthesized at the full period, before
+synthesis aimed inside the clock (``SYN_AIM``). The rows of the units that were not laid out on it read
 "not run" and are left out here:
 
 .. list-table::

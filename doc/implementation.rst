@@ -1361,13 +1361,16 @@ each side reads only its part), and the merged ones are copies such as the
 ``alive`` flags of the queues. The floorplan step of the router then removed
 533 registers whose outputs drive nothing (``u_st.prev_word``, 512 bits, 20
 high bits of the load engines' word index and one bit of the store walk).
-The synthesis stages record the fate of each register and the check takes
-them as hints, so none of these kept the check open.
+The synthesis stages record the fate of each register that synthesis
+dropped, and the check takes them as hints. The proof below passed with all
+4,654 unpaired, so none of them kept the check open.
 
 A check of the synthesized ``bw_dma`` netlist, with every unknown value of
-the reference left free, ended undecided at its 30-minute budget with 11
-compare points open, among them every bit of the read address of the
-reorder buffer's beat array (``u_rob.ram_rd_addr``). That address comes from
+the reference left free, ended undecided at its 30-minute budget (10
+minutes of CPU time on a loaded machine), like the check of the routed
+netlist before this release. It left 11 compare points open, and those it
+listed are bits of the read address of the reorder buffer's beat array
+(``u_rob.ram_rd_addr``). That address comes from
 ``head_slot[rd_pick]`` and ``beat_index[rd_pick]``, and ``rd_pick`` is three
 bits wide for six clients. The reference reads an unknown value past the end
 of those arrays, so the check had to prove that ``rd_pick`` never exceeds 5

@@ -14,6 +14,27 @@ module bw_fp16_mac (
   // Each module uses only some of the shared FP constants.
   `include "bw_fp.vh"
 
+  // The sum is formed in a window of 74 bits plus a sign bit. The product stays
+  // at bits 47:26 and c is shifted right from bits 73:50. The lowest leading
+  // bit of a product (two subnormal factors) is bit 26, so 24 bits and a guard
+  // bit always fit under it. Bits of c that fall below bit 1 are folded into
+  // bit 0 as a sticky bit, which keeps a borrow through the window exact.
+  localparam HALF_W = 11;
+  localparam SIG_W = 24;
+  localparam FRAC_W = SIG_W - 1;
+  localparam PROD_W = 2 * HALF_W;
+  localparam PROD_LSB = 26;
+  localparam WIN_W = 74;
+  localparam SUM_W = WIN_W + 2;  // two's complement sum with a carry bit
+  localparam MAG_W = WIN_W + 1;
+  localparam [6:0] ALIGN_MAX = 7'd74;
+  localparam signed [9:0] ALIGN_LIMIT = 10'sd74;
+  localparam [6:0] STICKY_BASE = 7'd49;  // c bits under this shift step fall below bit 1
+  localparam EXP_W = 10;
+  localparam LZ_W = 7;
+  localparam PREFIX_LEVELS = 7;  // spans of 1 to 64 cover the 76-bit sum
+  localparam NORM_W = MAG_W + 2;  // the anticipated leading bit lands on bit NORM_W - 2
+
   reg [BW_FP16_MAC_LAT-1:0] valid_pipe;
 
   always @(posedge clk or negedge rst_n) begin
@@ -35,257 +56,255 @@ module bw_fp16_mac (
   wire c_inf = c_max_exp && !(|c[22:0]);
   wire a_zero = (a[14:0] == 15'd0);
   wire b_zero = (b[14:0] == 15'd0);
+  wire c_zero = (c[30:0] == 31'd0);
   wire product_sign = a[15] ^ b[15];
-  wire product_nan = a_nan | b_nan | (a_inf & b_zero) | (b_inf & a_zero);
+  wire subtract = product_sign ^ c[31];
   wire product_inf = a_inf | b_inf;
+  wire product_zero = a_zero | b_zero;
+  wire invalid = a_nan | b_nan | c_nan | (a_inf & b_zero) | (b_inf & a_zero) |
+                 (product_inf & c_inf & subtract);
 
-  // ALIGNMENT
-  // The sum is formed in a 51-bit window whose bit 49 holds the leading bit of
-  // the operand with the larger exponent: the normalized product, or c when
-  // its exponent is above the product's. c is shifted into place beside the
-  // multiplier, and the product is placed through its multiplier operand b,
-  // which is shifted left before the partial products are formed. The
-  // product's exponent depends on the leading zeros of subnormal factors, but
-  // the shift of b that places the product under c does not.
-  wire [10:0] a_raw = {a[14:10] != 5'd0, a[9:0]};
-  wire [10:0] b_raw = {b[14:10] != 5'd0, b[9:0]};
+  wire [HALF_W-1:0] a_sig = {a[14:10] != 5'd0, a[9:0]};
+  wire [HALF_W-1:0] b_sig = {b[14:10] != 5'd0, b[9:0]};
+  wire [SIG_W-1:0] c_sig = {c[30:23] != 8'd0, c[22:0]};
   wire [4:0] a_exp = (a[14:10] == 5'd0) ? 5'd1 : a[14:10];
   wire [4:0] b_exp = (b[14:10] == 5'd0) ? 5'd1 : b[14:10];
-  wire [3:0] a_zeros;
-  wire [3:0] b_zeros;
-  wire [23:0] c_sig = {c[30:23] != 8'd0, c[22:0]};
   wire [7:0] c_exp = (c[30:23] == 8'd0) ? 8'd1 : c[30:23];
 
-  bw_lzc #(
-      .W(11)
-  ) u_a_lzc (
-      .in   (a_raw),
-      .count(a_zeros)
-  );
-
-  bw_lzc #(
-      .W(11)
-  ) u_b_lzc (
-      .in   (b_raw),
-      .count(b_zeros)
-  );
-
-  // Biased exponent of bit 21 of the normalized product.
-  wire signed [10:0] product_exp = $signed(
-      {6'd0, a_exp}
-  ) + $signed(
-      {6'd0, b_exp}
-  ) - $signed(
-      {7'd0, a_zeros}
-  ) - $signed(
-      {7'd0, b_zeros}
-  ) + 11'sd98;
-  wire signed [10:0] c_over = $signed({3'd0, c_exp}) - product_exp;
-  wire c_larger = c_over > 11'sd0;
-  wire product_below = c_over > 11'sd27;
-  wire [5:0] normal_shift = {2'd0, a_zeros} + {2'd0, b_zeros} + 6'd28;
-  // Only the low bits of the shift are used, where the product lies in the window.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [10:0] under_shift = $signed(
-      {6'd0, a_exp}
-  ) + $signed(
-      {6'd0, b_exp}
-  ) - $signed(
-      {3'd0, c_exp}
-  ) + 11'sd126;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [5:0] b_shift = c_larger ? under_shift[5:0] : normal_shift;
-  wire [49:0] b_placed = (c_larger && product_below) ? 50'd0 : {39'd0, b_raw} << b_shift;
-  wire signed [10:0] c_under = product_exp - $signed({3'd0, c_exp});
-  wire [5:0] c_shift = c_larger ? 6'd0 : (c_under > 11'sd50) ? 6'd50 : c_under[5:0];
-  wire [49:0] c_placed = {c_sig, 26'd0} >> c_shift;
-  // Bit i of c falls below the window when i < c_shift - 26, so the sticky bit
-  // is found from the trailing zeros of c beside the shifter.
-  wire [4:0] c_trailing;
-  wire [23:0] c_reversed;
-  wire c_sticky = (c_sig != 24'd0) && ({1'b0, c_trailing} + 6'd26 < c_shift);
-
-  genvar i;
-
-  generate
-    for (i = 0; i < 24; i = i + 1) begin : g_reverse
-      assign c_reversed[i] = c_sig[23-i];
-    end
-  endgenerate
-
-  bw_lzc #(
-      .W(24)
-  ) u_c_tzc (
-      .in   (c_reversed),
-      .count(c_trailing)
-  );
-  wire product_sticky = c_larger && product_below && !(a_zero || b_zero);
-  wire [51:0] product_sum;
-  wire [51:0] product_carry;
+  // PRODUCT
+  wire [PROD_W-1:0] product_sum;
+  wire [PROD_W-1:0] product_carry;
 
   bw_mul_csa #(
-      .AW(50),
-      .BW(11),
-      .W (52)
+      .AW(HALF_W),
+      .BW(HALF_W)
   ) u_product (
-      .a    (b_placed),
-      .b    (a_raw),
+      .a    (b_sig),
+      .b    (a_sig),
       .sum  (product_sum),
       .carry(product_carry)
   );
 
-  // MERGE
-  // A product below the window, or bits of c shifted out of it, leave a
-  // sticky bit at bit 0, far below every rounding place. For a difference c
-  // enters complemented, and the next stage adds the pair with and without the
-  // carry in, which gives p - c and, complemented, c - p.
-  wire subtract = product_sign ^ c[31];
-  wire [51:0] product_row = {product_sum[51:1], product_sum[0] | product_sticky};
-  wire [51:0] c_row = {2'd0, c_placed[49:1], c_placed[0] | c_sticky} ^ {52{subtract}};
-  wire [51:0] merged_sum = product_row ^ product_carry ^ c_row;
-  wire [50:0] merged_majority = (product_row[50:0] & product_carry[50:0]) |
-      (product_row[50:0] & c_row[50:0]) | (product_carry[50:0] & c_row[50:0]);
+  // ADDEND ALIGNMENT
+  // distance is how far c moves right from the top of the window. At or below
+  // zero c is clamped to the top, where the whole product lies more than two
+  // bits under its last bit and only acts as a sticky bit. A zero product
+  // clamps too, so that c passes through exact.
+  wire signed [EXP_W-1:0] a_exp_wide = {5'd0, a_exp};
+  wire signed [EXP_W-1:0] b_exp_wide = {5'd0, b_exp};
+  wire signed [EXP_W-1:0] c_exp_wide = {2'd0, c_exp};
+  wire signed [EXP_W-1:0] distance = a_exp_wide + b_exp_wide - c_exp_wide + 10'sd124;
+  wire clamp = product_zero | ((distance <= 10'sd0) & !c_zero);
+  wire [6:0] shift = (clamp || distance <= 10'sd0) ? 7'd0 :
+                     (distance >= ALIGN_LIMIT) ? ALIGN_MAX : distance[6:0];
+  wire [WIN_W-2:0] addend_high = {c_sig, {(WIN_W - 1 - SIG_W) {1'b0}}} >> shift;
+  wire [4:0] c_trailing;
+  wire [SIG_W-1:0] c_sig_reversed;
+
+  // The sticky bit is taken from the trailing zeros of c, beside the shifter
+  // rather than behind it. A subtracted c is inverted here, which keeps the
+  // fan-out of the sign out of stage 2.
+  genvar bit_index;
+  generate
+    for (bit_index = 0; bit_index < SIG_W; bit_index = bit_index + 1) begin : g_reverse
+      assign c_sig_reversed[bit_index] = c_sig[SIG_W-1-bit_index];
+    end
+  endgenerate
+
+  bw_lzc #(
+      .W (SIG_W),
+      .CW(5)
+  ) u_trailing (
+      .in   (c_sig_reversed),
+      .count(c_trailing)
+  );
+
+  wire addend_sticky = !c_zero && ({2'b00, c_trailing} + STICKY_BASE < shift);
+  wire [WIN_W-1:0] addend_aligned = {addend_high, addend_sticky};
+  wire [SUM_W-1:0] addend_signed = {2'b00, addend_aligned} ^ {SUM_W{subtract}};
+
+  // Biased exponent of window bit 75, the top bit of the sum.
+  wire signed [EXP_W-1:0] top_exp = clamp ? c_exp_wide + 10'sd2 : a_exp_wide + b_exp_wide + 10'sd126;
 
   // STAGE 1 REGISTERS
-  reg [51:0] s1_sum;
-  reg [51:0] s1_carry;
-  reg [7:0] s1_exp;
+  reg [PROD_W-1:0] s1_sum;
+  reg [PROD_W-1:0] s1_carry;
+  reg [SUM_W-1:0] s1_addend;
   reg s1_subtract;
-  reg s1_product_sign;
-  reg s1_product_zero;
-  reg [31:0] s1_c;
+  reg s1_sign;
+  reg signed [EXP_W-1:0] s1_top_exp;
   reg s1_nan;
   reg s1_inf;
   reg s1_inf_sign;
+  reg s1_product_zero;
+  reg s1_c_zero;
+  reg s1_zero_sign;
+  reg [8:0] s1_c_head;  // sign and exponent field of c
 
   always @(posedge clk) begin
     if (en) begin
-      s1_sum <= merged_sum;
-      s1_carry <= {merged_majority, 1'b0};
-      s1_exp <= c_larger ? c_exp : product_exp[7:0];
+      s1_sum <= product_sum;
+      s1_carry <= product_carry;
+      s1_addend <= addend_signed;
       s1_subtract <= subtract;
-      s1_product_sign <= product_sign;
-      s1_product_zero <= a_zero | b_zero;
-      s1_c <= c;
-      s1_nan <= product_nan | c_nan | (product_inf & c_inf & (product_sign ^ c[31]));
+      s1_sign <= product_sign;
+      s1_top_exp <= top_exp;
+      s1_nan <= invalid;
       s1_inf <= product_inf | c_inf;
       s1_inf_sign <= product_inf ? product_sign : c[31];
+      s1_product_zero <= product_zero;
+      s1_c_zero <= c_zero;
+      s1_zero_sign <= product_sign & c[31];
+      s1_c_head <= c[31:23];
     end
   end
 
-  // SUM
-  // Of the two differences the one that is not negative is kept. Each add is
-  // split into halves, the upper one for both carries, because a single carry
-  // chain of this width was built just to meet the estimate of the layout
-  // and missed the clock.
-  wire [26:0] low_plain = {1'b0, s1_sum[25:0]} + {1'b0, s1_carry[25:0]};
-  wire [26:0] low_up = {1'b0, s1_sum[25:0]} + {1'b0, s1_carry[25:0]} + 27'd1;
-  wire [25:0] high_plain = s1_sum[51:26] + s1_carry[51:26];
-  wire [25:0] high_up = s1_sum[51:26] + s1_carry[51:26] + 26'd1;
-  wire [51:0] sum_plain = {low_plain[26] ? high_up : high_plain, low_plain[25:0]};
-  // Bit 51 of the incremented sum is unused, because p - c is kept only when positive.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [51:0] sum_up = {low_up[26] ? high_up : high_plain, low_up[25:0]};
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [50:0] forward = s1_subtract ? sum_up[50:0] : sum_plain[50:0];
-  wire [50:0] backward = ~sum_plain[50:0];
-  wire use_backward = s1_subtract && sum_plain[51];
+  // MERGE
+  // For a subtraction c comes inverted. With the carry-in the sum is the exact
+  // difference, and when that is negative its magnitude is the complement of
+  // the sum without the carry-in.
+  wire [SUM_W-1:0] merge_a = {{(SUM_W - PROD_W - PROD_LSB) {1'b0}}, s1_sum, {PROD_LSB{1'b0}}};
+  wire [SUM_W-1:0] merge_b = {{(SUM_W - PROD_W - PROD_LSB) {1'b0}}, s1_carry, {PROD_LSB{1'b0}}};
+  wire [SUM_W-1:0] merge_c = s1_addend;
+  wire [SUM_W-1:0] merge_sum = merge_a ^ merge_b ^ merge_c;
+  wire [SUM_W-2:0] merge_majority = (merge_a[SUM_W-2:0] & merge_b[SUM_W-2:0]) |
+                                    (merge_a[SUM_W-2:0] & merge_c[SUM_W-2:0]) |
+                                    (merge_b[SUM_W-2:0] & merge_c[SUM_W-2:0]);
+  wire [SUM_W-1:0] merge_carry = {merge_majority, 1'b0};
+
+  // CARRY-PROPAGATE ADD
+  // One parallel-prefix carry tree gives the sum with and without a carry-in.
+  // It is written out so that synthesis does not fall back on a ripple carry.
+  wire [SUM_W-1:0] prefix_generate[0:PREFIX_LEVELS];
+  wire [SUM_W-1:0] prefix_transmit[0:PREFIX_LEVELS];
+  wire [SUM_W-1:0] half_sum = merge_sum ^ merge_carry;
+
+  assign prefix_generate[0] = merge_sum & merge_carry;
+  assign prefix_transmit[0] = merge_sum | merge_carry;
+
+  genvar level;
+  generate
+    for (level = 0; level < PREFIX_LEVELS; level = level + 1) begin : g_prefix
+      localparam SPAN = 1 << level;
+      assign prefix_generate[level+1] = prefix_generate[level] | (prefix_transmit[level] &
+          {prefix_generate[level][SUM_W-1-SPAN:0], {SPAN{1'b0}}});
+      assign prefix_transmit[level+1] = prefix_transmit[level] &
+          {prefix_transmit[level][SUM_W-1-SPAN:0], {SPAN{1'b1}}};
+    end
+  endgenerate
+
+  wire [SUM_W-2:0] carry_out = prefix_generate[PREFIX_LEVELS][SUM_W-2:0];
+  wire [SUM_W-2:0] carry_out_plus_one = carry_out | prefix_transmit[PREFIX_LEVELS][SUM_W-2:0];
+  wire [MAG_W-1:0] total = half_sum[MAG_W-1:0] ^ {carry_out[MAG_W-2:0], 1'b0};
+  wire [SUM_W-1:0] total_plus_one = half_sum ^ {carry_out_plus_one, 1'b1};
+  wire negative = s1_subtract & total_plus_one[SUM_W-1];
+  wire [MAG_W-1:0] magnitude = negative ? ~total : s1_subtract ? total_plus_one[MAG_W-1:0] : total;
+
+  // LEADING-ZERO ANTICIPATION
+  // The marked position is the leading digit of the magnitude give or take
+  // one, which stage 3 corrects.
+  wire [SUM_W-1:0] lza_b = {merge_carry[SUM_W-1:1], s1_subtract};
+  wire [SUM_W-1:1] lza_t = merge_sum[SUM_W-1:1] ^ lza_b[SUM_W-1:1];
+  wire [SUM_W-1:0] lza_g = merge_sum & lza_b;
+  wire [SUM_W-1:0] lza_z = ~(merge_sum | lza_b);
+  wire [SUM_W-1:0] lza_t_above = {1'b0, lza_t};
+  wire [SUM_W-1:0] lza_g_below = {lza_g[SUM_W-2:0], 1'b0};
+  wire [SUM_W-1:0] lza_z_below = {lza_z[SUM_W-2:0], 1'b1};
+  wire [SUM_W-1:0] lza_mark = (lza_t_above & ((lza_g & ~lza_z_below) | (lza_z & ~lza_g_below))) |
+                              (~lza_t_above & ((lza_z & ~lza_z_below) | (lza_g & ~lza_g_below)));
+  wire [LZ_W-1:0] lza_zeros;
+
+  bw_lzc #(
+      .W (SUM_W),
+      .CW(LZ_W)
+  ) u_lza_lzc (
+      .in   (lza_mark),
+      .count(lza_zeros)
+  );
 
   // STAGE 2 REGISTERS
-  reg [50:0] s2_magnitude;
+  reg [MAG_W-1:0] s2_magnitude;
+  reg [LZ_W-1:0] s2_zeros;
   reg s2_sign;
-  reg [7:0] s2_exp;
-  reg s2_zero_sign;
-  reg s2_product_zero;
-  reg [31:0] s2_c;
+  reg signed [EXP_W-1:0] s2_top_exp;
   reg s2_nan;
   reg s2_inf;
   reg s2_inf_sign;
+  reg s2_product_zero;
+  reg s2_c_zero;
+  reg s2_zero_sign;
+  reg [8:0] s2_c_head;
 
   always @(posedge clk) begin
     if (en) begin
-      s2_magnitude <= use_backward ? backward : forward;
-      s2_sign <= use_backward ? s1_c[31] : s1_product_sign;
-      s2_exp <= s1_exp;
-      s2_zero_sign <= s1_product_sign & s1_c[31];
-      s2_product_zero <= s1_product_zero;
-      s2_c <= s1_c;
+      s2_magnitude <= magnitude;
+      s2_zeros <= lza_zeros;
+      s2_sign <= s1_sign ^ negative;
+      s2_top_exp <= s1_top_exp;
       s2_nan <= s1_nan;
       s2_inf <= s1_inf;
       s2_inf_sign <= s1_inf_sign;
+      s2_product_zero <= s1_product_zero;
+      s2_c_zero <= s1_c_zero;
+      s2_zero_sign <= s1_zero_sign;
+      s2_c_head <= s1_c_head;
     end
   end
 
-  // FAR NORMALIZE AND ROUND
-  // The leading bit of a sum, or of a difference that cancels at most two
-  // bits, lies in bits 50 to 47.
-  reg [26:0] far_sig;
-  reg far_sticky;
-  reg signed [11:0] far_exp;
-  wire far_case = |s2_magnitude[50:47];
-  wire [31:0] far_rounded;
+  // NORMALIZE
+  // A product of at least 2^-48 keeps every nonzero result far above the
+  // subnormal range, so the shift needs no limit.
+  wire [NORM_W-1:0] normalized = {2'b00, s2_magnitude} << s2_zeros;
+  wire signed [EXP_W-1:0] norm_exp = s2_top_exp - $signed({{(EXP_W - LZ_W) {1'b0}}, s2_zeros});
+
+  // WINDOW SELECT
+  // Bits 76, 75 and 74 are one above, at and one below the anticipated
+  // leading bit, which is not kept.
+  reg [FRAC_W-1:0] round_fraction;
+  reg round_guard;
+  reg round_sticky;
+  reg signed [EXP_W-1:0] round_exp;
 
   always @(*) begin
-    if (s2_magnitude[50]) begin
-      far_sig = s2_magnitude[50:24];
-      far_sticky = |s2_magnitude[23:0];
-      far_exp = $signed({4'd0, s2_exp}) + 12'sd1;
-    end else if (s2_magnitude[49]) begin
-      far_sig = s2_magnitude[49:23];
-      far_sticky = |s2_magnitude[22:0];
-      far_exp = $signed({4'd0, s2_exp});
-    end else if (s2_magnitude[48]) begin
-      far_sig = s2_magnitude[48:22];
-      far_sticky = |s2_magnitude[21:0];
-      far_exp = $signed({4'd0, s2_exp}) - 12'sd1;
+    if (normalized[NORM_W-1]) begin
+      round_fraction = normalized[NORM_W-2:NORM_W-SIG_W];
+      round_guard = normalized[NORM_W-SIG_W-1];
+      round_sticky = |normalized[NORM_W-SIG_W-2:0];
+      round_exp = norm_exp + 10'sd1;
+    end else if (normalized[NORM_W-2]) begin
+      round_fraction = normalized[NORM_W-3:NORM_W-SIG_W-1];
+      round_guard = normalized[NORM_W-SIG_W-2];
+      round_sticky = |normalized[NORM_W-SIG_W-3:0];
+      round_exp = norm_exp;
     end else begin
-      far_sig = s2_magnitude[47:21];
-      far_sticky = |s2_magnitude[20:0];
-      far_exp = $signed({4'd0, s2_exp}) - 12'sd2;
+      round_fraction = normalized[NORM_W-4:NORM_W-SIG_W-2];
+      round_guard = normalized[NORM_W-SIG_W-3];
+      round_sticky = |normalized[NORM_W-SIG_W-4:0];
+      round_exp = norm_exp - 10'sd1;
     end
   end
 
-  bw_fp32_round #(
-      .SW       (27),
-      .SUBNORMAL(0)
-  ) u_round (
-      .sign       (s2_sign),
-      .exponent   (far_exp),
-      .significand(far_sig),
-      .sticky     (far_sticky),
-      .y          (far_rounded)
-  );
-
-  // NEAR NORMALIZE
-  // A difference that cancels more bits comes from operands whose exponents
-  // differ by at most two, so none of its bits lies below bit 24 and it is
-  // exact. It never reaches the subnormal range.
-  wire [5:0] near_zeros;
-  // Bits below 23 of the shifted difference are always zero.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [46:0] near_sig = s2_magnitude[46:0] << near_zeros;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [7:0] near_exp = s2_exp - 8'd3 - {2'd0, near_zeros};
-  wire near_zero = (s2_magnitude[46:0] == 47'd0);
-  wire [31:0] near_value = near_zero ? {s2_zero_sign, 31'd0} : {s2_sign, near_exp, near_sig[45:23]};
-
-  bw_lzc #(
-      .W(47)
-  ) u_near_lzc (
-      .in   (s2_magnitude[46:0]),
-      .count(near_zeros)
-  );
+  // ROUND
+  // A carry out of the fraction moves the largest normal to infinity.
+  wire increment = round_guard & (round_sticky | round_fraction[0]);
+  wire [30:0] rounded = {round_exp[7:0], round_fraction} + {30'd0, increment};
+  wire overflow = round_exp >= 10'sd255;
+  wire result_zero = (s2_magnitude == {MAG_W{1'b0}});
 
   // STAGE 3 REGISTER
+  // With a zero product the result is c itself, which may be subnormal. Its
+  // fraction sits untouched at bits 72:50 of the magnitude.
   reg [31:0] s3_y;
 
   always @(posedge clk) begin
     if (en) begin
       if (s2_nan) s3_y <= BW_FP32_QNAN;
       else if (s2_inf) s3_y <= {s2_inf_sign, 8'hFF, 23'd0};
-      else if (s2_product_zero) s3_y <= (s2_c[30:0] == 31'd0) ? {s2_zero_sign, 31'd0} : s2_c;
-      else if (far_case) s3_y <= far_rounded;
-      else s3_y <= near_value;
+      else if (s2_product_zero && s2_c_zero) s3_y <= {s2_zero_sign, 31'd0};
+      else if (s2_product_zero) s3_y <= {s2_c_head, s2_magnitude[WIN_W-2:WIN_W-SIG_W]};
+      else if (result_zero) s3_y <= 32'd0;
+      else if (overflow) s3_y <= {s2_sign, 8'hFF, 23'd0};
+      else s3_y <= {s2_sign, rounded};
     end
   end
 

@@ -34,6 +34,10 @@ module bw_fp16_mac (
   localparam LZ_W = 7;
   localparam PREFIX_LEVELS = 7;  // spans of 1 to 64 cover the 76-bit sum
   localparam NORM_W = MAG_W + 2;  // the anticipated leading bit lands on bit NORM_W - 2
+  localparam KEEP_W = SIG_W + 3;  // shifter bits kept, NORM_W - 1 down to the lowest guard bit
+  localparam LOW_W = NORM_W - KEEP_W;  // shifter bits under the lowest guard bit
+  localparam ROUND_W = 31;
+  localparam ROUND_LEVELS = 5;  // spans of 1 to 16 cover the 31-bit increment
 
   reg [BW_FP16_MAC_LAT-1:0] valid_pipe;
 
@@ -223,8 +227,11 @@ module bw_fp16_mac (
   );
 
   // STAGE 2 REGISTERS
+  // The count steers every bit of the shifter, so the sticky mask and the
+  // exponent take their own copy.
   reg [MAG_W-1:0] s2_magnitude;
-  reg [LZ_W-1:0] s2_zeros;
+  (* keep *) reg [LZ_W-1:0] s2_zeros;
+  (* keep *) reg [LZ_W-1:0] s2_zeros_copy;
   reg s2_sign;
   reg signed [EXP_W-1:0] s2_top_exp;
   reg s2_nan;
@@ -239,6 +246,7 @@ module bw_fp16_mac (
     if (en) begin
       s2_magnitude <= magnitude;
       s2_zeros <= lza_zeros;
+      s2_zeros_copy <= lza_zeros;
       s2_sign <= s1_sign ^ negative;
       s2_top_exp <= s1_top_exp;
       s2_nan <= s1_nan;
@@ -253,12 +261,27 @@ module bw_fp16_mac (
 
   // NORMALIZE
   // A product of at least 2^-48 keeps every nonzero result far above the
-  // subnormal range, so the shift needs no limit.
-  wire [NORM_W-1:0] normalized = {2'b00, s2_magnitude} << s2_zeros;
-  wire signed [EXP_W-1:0] norm_exp = s2_top_exp - $signed({{(EXP_W - LZ_W) {1'b0}}, s2_zeros});
+  // subnormal range, so the shift needs no limit. Only the bits from the guard
+  // bit up leave the shifter. The bits under them are masked and ORed beside
+  // it, into the sticky bit of the lowest window.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NORM_W-1:0] shifted = {2'b00, s2_magnitude} << s2_zeros;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [KEEP_W-1:0] normalized = shifted[NORM_W-1:NORM_W-KEEP_W];
+  wire [ LOW_W-1:0] low_mask;
+
+  generate
+    for (bit_index = 0; bit_index < LOW_W; bit_index = bit_index + 1) begin : g_low_mask
+      localparam [LZ_W-1:0] LIMIT = LOW_W - bit_index;
+      assign low_mask[bit_index] = s2_zeros_copy < LIMIT;
+    end
+  endgenerate
+
+  wire low_sticky = |(s2_magnitude[LOW_W-1:0] & low_mask);
+  wire signed [EXP_W-1:0] norm_exp = s2_top_exp - $signed({{(EXP_W - LZ_W) {1'b0}}, s2_zeros_copy});
 
   // WINDOW SELECT
-  // Bits 76, 75 and 74 are one above, at and one below the anticipated
+  // The top three bits are one above, at and one below the anticipated
   // leading bit, which is not kept.
   reg [FRAC_W-1:0] round_fraction;
   reg round_guard;
@@ -266,28 +289,43 @@ module bw_fp16_mac (
   reg signed [EXP_W-1:0] round_exp;
 
   always @(*) begin
-    if (normalized[NORM_W-1]) begin
-      round_fraction = normalized[NORM_W-2:NORM_W-SIG_W];
-      round_guard = normalized[NORM_W-SIG_W-1];
-      round_sticky = |normalized[NORM_W-SIG_W-2:0];
+    if (normalized[KEEP_W-1]) begin
+      round_fraction = normalized[KEEP_W-2:KEEP_W-SIG_W];
+      round_guard = normalized[KEEP_W-SIG_W-1];
+      round_sticky = (|normalized[KEEP_W-SIG_W-2:0]) | low_sticky;
       round_exp = norm_exp + 10'sd1;
-    end else if (normalized[NORM_W-2]) begin
-      round_fraction = normalized[NORM_W-3:NORM_W-SIG_W-1];
-      round_guard = normalized[NORM_W-SIG_W-2];
-      round_sticky = |normalized[NORM_W-SIG_W-3:0];
+    end else if (normalized[KEEP_W-2]) begin
+      round_fraction = normalized[KEEP_W-3:KEEP_W-SIG_W-1];
+      round_guard = normalized[KEEP_W-SIG_W-2];
+      round_sticky = normalized[0] | low_sticky;
       round_exp = norm_exp;
     end else begin
-      round_fraction = normalized[NORM_W-4:NORM_W-SIG_W-2];
-      round_guard = normalized[NORM_W-SIG_W-3];
-      round_sticky = |normalized[NORM_W-SIG_W-4:0];
+      round_fraction = normalized[KEEP_W-4:KEEP_W-SIG_W-2];
+      round_guard = normalized[0];
+      round_sticky = low_sticky;
       round_exp = norm_exp - 10'sd1;
     end
   end
 
   // ROUND
-  // A carry out of the fraction moves the largest normal to infinity.
+  // The increment is a prefix of ANDs written out, because synthesis left to
+  // itself chains it bit by bit. A carry out of the fraction moves the largest
+  // normal to infinity.
+  wire [ROUND_W-1:0] round_value = {round_exp[7:0], round_fraction};
+  wire [ROUND_W-1:0] ones_below[0:ROUND_LEVELS];
+
+  assign ones_below[0] = {round_value[ROUND_W-2:0], 1'b1};
+
+  generate
+    for (level = 0; level < ROUND_LEVELS; level = level + 1) begin : g_ones
+      localparam SPAN = 1 << level;
+      assign ones_below[level+1] = ones_below[level] &
+          {ones_below[level][ROUND_W-1-SPAN:0], {SPAN{1'b1}}};
+    end
+  endgenerate
+
   wire increment = round_guard & (round_sticky | round_fraction[0]);
-  wire [30:0] rounded = {round_exp[7:0], round_fraction} + {30'd0, increment};
+  wire [ROUND_W-1:0] rounded = increment ? round_value ^ ones_below[ROUND_LEVELS] : round_value;
   wire overflow = round_exp >= 10'sd255;
   wire result_zero = (s2_magnitude == {MAG_W{1'b0}});
 

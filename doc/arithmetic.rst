@@ -662,23 +662,24 @@ The basic operators are split as follows:
        carry-propagate add beside a leading-zero anticipation; normalizing
        shift; rounding
    * - ``bw_fp16_mac``
-     - product of the normalized FP16 significands beside the exponent
-       difference to c, alignment and add, normalization or rounding
+     - 11 by 11 product to carry-save form beside the exponent difference and
+       the alignment of c; 3:2 merge with the aligned c and one
+       carry-propagate add beside a leading-zero anticipation; normalizing
+       shift and rounding
    * - ``bw_int32_to_fp32``
      - magnitude and leading zeros, shift and rounding
 
 ``bw_fp16_mac`` keeps three stages, so the four interleaved sums of a MAC-array
-element still cover its loop. It uses two paths after the product. The far
-path aligns the smaller operand and adds, and loses at most one leading bit,
-so its last stage is a one-bit shift and the rounding. The near path takes
-effective subtractions whose exponents differ by at most one. It subtracts in
-both orders, because equal exponents do not tell which operand is larger, and
-its result is exact, so its last stage is a leading-zero count and a shift
-with no rounding. The near result is taken when the difference loses at least
-one leading bit, and the far result otherwise. A nonzero product lies in [2\ :sup:`-48`, 2\ :sup:`32`), so the
-operand with the larger exponent is always normal and no result of the two
-paths is subnormal. A zero product returns c, or a zero with the sign of the
-sum.
+element still cover its loop. It follows ``bw_fp32_fma`` with a narrower
+window. The product of the raw significands stays at bits 47 to 26 of a 74-bit
+window and c is shifted right from bits 73 to 50, so the product is never
+shifted. Two subnormal factors put the leading bit of the product as low as
+bit 26, which leaves room for 24 bits and a guard bit under it. Bits of c
+that fall below bit 1 are folded into a sticky bit at bit 0. The third stage
+shifts by the anticipated count, corrects it by one bit either way and rounds.
+A nonzero product lies in [2\ :sup:`-48`, 2\ :sup:`32`), so no nonzero result
+is subnormal and the shift needs no limit. A zero product returns c, or a zero
+with the sign of the sum.
 
 Synthesized alone (``synth_run`` on ``common.f``, slow corner, RVT cells,
 2,604 ps), the worst register-to-register slack is +150 ps for

@@ -32,6 +32,7 @@ module bw_fp16_mac (
   localparam [6:0] STICKY_BASE = 7'd49;  // c bits under this shift step fall below bit 1
   localparam EXP_W = 10;
   localparam LZ_W = 7;
+  localparam LZ_SPAN = 1 << LZ_W;
   localparam PREFIX_LEVELS = 7;  // spans of 1 to 64 cover the 76-bit sum
   localparam NORM_W = MAG_W + 2;  // the anticipated leading bit lands on bit NORM_W - 2
   localparam KEEP_W = SIG_W + 3;  // shifter bits kept, NORM_W - 1 down to the lowest guard bit
@@ -216,15 +217,41 @@ module bw_fp16_mac (
   wire [SUM_W-1:0] lza_z_below = {lza_z[SUM_W-2:0], 1'b1};
   wire [SUM_W-1:0] lza_mark = (lza_t_above & ((lza_g & ~lza_z_below) | (lza_z & ~lza_g_below))) |
                               (~lza_t_above & ((lza_z & ~lza_z_below) | (lza_g & ~lza_g_below)));
-  wire [LZ_W-1:0] lza_zeros;
 
-  bw_lzc #(
-      .W (SUM_W),
-      .CW(LZ_W)
-  ) u_lza_lzc (
-      .in   (lza_mark),
-      .count(lza_zeros)
-  );
+  // LEADING-ZERO COUNT
+  // A tree of pairs, each taking the count of its upper half when that half
+  // holds a mark and of its lower half otherwise. The marks are padded to 128
+  // bits at the bottom, so an empty vector counts 127 and shifts everything out.
+  wire [LZ_SPAN-1:0] count_source = {lza_mark, {(LZ_SPAN - SUM_W) {1'b0}}};
+
+  genvar node;
+  generate
+    for (level = 1; level <= LZ_W; level = level + 1) begin : g_count
+      localparam NODES = LZ_SPAN >> level;
+      // The flag of the root is unused, because an empty vector counts all ones.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [NODES-1:0] found;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [NODES*level-1:0] zeros;
+
+      for (node = 0; node < NODES; node = node + 1) begin : g_node
+        if (level == 1) begin : g_leaf
+          assign found[node] = count_source[2*node+1] | count_source[2*node];
+          assign zeros[node] = !count_source[2*node+1];
+        end else begin : g_pair
+          wire high_found = g_count[level-1].found[2*node+1];
+          wire low_found = g_count[level-1].found[2*node];
+          wire [level-2:0] high_zeros = g_count[level-1].zeros[(2*node+1)*(level-1)+:level-1];
+          wire [level-2:0] low_zeros = g_count[level-1].zeros[2*node*(level-1)+:level-1];
+
+          assign found[node] = high_found | low_found;
+          assign zeros[node*level+:level] = high_found ? {1'b0, high_zeros} : {1'b1, low_zeros};
+        end
+      end
+    end
+  endgenerate
+
+  wire [LZ_W-1:0] lza_zeros = g_count[LZ_W].zeros;
 
   // STAGE 2 REGISTERS
   // The count steers every bit of the shifter, so the sticky mask and the

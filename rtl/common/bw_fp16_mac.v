@@ -37,7 +37,8 @@ module bw_fp16_mac (
   localparam NORM_W = MAG_W + 2;  // the anticipated leading bit lands on bit NORM_W - 2
   localparam KEEP_W = SIG_W + 3;  // shifter bits kept, NORM_W - 1 down to the lowest guard bit
   localparam LOW_W = NORM_W - KEEP_W;  // shifter bits under the lowest guard bit
-  localparam COPIES = 4;  // copies of the count, one for each quarter of the shifter
+  localparam ROUND_W = 31;
+  localparam ROUND_LEVELS = 5;  // spans of 1 to 16 cover the 31-bit increment
 
   reg [BW_FP16_MAC_LAT-1:0] valid_pipe;
 
@@ -253,10 +254,11 @@ module bw_fp16_mac (
   wire [LZ_W-1:0] lza_zeros = g_count[LZ_W].zeros;
 
   // STAGE 2 REGISTERS
-  // The count steers every bit of the shifter, so each quarter of the shifter
-  // has its own copy, and the sticky mask and the exponent take one more.
+  // The count steers every bit of the shifter, so the sticky mask and the
+  // exponent take their own copy.
   reg [MAG_W-1:0] s2_magnitude;
-  (* keep *) reg [LZ_W-1:0] s2_zeros[0:COPIES];
+  (* keep *) reg [LZ_W-1:0] s2_zeros;
+  (* keep *) reg [LZ_W-1:0] s2_zeros_copy;
   reg s2_sign;
   reg signed [EXP_W-1:0] s2_top_exp;
   reg s2_nan;
@@ -267,12 +269,11 @@ module bw_fp16_mac (
   reg s2_zero_sign;
   reg [8:0] s2_c_head;
 
-  integer copy;
-
   always @(posedge clk) begin
     if (en) begin
       s2_magnitude <= magnitude;
-      for (copy = 0; copy <= COPIES; copy = copy + 1) s2_zeros[copy] <= lza_zeros;
+      s2_zeros <= lza_zeros;
+      s2_zeros_copy <= lza_zeros;
       s2_sign <= s1_sign ^ negative;
       s2_top_exp <= s1_top_exp;
       s2_nan <= s1_nan;
@@ -287,105 +288,72 @@ module bw_fp16_mac (
 
   // NORMALIZE
   // A product of at least 2^-48 keeps every nonzero result far above the
-  // subnormal range, so the shift needs no limit. The shifter is written out
-  // level by level, the largest step first, so that each bit takes the count
-  // copy of its quarter. Only the bits from the lowest guard bit up are used.
-  // The bits under them are masked and ORed beside the shifter, into the
-  // sticky bit of the lowest window.
-  wire [NORM_W-1:0] shift_level[0:LZ_W];
-
-  assign shift_level[0] = {2'b00, s2_magnitude};
-
-  generate
-    for (level = 0; level < LZ_W; level = level + 1) begin : g_shift
-      localparam STEP = 1 << (LZ_W - 1 - level);
-      for (bit_index = 0; bit_index < NORM_W; bit_index = bit_index + 1) begin : g_bit
-        wire step = s2_zeros[(bit_index*COPIES)/NORM_W][LZ_W-1-level];
-        if (bit_index >= STEP) begin : g_move
-          assign shift_level[level+1][bit_index] = step ? shift_level[level][bit_index-STEP] :
-              shift_level[level][bit_index];
-        end else begin : g_clear
-          assign shift_level[level+1][bit_index] = !step & shift_level[level][bit_index];
-        end
-      end
-    end
-  endgenerate
-
+  // subnormal range, so the shift needs no limit. Only the bits from the guard
+  // bit up leave the shifter. The bits under them are masked and ORed beside
+  // it, into the sticky bit of the lowest window.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [NORM_W-1:0] shifted = shift_level[LZ_W];
+  wire [NORM_W-1:0] shifted = {2'b00, s2_magnitude} << s2_zeros;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [KEEP_W-1:0] normalized = shifted[NORM_W-1:NORM_W-KEEP_W];
-  wire [  LZ_W-1:0] zeros = s2_zeros[COPIES];
   wire [ LOW_W-1:0] low_mask;
 
   generate
     for (bit_index = 0; bit_index < LOW_W; bit_index = bit_index + 1) begin : g_low_mask
       localparam [LZ_W-1:0] LIMIT = LOW_W - bit_index;
-      assign low_mask[bit_index] = zeros < LIMIT;
+      assign low_mask[bit_index] = s2_zeros_copy < LIMIT;
     end
   endgenerate
 
   wire low_sticky = |(s2_magnitude[LOW_W-1:0] & low_mask);
+  wire signed [EXP_W-1:0] norm_exp = s2_top_exp - $signed({{(EXP_W - LZ_W) {1'b0}}, s2_zeros_copy});
 
-  // EXPONENTS
-  // The biased exponents of the three windows and of a carry out of their
-  // fractions are formed beside the shifter.
-  wire signed [EXP_W-1:0] zeros_wide = $signed({{(EXP_W - LZ_W) {1'b0}}, zeros});
-  wire signed [EXP_W-1:0] exp_above = s2_top_exp + 10'sd1 - zeros_wide;
-  wire signed [EXP_W-1:0] exp_at = s2_top_exp - zeros_wide;
-  wire signed [EXP_W-1:0] exp_below = s2_top_exp - 10'sd1 - zeros_wide;
-  wire signed [EXP_W-1:0] exp_carry = s2_top_exp + 10'sd2 - zeros_wide;
-
-  // WINDOWS
+  // WINDOW SELECT
   // The top three bits are one above, at and one below the anticipated
-  // leading bit, which is not kept. Each window is rounded on its own, so the
-  // choice among them comes after the increments.
-  wire [FRAC_W-1:0] fraction_above = normalized[KEEP_W-2:KEEP_W-SIG_W];
-  wire [FRAC_W-1:0] fraction_at = normalized[KEEP_W-3:KEEP_W-SIG_W-1];
-  wire [FRAC_W-1:0] fraction_below = normalized[KEEP_W-4:KEEP_W-SIG_W-2];
-  wire up_above = normalized[KEEP_W-SIG_W-1] & ((|normalized[KEEP_W-SIG_W-2:0]) | low_sticky |
-      fraction_above[0]);
-  wire up_at = normalized[KEEP_W-SIG_W-2] & (normalized[0] | low_sticky | fraction_at[0]);
-  wire up_below = normalized[0] & (low_sticky | fraction_below[0]);
-  wire [FRAC_W:0] next_above = {1'b0, fraction_above} + 1'b1;
-  wire [FRAC_W:0] next_at = {1'b0, fraction_at} + 1'b1;
-  wire [FRAC_W:0] next_below = {1'b0, fraction_below} + 1'b1;
-
-  // ROUND
-  // A carry out of the fraction leaves it zero and moves the exponent up,
-  // which takes the largest normal to infinity.
-  reg [FRAC_W:0] round_next;
+  // leading bit, which is not kept.
   reg [FRAC_W-1:0] round_fraction;
-  reg round_up;
+  reg round_guard;
+  reg round_sticky;
   reg signed [EXP_W-1:0] round_exp;
-  reg signed [EXP_W-1:0] round_exp_carry;
 
   always @(*) begin
     if (normalized[KEEP_W-1]) begin
-      round_next = next_above;
-      round_fraction = fraction_above;
-      round_up = up_above;
-      round_exp = exp_above;
-      round_exp_carry = exp_carry;
+      round_fraction = normalized[KEEP_W-2:KEEP_W-SIG_W];
+      round_guard = normalized[KEEP_W-SIG_W-1];
+      round_sticky = (|normalized[KEEP_W-SIG_W-2:0]) | low_sticky;
+      round_exp = norm_exp + 10'sd1;
     end else if (normalized[KEEP_W-2]) begin
-      round_next = next_at;
-      round_fraction = fraction_at;
-      round_up = up_at;
-      round_exp = exp_at;
-      round_exp_carry = exp_above;
+      round_fraction = normalized[KEEP_W-3:KEEP_W-SIG_W-1];
+      round_guard = normalized[KEEP_W-SIG_W-2];
+      round_sticky = normalized[0] | low_sticky;
+      round_exp = norm_exp;
     end else begin
-      round_next = next_below;
-      round_fraction = fraction_below;
-      round_up = up_below;
-      round_exp = exp_below;
-      round_exp_carry = exp_at;
+      round_fraction = normalized[KEEP_W-4:KEEP_W-SIG_W-2];
+      round_guard = normalized[0];
+      round_sticky = low_sticky;
+      round_exp = norm_exp - 10'sd1;
     end
   end
 
-  wire fraction_carry = round_up & round_next[FRAC_W];
-  wire signed [EXP_W-1:0] final_exp = fraction_carry ? round_exp_carry : round_exp;
-  wire [FRAC_W-1:0] final_fraction = round_up ? round_next[FRAC_W-1:0] : round_fraction;
-  wire overflow = final_exp >= 10'sd255;
+  // ROUND
+  // The increment is a prefix of ANDs written out, because synthesis left to
+  // itself chains it bit by bit. A carry out of the fraction moves the largest
+  // normal to infinity.
+  wire [ROUND_W-1:0] round_value = {round_exp[7:0], round_fraction};
+  wire [ROUND_W-1:0] ones_below[0:ROUND_LEVELS];
+
+  assign ones_below[0] = {round_value[ROUND_W-2:0], 1'b1};
+
+  generate
+    for (level = 0; level < ROUND_LEVELS; level = level + 1) begin : g_ones
+      localparam SPAN = 1 << level;
+      assign ones_below[level+1] = ones_below[level] &
+          {ones_below[level][ROUND_W-1-SPAN:0], {SPAN{1'b1}}};
+    end
+  endgenerate
+
+  wire increment = round_guard & (round_sticky | round_fraction[0]);
+  wire [ROUND_W-1:0] rounded = increment ? round_value ^ ones_below[ROUND_LEVELS] : round_value;
+  wire overflow = round_exp >= 10'sd255;
   wire result_zero = (s2_magnitude == {MAG_W{1'b0}});
 
   // STAGE 3 REGISTER
@@ -401,7 +369,7 @@ module bw_fp16_mac (
       else if (s2_product_zero) s3_y <= {s2_c_head, s2_magnitude[WIN_W-2:WIN_W-SIG_W]};
       else if (result_zero) s3_y <= 32'd0;
       else if (overflow) s3_y <= {s2_sign, 8'hFF, 23'd0};
-      else s3_y <= {s2_sign, final_exp[7:0], final_fraction};
+      else s3_y <= {s2_sign, rounded};
     end
   end
 

@@ -682,8 +682,8 @@ is subnormal and the shift needs no limit. A zero product returns c, or a zero
 with the sign of the sum.
 
 Synthesized alone (``synth_run`` on ``common.f``, slow corner, RVT cells,
-2,604 ps), the worst register-to-register slack is +150 ps for
-``bw_fp16_mac``, +201 ps for ``bw_fp32_add``, +843 ps for ``bw_fp32_mul``,
+2,604 ps), the worst register-to-register slack is +109 ps for
+``bw_fp16_mac`` (``make synth-fp-mac``), +201 ps for ``bw_fp32_add``, +843 ps for ``bw_fp32_mul``,
 +842 ps for ``bw_int32_to_fp32`` and -91 ps for ``bw_fp32_recip`` (the T × Q
 product and its add). The first stage of each operator starts at its ports
 there, so the 24 by 24 product is timed only inside the units. Inside the

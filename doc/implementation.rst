@@ -287,12 +287,12 @@ constraints as ``make synth``:
      - +355
      - +40
    * - ``bw_mx`` at ``DIM=8``
-     - 452,548
-     - 76,006
-     - 68,564
-     - -535
-     - +768
-     - +0
+     - 433,596
+     - 79,270
+     - 65,323
+     - -340
+     - +871
+     - +64
    * - ``bw_mx`` at ``DIM=32``
      - 3,300,683
      - 602,369
@@ -317,13 +317,24 @@ constraints as ``make synth``:
 
 The ``bw_mx`` row at ``DIM=8`` is the layout size, from ``make
 synth-mx-dim8`` at medium effort and with the memory limit at the default
-4,096 bits, which it passes. It was taken again on the final RTL of this
-release, with the retimed operators. Its worst path (-535 ps) now runs from
-an element's operand register (``u_pe.a_q``) into the first stage of the
-retimed ``bw_fp16_mac`` (``u_mac.s1_sum``), where the operand shift and the
-start of the product reduction share the stage, and the layout estimate
-meets the clock with no margin. The figures that follow describe the run
-before the retimed operators. Its area includes two macros (the activation
+4,096 bits, which it passes. It was taken again after ``bw_fp16_mac`` stopped
+shifting its multiplier operand. Before that change the worst path (-535 ps)
+ran from an element's operand register (``u_pe.a_q``) into the first stage of
+the multiply-add, where each operand bit drove 50 partial-product gates
+behind the shift. Now the first and second stages of the elements pass, and
+the worst path (-340 ps, 497 failing endpoints) runs from the normalizing
+count (``u_mac.s2_zeros``) through the shifter and the rounding increment to
+``u_mac.s3_y``. The report counts the count's fan-out of about 80 pins from
+unbuffered inverters (550 ps), and synthesis built the increment as a chain
+of 25 gates because its own layout estimate had room for it (+64 ps for the
+whole unit). A second attempt gave each quarter of the shifter its own copy
+of the count and rounded the three windows side by side. The fan-out delay
+fell to 270 ps, but synthesis chained the three increments instead, and the
+unit gave -352 ps with 449,210 cells and 1,550 failing endpoints, so the
+first structure was kept. The remaining misses of the drain lie inside
+shared operators (the second stage of ``bw_fp32_fma``, -204 ps, and the
+first stage of ``bw_int32_to_fp32``, -170 ps). The figures that follow
+describe the run before the retimed operators. Its area includes two macros (the activation
 banks), because the weight banks of 4,096 bits stay in flops at this size.
 Every failing register-to-register path lies inside a shared FP block: the
 second stage of ``bw_fp16_mac`` in the elements (-387 ps, a shift decode of
@@ -1039,13 +1050,15 @@ carry-propagate add. The operators and their stages:
   aligns in stage 2, adds in stage 3 and rounds with at most a one-bit shift
   in stage 4. The near path subtracts exactly in stage 2 and normalizes in
   stage 3.
-* ``bw_fp16_mac``: stage 1 places the product and c in a 51-bit window whose
-  bit 49 holds the leading bit of the operand with the larger exponent, and
-  merges them in carry-save form. c is shifted beside the multiplier, and the
-  product is placed by shifting the multiplier operand b ahead of its 11 rows.
-  Stage 2 adds the pair with and without a carry in, which gives both
-  differences, and stage 3 rounds or normalizes the exact difference of a
-  cancellation.
+* ``bw_fp16_mac``: the stages of ``bw_fp32_fma`` in a 74-bit window, with
+  its last two stages joined. Stage 1 reduces the 11 by 11 product of the raw
+  significands to carry-save form beside the exponent difference and the
+  alignment of c, so the product is never shifted. Stage 2 merges the three
+  words and adds them with and without a carry-in, beside a leading-zero
+  anticipation whose count is a tree of pairs. Stage 3 shifts by that count,
+  corrects it by one bit either way and rounds with one increment. Only the
+  27 bits from the lowest guard bit up leave the shifter, and the bits under
+  them reach the sticky bit through a mask that has its own copy of the count.
 * ``bw_fp32_recip``, ``bw_fp32_rsqrt``, ``bw_fp32_exp``: each product of the
   algorithm has its own reduction stage. The reciprocal and the exponential
   multiply the parts of their exact carry-save squares as rows, with the carry
@@ -1096,12 +1109,12 @@ register.
      - ``synth-fp-add``
    * - ``bw_fp16_mac``
      - 3
-     - 3,399
-     - 281
-     - 433
-     - +209
-     - -122
-     - +6
+     - 2,834
+     - 286
+     - 346
+     - +109
+     - -96
+     - +46
      - ``synth-fp-mac``
    * - ``bw_fp32_recip``
      - 6
@@ -1155,8 +1168,8 @@ The worst register-to-register path of each operator:
      - ``s1_shift``
      - ``s2_near_difference`` (near subtract)
    * - ``bw_fp16_mac``
-     - ``s2_magnitude``
-     - ``s3_y`` (far rounding)
+     - ``s2_zeros``
+     - ``s3_y`` (normalizing shift and rounding)
    * - ``bw_fp32_recip``
      - ``s5_refined_carry``
      - ``s6_y`` (refinement add and rounding select)
@@ -1186,7 +1199,13 @@ estimate, and the rounding stage with its subnormal shift missed by 70 ps.
 Splitting the add into halves, with the upper half for both carries, and
 rounding by selecting bits gave +89 ps. ``bw_fp16_mac`` first missed in its
 second stage (-28 ps, a four-word add), and again after the merge moved into
-stage 1 (-36 ps). The halves of the add then gave +209 ps. Wide adds elsewhere
+stage 1 (-36 ps). The halves of the add then gave +209 ps. That version
+shifted the multiplier operand ahead of its reduction and missed by 535 ps in
+the MAC array, so the product now stays in place and c alone is aligned (see
+the ``bw_mx`` rows). Stage 3 first missed by 66 ps alone, because synthesis
+chained the rounding increment and the count drove the whole shifter. Keeping
+only the rounding bits of the shifter, a masked sticky bit and a tree for the
+anticipation's count gave +109 ps. Wide adds elsewhere
 (48 bits in ``bw_fp32_mul``, 50 and 53 bits in the reciprocal and the root)
 are left whole, since they meet the clock.
 
@@ -1194,8 +1213,11 @@ Stage contents that go beyond the rule of one reduction, one add or one shift:
 
 * the first stage of the reciprocal and the root holds the leading-zero count,
   the normalizing shift and the seed table;
-* the first stage of the multiply-add shifts the multiplier operand ahead of
-  its reduction (11 rows of at most 50 bits);
+* the last stage of the FP16 multiply-add shifts by the anticipated count and
+  then rounds with a 23-bit increment. Three stages leave no room for a
+  rounding stage of its own, and the four interleaved sums of a MAC-array
+  element need exactly three. Rounding during the add would need the leading
+  bit before the add, which the anticipation gives only to one bit;
 * the last stage of the reciprocal adds the refinement pair and selects the
   rounded bits, and the second stage of the integer conversion does the same
   with its magnitude.

@@ -273,12 +273,12 @@ constraints as ``make synth``:
      - -280
      - +36
    * - ``bw_smp``
-     - 872,516
-     - 163,142
-     - 210,273
-     - -223
-     - -340
-     - +2
+     - 831,819
+     - 163,624
+     - 203,997
+     - -368
+     - -416
+     - +22
    * - ``bw_ggu_pipe`` (one of 32)
      - 354,905
      - 46,928
@@ -973,15 +973,20 @@ every unit.
 The ``bw_smp`` and ``bw_dcache`` rows were taken with ``make synth-smp`` and
 ``make synth-dcache`` at the default effort, after the homography and the
 committed position moved to ``bw_fp32_fma``. The ``bw_dcache`` and ``bw_smp`` rows were taken
-again on the final RTL of this release, with the retimed operators. The worst
-path of ``bw_smp`` (-223 ps) lies between the second and third stages of an
-FP16 multiply-add of the matching cost (``u_exec.g_channel[*].u_mac11``). The worst
+again on the final RTL of this release, with the retimed operators. The
+``bw_smp`` row was taken once more after ``bw_fp16_mac`` stopped shifting its
+multiplier operand. Before that change its worst path (-223 ps) lay between
+the second and third stages of an FP16 multiply-add of the matching cost
+(``u_exec.g_channel[*].u_mac11``). It still does, now from the normalizing
+count to the rounded result (``u_mac11.s2_zeros`` to ``u_mac11.s3_y``, -368 ps,
+and -356 ps in ``u_mac10``), as in the MAC array. The unit lost 40,697 cells
+with the smaller multiply-add. The worst
 path of ``bw_dcache`` (-177 ps) runs from the subtract flag of the
 fused multiply-add's first stage (``u_position.s1_subtract``) into the
 leading-zero count of its second stage, the same fan-out that ``make
 synth-vec`` reports, while alone the operator meets the clock with +133 ps.
-The retimed operators are larger, so ``bw_smp`` grew from 697,170 to 872,516
-cells. Every failing register-to-register
+The retimed operators are larger, so ``bw_smp`` had grown from 697,170 to
+872,516 cells. Every failing register-to-register
 path of both units lies inside a shared FP operator (``bw_fp32_mul``,
 ``bw_fp16_mac``, ``bw_fp32_add``, ``bw_fp32_recip``, ``bw_fp32_fma``). The
 failing paths from inputs start at ``job_cfg`` or ``commit_depth``, under the

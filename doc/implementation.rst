@@ -326,7 +326,7 @@ the worst path (-340 ps, 497 failing endpoints) runs from the normalizing
 count (``u_mac.s2_zeros``) through the shifter and the rounding increment to
 ``u_mac.s3_y``. The report counts the count's fan-out of about 80 pins from
 unbuffered inverters (550 ps), and synthesis built the increment as a chain
-of 25 gates because its own layout estimate had room for it (+64 ps for the
+of about 20 gates because its own layout estimate had room for it (+64 ps for the
 whole unit). A second attempt gave each quarter of the shifter its own copy
 of the count and rounded the three windows side by side. The fan-out delay
 fell to 270 ps, but synthesis chained the three increments instead, and the

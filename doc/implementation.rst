@@ -1189,11 +1189,11 @@ The worst register-to-register path of each operator:
      - ``s2_y`` (rounding add)
 
 The failing input paths of ``bw_fp16_mac``, ``bw_fp32_recip`` and
-``bw_fp32_rsqrt`` run through the first stage, which holds the leading-zero
-counts and a shift (of the multiplier operand and of c in the multiply-add,
-of the significand ahead of the seed table in the reciprocal and the root).
-Each miss is far smaller than the input delay of 1,042 ps that the budget
-puts in front of the stage.
+``bw_fp32_rsqrt`` run through the first stage, which holds the exponent
+difference and the alignment of c in the multiply-add, and the leading-zero
+count and the shift of the significand ahead of the seed table in the
+reciprocal and the root. Each miss is far smaller than the input delay of
+1,042 ps that the budget puts in front of the stage.
 
 Two operators needed more than one attempt. The first version of
 ``bw_fp32_exp`` applied the sign of the scaled operand in its second stage

@@ -16,7 +16,7 @@ module bw_ggu_efma (
 
   localparam WIN = 128;
 
-  // STAGE 1: PARTIAL PRODUCTS AND ALIGNMENT
+  // STAGE 1: PRODUCT IN CARRY-SAVE FORM AND ALIGNMENT
   wire        [ 7:0] a_field = a[30:23];
   wire        [23:0] a_man = {(a_field != 8'd0), a[22:0]};
   wire signed [15:0] a_exp = $signed({8'd0, (a_field == 8'd0) ? 8'd1 : a_field}) - 16'sd150;
@@ -29,8 +29,11 @@ module bw_ggu_efma (
   // the addend top (c_exp + 48), so the other operand alone needs a shifter.
   wire               p_anchor = !p_zero && (c_zero || (delta > -16'sd24));
 
-  reg         [47:0] s1_low;
-  reg         [47:0] s1_high;
+  wire        [71:0] product_sum;
+  wire        [71:0] product_carry;
+
+  reg         [71:0] s1_sum;
+  reg         [71:0] s1_carry;
   reg                s1_p_sign;
   reg                s1_p_zero;
   reg                s1_c_sign;
@@ -42,8 +45,8 @@ module bw_ggu_efma (
 
   always @(posedge clk) begin
     if (en) begin
-      s1_low        <= a_man * b_man[23:0];
-      s1_high       <= a_man * b_man[47:24];
+      s1_sum        <= product_sum;
+      s1_carry      <= product_carry;
       s1_p_sign     <= a[31] ^ b_sign;
       s1_p_zero     <= p_zero;
       s1_c_sign     <= c_sign;
@@ -56,7 +59,7 @@ module bw_ggu_efma (
   end
 
   // STAGE 2: PRODUCT AND OPERANDS ON THE WINDOW
-  wire [    71:0] p_man = {s1_high, 24'd0} + {24'd0, s1_low};
+  wire [    71:0] p_man = s1_sum + s1_carry;
 
   // A product that falls below the window is replaced by a sticky one. The
   // addend is then normalized and at least eight bits above it, so its exact
@@ -90,18 +93,33 @@ module bw_ggu_efma (
     end
   end
 
+  // product of stage 1, reduced to carry-save form
+  bw_mul_csa #(
+      .AW(48),
+      .BW(24)
+  ) u_product (
+      .a    (b_man),
+      .b    (a_man),
+      .sum  (product_sum),
+      .carry(product_carry)
+  );
+
+  // The addend is complemented here for a subtraction, so the sign decision
+  // does not fan out in front of the adders of the next stage.
+  wire                 subtract = s1_p_sign ^ s1_c_sign;
+
   reg        [WIN-1:0] s2_p;
-  reg        [WIN-1:0] s2_c;
+  reg        [WIN-1:0] s2_c_term;
+  reg                  s2_subtract;
   reg                  s2_p_sign;
-  reg                  s2_c_sign;
   reg signed [   15:0] s2_window_lsb;
 
   always @(posedge clk) begin
     if (en) begin
       s2_p          <= p_aligned;
-      s2_c          <= c_aligned;
+      s2_c_term     <= subtract ? ~c_aligned : c_aligned;
+      s2_subtract   <= subtract;
       s2_p_sign     <= s1_p_sign;
-      s2_c_sign     <= s1_c_sign;
       s2_window_lsb <= s1_window_lsb;
     end
   end
@@ -109,15 +127,17 @@ module bw_ggu_efma (
   // STAGE 3: SIGNED SUM AS SIGN AND MAGNITUDE
   // p + c or p - c comes from one adder and c - p from another, and the next
   // stage picks the positive one, so no negation follows an add.
-  wire same_sign = (s2_p_sign == s2_c_sign);
-  wire [WIN:0] c_term = same_sign ? {1'b0, s2_c} : ~{1'b0, s2_c};
-  wire [WIN+1:0] first_sum = {2'b00, s2_p} + {1'b0, c_term} + {{(WIN + 1) {1'b0}}, !same_sign};
+  wire [WIN+1:0] first_sum = {2'b00, s2_p} + {1'b0, s2_subtract, s2_c_term} +
+      {{(WIN + 1) {1'b0}}, s2_subtract};
 
-  // c - p is used only when it is positive, so it needs no sign bit
-  wire [WIN-1:0] c_minus_p = s2_c - s2_p;
-  wire p_below = !same_sign && !first_sum[WIN+1];
-  wire p_above = !same_sign && first_sum[WIN+1] && (s2_p != s2_c);
-  wire negative = same_sign ? (s2_p_sign && ((|s2_p) || (|s2_c))) : (s2_p_sign ? p_above : p_below);
+  // c - p is the complement of p + ~c, and it is used only when it is positive,
+  // so it needs no sign bit.
+  wire [WIN-1:0] c_minus_p = ~(s2_p + s2_c_term);
+  wire p_equal = &(s2_p ^ s2_c_term);
+  wire p_below = s2_subtract && !first_sum[WIN+1];
+  wire p_above = s2_subtract && first_sum[WIN+1] && !p_equal;
+  wire negative = !s2_subtract ? (s2_p_sign && ((|s2_p) || (|s2_c_term))) :
+      (s2_p_sign ? p_above : p_below);
 
   reg [WIN:0] s3_first;
   reg [WIN-1:0] s3_second;

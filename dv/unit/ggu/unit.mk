@@ -54,9 +54,11 @@ UNIT_TESTS += test-ggu-efma
 
 .PHONY: test-ggu-efma
 
-$(GGU_DIR)/efma/tb: rtl/common/bw_lzc.v rtl/ggu/bw_ggu_efma.v rtl/include/bw_ggu.vh dv/unit/ggu/tb_ggu_efma.sv
+GGU_EFMA_RTL := rtl/common/bw_lzc.v rtl/common/bw_csa_tree.v rtl/common/bw_mul_csa.v rtl/ggu/bw_ggu_efma.v
+
+$(GGU_DIR)/efma/tb: $(GGU_EFMA_RTL) rtl/include/bw_ggu.vh dv/unit/ggu/tb_ggu_efma.sv
 	mkdir -p $(GGU_DIR)
-	verilator $(VL_FLAGS) -Mdir $(GGU_DIR)/efma rtl/common/bw_lzc.v rtl/ggu/bw_ggu_efma.v \
+	verilator $(VL_FLAGS) -Mdir $(GGU_DIR)/efma $(GGU_EFMA_RTL) \
 	  dv/unit/ggu/tb_ggu_efma.sv --top-module tb_ggu_efma -o tb > $(GGU_DIR)/efma.log 2>&1
 
 $(GGU_DIR)/efma_%.txt: dv/unit/ggu/gen_efma_vectors.py dv/unit/ggu/ggu_ref.py | venv
@@ -68,7 +70,7 @@ test-ggu-efma: $(GGU_DIR)/efma/tb $(GGU_DIR)/efma_1.txt $(GGU_DIR)/efma_2.txt
 	for run in "+vectors=$(GGU_DIR)/efma_1.txt +seed=1" "+vectors=$(GGU_DIR)/efma_2.txt +seed=2 +stall=30"; do \
 	  $(GGU_DIR)/efma/tb $$run $(VL_RUN_FLAGS) | tee -a $(GGU_DIR)/efma_results.txt | grep -E "FAIL|passed" || status=1; \
 	done; \
-	$(call sim_run,rtl/common/bw_lzc.v rtl/ggu/bw_ggu_efma.v -Irtl/include dv/unit/ggu/tb_ggu_efma.sv \
+	$(call sim_run,$(GGU_EFMA_RTL) -Irtl/include dv/unit/ggu/tb_ggu_efma.sv \
 	  +vectors=$(GGU_DIR)/efma_2.txt +stall=10,tb_ggu_efma,3) 2>&1 | tee -a $(GGU_DIR)/efma_results.txt \
 	  | grep -E "FAIL|passed|ERROR" || status=1; \
 	awk -v status=$$status '/: [0-9]+ passed, [0-9]+ failed/ {p += $$(NF-3); f += $$(NF-1); n++} /^ERROR/ {f++} \

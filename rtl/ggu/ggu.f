@@ -3,6 +3,7 @@ rtl/ggu/bw_ggu_pack.v
 rtl/ggu/bw_ggu_round_fp.v
 rtl/ggu/bw_ggu_to_e.v
 rtl/ggu/bw_ggu_efma.v
+rtl/ggu/bw_ggu_e48_round.v
 rtl/ggu/bw_ggu_f32_fix.v
 rtl/ggu/bw_ggu_rnd_fix.v
 rtl/ggu/bw_ggu_mul.v

@@ -4,11 +4,15 @@ module bw_ggu_local (
     input  wire         rst_n,
     input  wire         en,
     input  wire [  3:0] phase,
-    input  wire [859:0] products,  // ww xx yy zz xy xz yz wx wy wz, magnitudes
-    input  wire [  5:0] signs,     // of xy xz yz wx wy wz
+    input  wire [859:0] products,        // ww xx yy zz xy xz yz wx wy wz, magnitudes
+    input  wire [  5:0] signs,           // of xy xz yz wx wy wz
     input  wire [  6:0] lead,
-    input  wire [ 47:0] rho,
-    output reg  [368:0] local_rot  // 9 x Q39
+    input  wire [  1:0] newton_load,     // Newton step of the Gaussian in stage 1
+    input  wire [ 47:0] newton_n,
+    input  wire [ 24:0] newton_seed,
+    input  wire [ 48:0] newton_step,
+    output wire [ 72:0] newton_product,
+    output reg  [368:0] local_rot        // 9 x Q39
 );
 
   localparam [3:0] ENTRIES = 4'd9;
@@ -91,14 +95,38 @@ module bw_ggu_local (
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [85:0] justified = $signed(form) <<< (7'd83 - lead);
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // The multiplier also runs the two Newton products of the next Gaussian's
+  // reciprocal norm after the last entry, and the second of them returns rho
+  // in phase 0, when that Gaussian has entered this stage.
   reg         [49:0] scaled;
+  reg         [48:0] factor;
+  reg         [47:0] rho;
+  wire        [98:0] product;
 
   always @(posedge clk) begin
-    if (en) scaled <= justified[85:36];
+    if (en) begin
+      case (1'b1)
+        newton_load[0]: begin
+          scaled <= {2'b00, newton_n};
+          factor <= {24'd0, newton_seed};
+        end
+        newton_load[1]: begin
+          scaled <= {1'b0, newton_step};
+          factor <= {24'd0, newton_seed};
+        end
+        default: begin
+          scaled <= justified[85:36];
+          factor <= {1'b0, rho};
+        end
+      endcase
+      if (phase == 4'd0) rho <= product[71:24];
+    end
   end
 
+  assign newton_product = product[72:0];
+
   // PRODUCT AND ROUNDING
-  wire [98:0] product;
   wire [40:0] entry;
 
   bw_ggu_mul #(
@@ -110,7 +138,7 @@ module bw_ggu_local (
       .clk(clk),
       .en (en),
       .a  (scaled),
-      .b  ({1'b0, rho}),
+      .b  (factor),
       .y  (product)
   );
 

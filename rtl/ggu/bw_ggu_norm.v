@@ -1,15 +1,19 @@
-// Reciprocal of the squared norm: an FP32 seed and one Newton step in split products.
+// Reciprocal of the squared norm: an FP32 seed and one Newton step on the multiplier of B.
 module bw_ggu_norm (
     input  wire        clk,
     input  wire        rst_n,
     input  wire        en,
     input  wire [ 3:0] phase,
-    input  wire [83:0] norm,        // count of 2^-48, from phase 2
-    output wire [ 3:0] seed_valid,  // the seed goes to the shared reciprocal, four copies
+    input  wire [83:0] norm,         // count of 2^-48, from phase 2
+    output wire [ 3:0] seed_valid,   // the seed goes to the shared reciprocal, four copies
     output wire [31:0] seed_a,
-    input  wire [31:0] seed_y,      // its result a reciprocal latency later
-    output reg  [ 6:0] lead,        // floor(log2 norm)
-    output wire [47:0] rho          // about 2^94 / N, from five cycles after the seed returns
+    input  wire [31:0] seed_y,       // its result a reciprocal latency later
+    output reg  [ 6:0] lead,         // floor(log2 norm)
+    output reg  [ 1:0] newton_load,  // the operands of the first and the second product load
+    output reg  [47:0] big_n,        // first product N seed
+    output reg  [24:0] seed,
+    input  wire [72:0] product,      // N seed, in the phase of the second load
+    output wire [48:0] step          // second product seed step
 );
 
   // Each module uses only some of the shared FP constants.
@@ -34,21 +38,26 @@ module bw_ggu_norm (
   /* verilator lint_on UNUSEDSIGNAL */
 
   // NEWTON STEP
-  reg  [47:0] big_n;
-  reg  [24:0] seed;
-  reg  [48:0] step;
-
+  // Both products run on the multiplier of B in bw_ggu_local, which issues
+  // nothing for B after phase 10. The first issues two phases after the seed
+  // returns, and the second as its product comes back, three phases later. The
+  // loads are decoded a phase ahead, as the seed slot is.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [74:0] product;  // below 2^73
-  wire [75:0] refined;  // below 2^72
   wire [72:0] two = {1'b1, 72'd0};
-  wire [72:0] error = two - product[72:0];
+  wire [72:0] error = two - product;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  assign step = error[72:24];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) newton_load <= 2'd0;
+    else if (en) newton_load <= {phase == SEED_DONE + 4'd3, phase == SEED_DONE};
+  end
 
   // The seed slot is decoded a phase ahead, because it selects the operand of
   // the shared reciprocal, and each copy drives eight bits of that select. The
   // phase advances only with en.
-  (* keep *)reg  [ 3:0] seed_slot;
+  (* keep *) reg [3:0] seed_slot;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) seed_slot <= 4'd0;
@@ -58,34 +67,6 @@ module bw_ggu_norm (
   assign seed_valid = seed_slot;
   assign seed_a = {1'b0, 8'd127, big_n[46:24]};
 
-  bw_ggu_mul #(
-      .AW(49),
-      .BW(26),
-      .AP(17),
-      .BP(13)
-  ) u_product (
-      .clk(clk),
-      .en (en),
-      .a  ({1'b0, big_n}),
-      .b  ({1'b0, seed}),
-      .y  (product)
-  );
-
-  bw_ggu_mul #(
-      .AW(26),
-      .BW(50),
-      .AP(13),
-      .BP(17)
-  ) u_refined (
-      .clk(clk),
-      .en (en),
-      .a  ({1'b0, seed}),
-      .b  ({1'b0, step}),
-      .y  (refined)
-  );
-
-  assign rho = refined[71:24];
-
   always @(posedge clk) begin
     if (en) begin
       if (phase == 4'd2) begin
@@ -94,7 +75,6 @@ module bw_ggu_norm (
       end
       if (phase == SEED_DONE)
         seed <= (seed_y == 32'h3F80_0000) ? 25'h100_0000 : {2'b01, seed_y[22:0]};
-      if (phase == SEED_DONE + 4'd3) step <= error[72:24];
     end
   end
 

@@ -57,7 +57,11 @@ module bw_ggu_pipe #(
   wire          s1_degenerate;
   wire [  31:0] s1_seed_a;
   wire [   6:0] s1_lead;
-  wire [  47:0] s1_rho;
+  wire [   1:0] newton_load;
+  wire [  47:0] newton_n;
+  wire [  24:0] newton_seed;
+  wire [  48:0] newton_step;
+  wire [  72:0] newton_product;
   wire          s1_depth_nan = (s1_depth[30:23] == 8'hFF);
 
   bw_ggu_quat u_quat (
@@ -84,16 +88,20 @@ module bw_ggu_pipe #(
   wire [31:0] recip_a;
 
   bw_ggu_norm u_norm (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .en        (en),
-      .phase     (phase),
-      .norm      (s1_norm),
-      .seed_valid(seed_issue),
-      .seed_a    (s1_seed_a),
-      .seed_y    (sig_y),
-      .lead      (s1_lead),
-      .rho       (s1_rho)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .en         (en),
+      .phase      (phase),
+      .norm       (s1_norm),
+      .seed_valid (seed_issue),
+      .seed_a     (s1_seed_a),
+      .seed_y     (sig_y),
+      .lead       (s1_lead),
+      .newton_load(newton_load),
+      .big_n      (newton_n),
+      .seed       (newton_seed),
+      .product    (newton_product),
+      .step       (newton_step)
   );
 
   // The logit is widened and negated as the Gaussian enters, so the
@@ -154,7 +162,6 @@ module bw_ggu_pipe #(
   reg  [859:0] s2_products;
   reg  [  5:0] s2_signs;
   reg  [  6:0] s2_lead;
-  reg  [ 47:0] s2_rho;
   reg          s2_degenerate;
   reg  [ 31:0] s2_opacity;
   reg  [ 47:0] s2_scale;
@@ -183,15 +190,19 @@ module bw_ggu_pipe #(
   );
 
   bw_ggu_local u_local (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .en       (en),
-      .phase    (phase),
-      .products (s2_products),
-      .signs    (s2_signs),
-      .lead     (s2_lead),
-      .rho      (s2_rho),
-      .local_rot(s2_quotient)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .en            (en),
+      .phase         (phase),
+      .products      (s2_products),
+      .signs         (s2_signs),
+      .lead          (s2_lead),
+      .newton_load   (newton_load),
+      .newton_n      (newton_n),
+      .newton_seed   (newton_seed),
+      .newton_step   (newton_step),
+      .newton_product(newton_product),
+      .local_rot     (s2_quotient)
   );
 
   localparam [368:0] IDENTITY = {
@@ -456,7 +467,6 @@ module bw_ggu_pipe #(
       s2_products      <= s1_products;
       s2_signs         <= s1_signs;
       s2_lead          <= s1_lead;
-      s2_rho           <= s1_rho;
       s2_degenerate    <= s1_degenerate;
       if (!SIGMOID_LATE) s2_opacity <= s1_opacity;
       s2_scale       <= s1_row[111:64];

@@ -21,11 +21,13 @@ module bw_ggu_cov #(
   // The scales hold for the whole stage, so these registers settle in phase 0,
   // well before the first product needs them.
   localparam COPIES = 4;  // one per 21 columns of the pair
+  localparam SHIFT_COPIES = 12;  // one per 14 columns of the shifter
 
-  // Each copy of a squared significand drives a quarter of its product, so
-  // that no one register fans out to all 82 columns.
+  // Each copy of a squared significand drives a quarter of its product, and
+  // each copy of a shift a twelfth of its shifter, so that no one register
+  // fans out to a whole row.
   (* keep *) reg [22*COPIES-1:0] square[0:2];  // significand squared
-  (* keep *) reg [6*COPIES-1:0] twice[0:2];  // exponent shift, doubled
+  (* keep *) reg [6*SHIFT_COPIES-1:0] twice[0:2];  // exponent shift, doubled
   reg [2:0] finite;
 
   genvar k;
@@ -42,7 +44,7 @@ module bw_ggu_cov #(
       always @(posedge clk) begin
         if (en) begin
           square[k] <= {COPIES{squared}};
-          twice[k]  <= {COPIES{shift, 1'b0}};
+          twice[k]  <= {SHIFT_COPIES{shift, 1'b0}};
           finite[k] <= (h[14:10] != 5'h1F);
         end
       end
@@ -122,9 +124,9 @@ module bw_ggu_cov #(
       );
 
       // Each copy of the shift drives its own slice of the shifter.
-      for (c = 0; c < COPIES; c = c + 1) begin : g_slice
-        localparam LOW = (166 * c) / COPIES;
-        localparam HIGH = (166 * (c + 1)) / COPIES;
+      for (c = 0; c < SHIFT_COPIES; c = c + 1) begin : g_slice
+        localparam LOW = (166 * c) / SHIFT_COPIES;
+        localparam HIGH = (166 * (c + 1)) / SHIFT_COPIES;
         /* verilator lint_off UNUSEDSIGNAL */
         wire [165:0] slice = {{61{scaled[104]}}, scaled} << twice[k][6*c+:6];
         /* verilator lint_on UNUSEDSIGNAL */

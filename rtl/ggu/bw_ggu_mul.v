@@ -4,11 +4,12 @@ module bw_ggu_mul #(
     parameter BW = 41,
     parameter AP = 21,  // bits of a lower piece of a
     parameter BP = 14,  // bits of a lower piece of b
-    parameter BCOPIES = 1  // copies of b, each driving its share of the pieces of a
+    parameter BCOPIES = 1,  // copies of b, each driving its share of the pieces of a
+    parameter ACOPIES = 1  // copies of a, each driving its share of the pieces of b
 ) (
     input  wire                  clk,
     input  wire                  en,
-    input  wire [        AW-1:0] a,
+    input  wire [AW*ACOPIES-1:0] a,
     input  wire [BW*BCOPIES-1:0] b,
     output reg  [     AW+BW-1:0] y
 );
@@ -22,18 +23,22 @@ module bw_ggu_mul #(
   localparam PW = AW + BW;
 
   // PIECES
-  wire [PAW*NA-1:0] a_pieces;
+  wire [PAW*NA*ACOPIES-1:0] a_pieces;
   wire [PBW*NB*BCOPIES-1:0] b_pieces;
 
   genvar i;
   genvar j;
   genvar c;
   generate
-    for (i = 0; i < NA; i = i + 1) begin : g_a
-      if (i == NA - 1) begin : g_top
-        assign a_pieces[PAW*i+:PAW] = {{(PAW - TOPA) {a[AW-1]}}, a[AW-1:AP*i]};
-      end else begin : g_low
-        assign a_pieces[PAW*i+:PAW] = {{(PAW - AP) {1'b0}}, a[AP*i+:AP]};
+    for (c = 0; c < ACOPIES; c = c + 1) begin : g_a_copy
+      for (i = 0; i < NA; i = i + 1) begin : g_a
+        if (i == NA - 1) begin : g_top
+          assign a_pieces[PAW*(NA*c+i)+:PAW] = {
+            {(PAW - TOPA) {a[AW*c+AW-1]}}, a[AW*c+AW-1:AW*c+AP*i]
+          };
+        end else begin : g_low
+          assign a_pieces[PAW*(NA*c+i)+:PAW] = {{(PAW - AP) {1'b0}}, a[AW*c+AP*i+:AP]};
+        end
       end
     end
     for (c = 0; c < BCOPIES; c = c + 1) begin : g_copy
@@ -58,7 +63,8 @@ module bw_ggu_mul #(
     if (en) begin
       for (p = 0; p < NA; p = p + 1) begin
         for (q = 0; q < NB; q = q + 1) begin
-          partials[(PAW+PBW)*(NB*p+q)+:(PAW+PBW)] <= $signed(a_pieces[PAW*p+:PAW]) *
+          partials[(PAW+PBW)*(NB*p+q)+:(PAW+PBW)] <=
+              $signed(a_pieces[PAW*(NA*((q*ACOPIES)/NB)+p)+:PAW]) *
               $signed(b_pieces[PBW*(NB*((p*BCOPIES)/NA)+q)+:PBW]);
         end
       end

@@ -28,22 +28,23 @@ module bw_ggu_rot (
     endcase
   end
 
-  wire [ 3:0] first = {2'b00, row} * 4'd3;
-  wire [ 3:0] second = first + 4'd1;
-  wire [ 3:0] third = first + 4'd2;
-  wire [ 3:0] down0 = {2'b00, col};
-  wire [ 3:0] down1 = down0 + 4'd3;
-  wire [ 3:0] down2 = down0 + 4'd6;
-  reg  [40:0] g                           [0:2];
+  wire [  3:0] first = {2'b00, row} * 4'd3;
+  wire [  3:0] second = first + 4'd1;
+  wire [  3:0] third = first + 4'd2;
+  wire [  3:0] down0 = {2'b00, col};
+  wire [  3:0] down1 = down0 + 4'd3;
+  wire [  3:0] down2 = down0 + 4'd6;
 
-  // Each piece of g takes its own copy of b.
-  (* keep *)reg  [81:0] b                           [0:2];
+  // Each piece of g takes its own copy of b, and each piece of b its own copy
+  // of g.
+  (* keep *)reg  [122:0] g                           [0:2];
+  (* keep *)reg  [ 81:0] b                           [0:2];
 
   always @(posedge clk) begin
     if (en) begin
-      g[0] <= view[41*first+:41];
-      g[1] <= view[41*second+:41];
-      g[2] <= view[41*third+:41];
+      g[0] <= {3{view[41*first+:41]}};
+      g[1] <= {3{view[41*second+:41]}};
+      g[2] <= {3{view[41*third+:41]}};
       b[0] <= {2{local_rot[41*down0+:41]}};
       b[1] <= {2{local_rot[41*down1+:41]}};
       b[2] <= {2{local_rot[41*down2+:41]}};
@@ -61,7 +62,8 @@ module bw_ggu_rot (
           .BW     (41),
           .AP     (21),
           .BP     (14),
-          .BCOPIES(2)
+          .BCOPIES(2),
+          .ACOPIES(3)
       ) u_mul (
           .clk(clk),
           .en (en),

@@ -104,10 +104,13 @@ module bw_ggu_shrot #(
 
   // The sign, significand and exponent shift of each coefficient are taken apart
   // here, so that the next cycle holds the product alone.
-  reg        [40:0] op_d     [0:6];
-  reg signed [11:0] op_factor[0:6] [0:2];
-  reg        [ 4:0] op_shift [0:6] [0:2];
-  reg        [ 6:0] op_finite[0:2];
+  // Each factor has a second copy for the low half of op_d, so that neither
+  // copy fans out to the whole product.
+  reg        [40:0] op_d         [0:6];
+  reg signed [11:0] op_factor    [0:6] [0:2];
+  (* keep *)reg signed [11:0] op_factor_low[0:6] [0:2];
+  reg        [ 4:0] op_shift     [0:6] [0:2];
+  reg        [ 6:0] op_finite    [0:2];
   integer           k;
   integer           c;
 
@@ -117,6 +120,11 @@ module bw_ggu_shrot #(
         op_d[k] <= d_row[k];
         for (c = 0; c < 3; c = c + 1) begin
           op_factor[k][c] <= (coefficient[k][c][15] ^ d_flip[k]) ? -$signed(
+              {1'b0, |coefficient[k][c][14:10], coefficient[k][c][9:0]}
+          ) : $signed(
+              {1'b0, |coefficient[k][c][14:10], coefficient[k][c][9:0]}
+          );
+          op_factor_low[k][c] <= (coefficient[k][c][15] ^ d_flip[k]) ? -$signed(
               {1'b0, |coefficient[k][c][14:10], coefficient[k][c][9:0]}
           ) : $signed(
               {1'b0, |coefficient[k][c][14:10], coefficient[k][c][9:0]}
@@ -150,8 +158,12 @@ module bw_ggu_shrot #(
       for (t = 0; t < 7; t = t + 1) begin : g_term
         always @(posedge clk) begin
           if (en) begin
-            product[t] <= $signed(op_d[t]) * op_factor[t][colour];
-            shift[t]   <= {3{op_shift[t][colour]}};
+            product[t] <= ($signed(
+                op_d[t][40:20]
+            ) * op_factor[t][colour] <<< 20) + $signed(
+                {1'b0, op_d[t][19:0]}
+            ) * op_factor_low[t][colour];
+            shift[t] <= {3{op_shift[t][colour]}};
           end
         end
       end
@@ -189,14 +201,6 @@ module bw_ggu_shrot #(
       reg         [ 6:0] lead_zeros;
       reg         [83:0] aligned_magnitude;
       reg                aligned_negative;
-      wire        [10:0] kept;
-      wire               guard;
-      wire               sticky;
-      wire signed [17:0] target_exp;
-      reg         [10:0] round_kept;
-      reg                round_guard;
-      reg                round_sticky;
-      reg signed  [17:0] round_exp;
       reg                round_negative;
       reg                round_zero;
       /* verilator lint_off UNUSEDSIGNAL */
@@ -216,23 +220,11 @@ module bw_ggu_shrot #(
           .count(zeros)
       );
 
-      bw_ggu_align #(
-          .W   (84),
-          .MANW(10),
-          .EXPW(5)
-      ) u_align (
-          .magnitude (aligned_magnitude),
-          .lsb_exp   (-16'sd63),
-          .zeros     (lead_zeros),
-          .kept      (kept),
-          .guard     (guard),
-          .sticky    (sticky),
-          .target_exp(target_exp)
-      );
-
-      // The FP32 copy is cut and rounded to odd, so the tile scheduler can mix
-      // it and still round once to the FP16 that the record holds. A nonzero
-      // sum is at least 2^-63 and below 2^20, so it is always a normal number.
+      // The sum is cut to FP32 and rounded to odd, so the tile scheduler can mix
+      // it and still round once to the FP16 that the record holds. The FP16
+      // result is rounded from that value, which gives the same bits as a
+      // rounding of the exact sum because FP32 keeps 13 more bits. A nonzero sum
+      // is at least 2^-63 and below 2^20, so it is always a normal FP32 number.
       bw_ggu_align #(
           .W   (84),
           .MANW(23),
@@ -259,10 +251,6 @@ module bw_ggu_shrot #(
           aligned_magnitude <= magnitude;
           aligned_negative  <= negative;
           finite_all[2]     <= finite_all[1];
-          round_kept        <= kept;
-          round_guard       <= guard;
-          round_sticky      <= sticky;
-          round_exp         <= target_exp;
           round_negative    <= aligned_negative;
           round_zero        <= ~|aligned_magnitude;
           odd_kept          <= wide_kept[22:0];
@@ -272,24 +260,17 @@ module bw_ggu_shrot #(
         end
       end
 
+      wire [31:0] wide_value = round_zero ? 32'd0 :
+          {round_negative, odd_exp, odd_kept[22:1], odd_kept[0] | odd_inexact};
       wire [15:0] value;
 
-      bw_ggu_pack #(
-          .MANW(10),
-          .EXPW(5)
-      ) u_pack (
-          .sign      (round_negative),
-          .zero      (round_zero),
-          .kept      (round_kept),
-          .guard     (round_guard),
-          .sticky    (round_sticky),
-          .target_exp(round_exp),
-          .y         (value)
+      bw_fp32_to_fp16 u_narrow (
+          .a(wide_value),
+          .y(value)
       );
 
       assign results[16*colour+:16] = finite_all[3] ? value : FP16_QNAN;
-      assign wide_results[32*colour+:32] = !finite_all[3] ? FP32_QNAN : round_zero ? 32'd0 :
-          {round_negative, odd_exp, odd_kept[22:1], odd_kept[0] | odd_inexact};
+      assign wide_results[32*colour+:32] = finite_all[3] ? wide_value : FP32_QNAN;
     end
   endgenerate
 

@@ -47,22 +47,24 @@ module bw_ggu_wigner #(
   generate
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_product
       if (slot < MULTS) begin : g_used
-        wire [ 8:0] code = operands[9*slot+:9];
-        reg  [40:0] left;
-        reg  [40:0] right;
+        wire [  8:0] code = operands[9*slot+:9];
+        (* keep *)reg  [122:0] left;  // three copies, one per piece of right
+        (* keep *)reg  [ 81:0] right;  // two copies, one per piece of left
 
         always @(posedge clk) begin
           if (en) begin
-            left  <= r1[41*code[8:5]+:41];
-            right <= prev[41*code[4:0]+:41];
+            left  <= {3{r1[41*code[8:5]+:41]}};
+            right <= {2{prev[41*code[4:0]+:41]}};
           end
         end
 
         bw_ggu_mul #(
-            .AW(41),
-            .BW(41),
-            .AP(21),
-            .BP(14)
+            .AW     (41),
+            .BW     (41),
+            .AP     (21),
+            .BP     (14),
+            .BCOPIES(2),
+            .ACOPIES(3)
         ) u_mul (
             .clk(clk),
             .en (en),

@@ -263,8 +263,10 @@ module bw_ggu_efma (
   wire signed [15:0] msb_exp = s4_window_lsb + 16'sd81 - $signed({8'd0, s4_zeros});
   wire signed [15:0] carry_exp = s4_window_lsb + 16'sd82 - $signed({8'd0, s4_zeros});
 
+  // A carry out of the rounding leaves every lower bit clear, and a zero sum
+  // rounds to zero, so the significand needs no select behind the increment.
   assign y_sign = s4_sign;
-  assign y_man  = s4_zero ? 48'd0 : rounded[48] ? rounded[48:1] : rounded[47:0];
+  assign y_man  = {rounded[47] | rounded[48], rounded[46:0]};
   assign y_exp  = s4_zero ? 16'sd0 : rounded[48] ? carry_exp : msb_exp;
 
 endmodule

@@ -348,8 +348,9 @@ is written. The phase is that of the stage the Gaussian is in.
      - N and s, and rnd32(n) for the degenerate test
    * - 1
      - 3
-     - 14
-     - reciprocal of N (step 2) and the Newton step (steps 3 and 4)
+     - 0 of stage 2
+     - reciprocal of N (step 2) and the Newton step (steps 3 and 4), whose
+       two products issue in phases 11 and 14 on the multiplier of B
    * - 1
      - exponential and add latencies
      - sum of the three latencies
@@ -365,8 +366,9 @@ is written. The phase is that of the stage the Gaussian is in.
      - R entry k, row major
    * - 4
      - k = 0 to 5
-     - k + 9
-     - Sigma entry k (00, 01, 02, 11, 12, 22)
+     - k + 10
+     - Sigma entry k (00, 01, 02, 11, 12, 22), the last one passed straight
+       to the next stage
    * - 4
      - 0 to 14
      - issue + 7

@@ -10,12 +10,12 @@ module bw_ggu_cov #(
     input  wire [ 47:0] scale,  // FP16 s_x, s_y, s_z
     input  wire [245:0] pairs,  // R_ik R_jk of the entry of phase - 3, by k
     /* verilator lint_on UNUSEDSIGNAL */
-    output reg  [191:0] cov     // s00 s01 s02 s11 s12 s22
+    output wire [191:0] cov     // s00 s01 s02 s11 s12 s22, s22 passes through in phase 15
 );
 
   localparam [31:0] FP32_QNAN = 32'h7FC0_0000;
   localparam [3:0] ENTRIES = 4'd6;
-  localparam [3:0] LATENCY = 4'd9;  // operands, two products, sum, sign, leading zeros, alignment
+  localparam [3:0] LATENCY = 4'd10;  // operands, two products, shift, sum, sign, leading zeros, alignment
 
   // SQUARED SCALES
   // The scales hold for the whole stage, so these registers settle in phase 0,
@@ -136,13 +136,18 @@ module bw_ggu_cov #(
   endgenerate
 
   // SUM AND SIGN
-  reg [165:0] total;
-  reg         negative;
-  reg [165:0] magnitude;
+  // The shifted terms are registered, so that the shift and the sum are
+  // stages of their own.
+  reg     [165:0] term      [0:2];
+  reg     [165:0] total;
+  reg             negative;
+  reg     [165:0] magnitude;
+  integer         t;
 
   always @(posedge clk) begin
     if (en) begin
-      total     <= shifted[0] + shifted[1] + shifted[2];
+      for (t = 0; t < 3; t = t + 1) term[t] <= shifted[t];
+      total     <= term[0] + term[1] + term[2];
       negative  <= total[165];
       magnitude <= total[165] ? -total : total;
     end
@@ -214,12 +219,18 @@ module bw_ggu_cov #(
       .y         (entry)
   );
 
-  wire [3:0] done = phase - LATENCY;
+  // The last entry is written at the stage shift, so it is also passed
+  // straight to the output in that phase.
+  wire [  3:0] done = phase - LATENCY;
+  wire [ 31:0] value = (&finite) ? entry : FP32_QNAN;
+  reg  [191:0] held;
 
   always @(posedge clk) begin
     if (en && phase >= LATENCY && done < ENTRIES) begin
-      cov[32*done+:32] <= (&finite) ? entry : FP32_QNAN;
+      held[32*done+:32] <= value;
     end
   end
+
+  assign cov = {(phase == 4'd15) ? value : held[191:160], held[159:0]};
 
 endmodule

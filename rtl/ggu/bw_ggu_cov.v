@@ -136,19 +136,24 @@ module bw_ggu_cov #(
   endgenerate
 
   // SUM AND SIGN
-  // The shifted terms are registered, so that the shift and the sum are
-  // stages of their own.
-  reg     [165:0] term      [0:2];
-  reg     [165:0] total;
-  reg             negative;
-  reg     [165:0] magnitude;
-  integer         t;
+  // The shifted terms are reduced to carry-save form and registered, so that
+  // the shift and the carry-propagate add are stages of their own.
+  reg [165:0] partial_sum;
+  reg [165:0] partial_carry;
+  reg [165:0] total;
+  reg         negative;
+  reg [165:0] magnitude;
 
   always @(posedge clk) begin
     if (en) begin
-      for (t = 0; t < 3; t = t + 1) term[t] <= shifted[t];
-      total     <= term[0] + term[1] + term[2];
-      negative  <= total[165];
+      partial_sum <= shifted[0] ^ shifted[1] ^ shifted[2];
+      partial_carry <= {
+        (shifted[0][164:0] & shifted[1][164:0]) | (shifted[0][164:0] & shifted[2][164:0]) |
+            (shifted[1][164:0] & shifted[2][164:0]),
+        1'b0
+      };
+      total <= partial_sum + partial_carry;
+      negative <= total[165];
       magnitude <= total[165] ? -total : total;
     end
   end

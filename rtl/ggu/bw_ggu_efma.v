@@ -257,7 +257,7 @@ module bw_ggu_efma (
   wire guard = s4_normalized[16];
   wire sticky = (|s4_normalized[15:0]) | s4_coarse_low;
   wire round_up = guard & (sticky | kept[0]);
-  wire [48:0] rounded = {1'b0, kept} + {48'd0, round_up};
+  wire [47:0] rounded = kept + {47'd0, round_up};
 
   // exponent of the leading bit, and of the carry out of the rounding
   wire signed [15:0] msb_exp = s4_window_lsb + 16'sd81 - $signed({8'd0, s4_zeros});
@@ -265,8 +265,11 @@ module bw_ggu_efma (
 
   // A carry out of the rounding leaves every lower bit clear, and a zero sum
   // rounds to zero, so the significand needs no select behind the increment.
+  // The carry is decoded from the kept bits, not taken from the adder.
+  wire carry_out = (&kept) & round_up;
+
   assign y_sign = s4_sign;
-  assign y_man  = {rounded[47] | rounded[48], rounded[46:0]};
-  assign y_exp  = s4_zero ? 16'sd0 : rounded[48] ? carry_exp : msb_exp;
+  assign y_man  = {rounded[47] | carry_out, rounded[46:0]};
+  assign y_exp  = s4_zero ? 16'sd0 : carry_out ? carry_exp : msb_exp;
 
 endmodule

@@ -133,16 +133,17 @@ module bw_ggu_efma (
   // c - p is the complement of p + ~c, and it is used only when it is positive,
   // so it needs no sign bit.
   wire [WIN-1:0] c_minus_p = ~(s2_p + s2_c_term);
-  wire p_equal = &(s2_p ^ s2_c_term);
+  // The sign of the sum is decided in the next stage from registered flags,
+  // so that only the pick of the positive sum follows the carry out here.
   wire p_below = s2_subtract && !first_sum[WIN+1];
-  wire p_above = s2_subtract && first_sum[WIN+1] && !p_equal;
-  wire negative = !s2_subtract ? (s2_p_sign && ((|s2_p) || (|s2_c_term))) :
-      (s2_p_sign ? p_above : p_below);
 
   reg [WIN:0] s3_first;
   reg [WIN-1:0] s3_second;
   reg s3_take_second;
-  reg s3_sign;
+  reg s3_equal;
+  reg s3_nonzero;
+  reg s3_subtract;
+  reg s3_p_sign;
   reg signed [15:0] s3_window_lsb;
 
   always @(posedge clk) begin
@@ -150,7 +151,10 @@ module bw_ggu_efma (
       s3_first       <= first_sum[WIN:0];
       s3_second      <= c_minus_p;
       s3_take_second <= p_below;
-      s3_sign        <= negative;
+      s3_equal       <= &(s2_p ^ s2_c_term);
+      s3_nonzero     <= (|s2_p) || (|s2_c_term);
+      s3_subtract    <= s2_subtract;
+      s3_p_sign      <= s2_p_sign;
       s3_window_lsb  <= s2_window_lsb;
     end
   end
@@ -234,6 +238,9 @@ module bw_ggu_efma (
   // bit 64 and the rounding sees fixed places.
   wire [64:0] normalized = coarse[WIN:64] << fine_zeros;
 
+  wire p_above = s3_subtract && !s3_take_second && !s3_equal;
+  wire negative = !s3_subtract ? (s3_p_sign && s3_nonzero) : (s3_p_sign ? p_above : s3_take_second);
+
   reg [64:0] s4_normalized;
   reg s4_coarse_low;
   reg s4_zero;
@@ -246,7 +253,7 @@ module bw_ggu_efma (
       s4_normalized <= normalized;
       s4_coarse_low <= coarse_low;
       s4_zero       <= ~|groups;
-      s4_sign       <= s3_sign;
+      s4_sign       <= negative;
       s4_zeros      <= zeros;
       s4_window_lsb <= s3_window_lsb;
     end

@@ -231,19 +231,19 @@ constraints as ``make synth``:
      - -15
      - -3
    * - ``bw_ggu_backproj``
-     - 10,341
-     - 1,320
-     - 1,369
-     - -31
-     - -173
-     - +3
+     - 11,089
+     - 1,363
+     - 1,447
+     - -83
+     - -127
+     - +2
    * - ``bw_ggu_extrinsic``
-     - 11,824
-     - 1,392
-     - 1,540
-     - +21
-     - -189
-     - +4
+     - 12,517
+     - 1,435
+     - 1,623
+     - -30
+     - -5
+     - +72
    * - ``bw_vec``
      - 1,312,496
      - 219,074
@@ -280,12 +280,12 @@ constraints as ``make synth``:
      - -340
      - +2
    * - ``bw_ggu_pipe`` (one of 32)
-     - 354,905
-     - 46,928
-     - 49,727
-     - -200
-     - +355
-     - +40
+     - 376,501
+     - 50,197
+     - 51,833
+     - -120
+     - +221
+     - +31
    * - ``bw_mx`` at ``DIM=8``
      - 452,548
      - 76,006
@@ -416,10 +416,14 @@ The rows of ``bw_ggu_backproj`` and ``bw_ggu_extrinsic``, the two halves of
 the extended-precision position chain, come from ``make synth-ggu-chain``.
 Each half has one ``bw_ggu_efma``, which takes an operand set every cycle and
 hands the rounded E48 result to its consumer five cycles later
-(``BW_GGU_EFMA_LAT``). Its stages are the two 24 by 24 partial products with
-the exponent arithmetic, their sum and the shift onto the 128-bit window,
-the signed sum (p + c or p - c beside c - p), the normalizing shift, and the
-rounding. In the tile scheduler the back-projection uses phases 0 to 15 of
+(``BW_GGU_EFMA_LAT``). Its stages are the 24 by 48 product reduced to
+carry-save form beside the exponent arithmetic, the carry-propagate add of
+the product and the shift onto the 128-bit window (the addend is complemented
+there for a subtraction), the signed sum (p + c or p - c beside c - p), the
+normalizing shift, and the rounding. The product and the sign decision used
+to sit in front of the adders of their stages. The rounding to FP32 is one
+module (``bw_ggu_e48_round``) shared by the extrinsic half and the
+pipeline's position chain. In the tile scheduler the back-projection uses phases 0 to 15 of
 its chain and the extrinsics phases 0 to 13, two of them for the rounding to
 FP32. The Gaussian pipeline runs both halves on one multiply-add
 (``bw_ggu_position``, see below).
@@ -429,11 +433,25 @@ The chain missed the clock by about 90 to 130 ps (and by 3,331 ps in
 through the operand select into the multiplier. With the select of the first
 operands taken from registers, the back-projection misses by 31 ps between
 registers and the extrinsics meet the clock, and both meet the layout
-estimate. Their worst paths now start at the inputs (the pixel and the
+estimate. Their worst paths then started at the inputs (the pixel and the
 camera rotation), which carry the unit-alone port budget and come from
 registers in the tile scheduler. A sixth stage in the multiply-add would give
 it margin, but then the three dependent steps of the back-projection no
 longer fit one 16-cycle stage.
+
+In ``bw_tile`` the same multiply-add missed by 412 ps, from the signs of
+stage 2 through the select of the addend into the stage 3 adder. The
+multiply-add now complements the addend at the end of stage 2, reduces its
+product to carry-save form in stage 1, decides the sign of the sum in stage
+4 from registered flags and decodes the rounding carry from the kept bits.
+Over four runs of ``make synth-ggu-chain`` during these changes the
+back-projection missed by 12 to 83 ps and the extrinsics by 30 to 79 ps
+between registers, the worst path lying in the 130-bit add of stage 3 or in
+the rounding of stage 5, and both halves met the layout estimate in every run
+(by 1 to 72 ps). The path from the signs of stage 2 is gone from the failing
+paths. The rows above are from the last run, on the final RTL, and were
+taken without the synthesis margin inside the clock. ``make synth-tile`` was
+not run on this multiply-add here.
 
 ``bw_tile`` keeps the sequencer of the four PATH operations and hands the
 rest to modules of their own: the scratchpad lane with its arbiter, read
@@ -702,9 +720,9 @@ operand pieces on nearly the same RTL. It was bit-exact against random
 products but larger and not faster, so ``bw_ggu_mul`` keeps its partial
 products of operand pieces.
 
-``make synth-ggu-pipe`` now gives 354,905 cells and 46,928 registers. The
-layout estimate meets the clock with 40 ps to spare. At ideal clocks the paths
-from ports meet it by 355 ps, and the register-to-register paths miss by up
+``make synth-ggu-pipe`` then gave 354,905 cells and 46,928 registers. The
+layout estimate met the clock with 40 ps to spare. At ideal clocks the paths
+from ports met it by 355 ps, and the register-to-register paths missed by up
 to 200 ps, on 493 endpoints with a total negative slack of -21,594 ps. Before
 the copies of the truncated sums and of the SH shifts, which added 7,773
 cells, the worst path was a truncated band 3 group sum driving its constant
@@ -746,14 +764,141 @@ by up to 180 ps, so the groups below matter more than the single figure:
      - -78
      - partial products of R = G B
 
-Every remaining miss is a stage that holds a reduction and its carry-propagate
-add, a shift and an add, or a product and its add. Closing them needs one
-more cycle in the lanes, the SH rotation and the covariance, which moves the
-band and SH rotation phases that the stage loads depend on, and a sixth
-stage in the multiply-add, whose x and y chains of three dependent steps
-then no longer fit one stage.
+Every remaining miss was a stage that holds a reduction and its
+carry-propagate add, a shift and an add, or a product and its add.
 
-One pipeline splits as follows, from ``make synth-ggu-pipe
+On the RTL of this release, with the library changes merged since, the same
+target gave 367,464 cells, 47,537 registers and -260 ps on 769 endpoints.
+Most failing paths then started at a register with a fan-out of 40 to 70
+(the covariance shift, an SH factor, an operand of a shared Wigner-D
+product), whose buffering took 500 to 800 ps before the first gate of the
+datapath. We made these changes, each bit-exact (``make test-ggu``):
+
+* the extended multiply-add reduces its product to carry-save form in stage
+  1 and adds it in stage 2, complements the addend for a subtraction at the
+  end of stage 2, and has no select behind its rounding increment;
+* the operands of the shared band 2 and band 3 products and of R have three
+  and two copies, one per piece of the other operand (``ACOPIES`` and
+  ``BCOPIES`` of ``bw_ggu_mul``), the covariance shift has twelve copies and
+  every SH factor a second copy for the low half of its D entry;
+* the covariance registers its three shifted terms ahead of their sum, so it
+  takes ten cycles, and its last entry passes straight to the next stage at
+  the shift;
+* the Newton step of the reciprocal norm runs its two products on the
+  multiplier of B in phases 11 and 14 of stage 1, in which B issues nothing,
+  so two multipliers (49 by 26 and 26 by 50) and the rho stage register go;
+* the SH rotation keeps one alignment per colour. The FP16 coefficient is
+  rounded from the FP32 sum rounded to odd, which gives the same bits
+  because FP32 keeps 13 more bits, so the second 84-bit alignment goes;
+* the E48 to FP32 rounding of the position is one module
+  (``bw_ggu_e48_round``) for the pipeline and the extrinsic half of the tile
+  scheduler.
+
+The runs, each of ``make synth-ggu-pipe`` (slack register to register at
+ideal clocks, estimate from the layout estimate):
+
+.. list-table::
+   :header-rows: 1
+
+   * - RTL
+     - Cells
+     - Registers
+     - Worst (ps)
+     - Failing endpoints
+     - Estimate (ps)
+   * - start of this round
+     - 367,464
+     - 47,537
+     - -260
+     - 769
+     - +25
+   * - multiply-add, covariance shift and SH factor copies, one copy set
+       of the band products
+     - 376,901
+     - 48,605
+     - -133
+     - 36
+     - +78
+   * - with copies of the R operands and twelve shift copies
+     - 381,952
+     - 50,338
+     - -155
+     - 168
+     - +6
+   * - with the Newton step on B, one SH alignment and both copy sets of
+       the band products
+     - 377,843
+     - 49,895
+     - -141
+     - 278
+     - +12
+   * - with the covariance shift registered
+     - 377,841
+     - 50,359
+     - -99
+     - 96
+     - -6
+   * - with the shifted covariance terms registered in carry-save form
+     - 376,943
+     - 50,194
+     - -81
+     - 119
+     - +32
+   * - with the sign and the rounding carry of the multiply-add moved (the
+       final RTL)
+     - 376,501
+     - 50,197
+     - -120
+     - 206
+     - +31
+
+Changes far from a path moved its slack by up to 100 ps between these runs
+(the quaternion squares went from -25 to -95 ps, and the form select of B
+from meeting to -122 ps, with no change in either), so only the groups of
+paths below are meaningful. The last two runs differ only inside the
+multiply-add of the position chain, yet the SH products moved from -81 to
+-120 ps. On the final RTL the paths from ports meet the clock by 221 ps, and
+the register-to-register paths miss by up to 120 ps with a total negative
+slack of -6,301 ps. These figures were taken without the synthesis margin
+inside the clock:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Worst (ps)
+     - What the stage holds
+   * - ``u_shrot.g_sum[*].product``
+     - -120
+     - a 41 by 12 SH product and its add
+   * - ``u_shrot.g_sum[*]`` sums
+     - -107
+     - four shifted products in one sum
+   * - ``u_cov`` rounding
+     - -96
+     - the leading-zero count of a 166-bit sum
+   * - ``g_sh23.u_band2.g_lane[*]`` and ``g_sh23.u_band3.g_lane[*]``
+     - -87
+     - the partial products of a lane constant and their sum, and the sum
+       of the constant products
+   * - ``u_rot.g_product[*]`` and ``u_local.u_mul``
+     - -79
+     - partial products of R and of B
+   * - ``u_cov.total``
+     - -68
+     - the carry-propagate add of a 166-bit sum
+   * - ``g_sh23.u_band2.g_product[*]``
+     - -43
+     - the sum of the partial products of a shared 41 by 41 product
+
+The remaining misses are still stages that hold a shift and an add (the SH
+rotation sums), a product and its add (the partial products of operand
+pieces, the lane constants), or a select and a four-operand add (the form of
+B). Closing them needs one more cycle in the SH rotation, the lanes and B,
+which moves the band and SH rotation phases that the stage loads depend on.
+
+The split below was taken before this round and was not taken again. One
+pipeline split as follows, from ``make synth-ggu-pipe
 SYN_KEEP="bw_ggu_mul bw_ggu_position bw_ggu_quat bw_ggu_norm bw_ggu_local
 bw_ggu_rot bw_ggu_cov bw_ggu_wigner bw_ggu_wigner_lane bw_ggu_shrot
 bw_fp32_exp bw_fp32_add bw_fp32_recip"``, whose per-module figures add up to
@@ -793,8 +938,9 @@ bw_fp32_exp bw_fp32_add bw_fp32_recip"``, whose per-module figures add up to
      - 50,790
      - 16,683
 
-The largest parts of the SH chain, synthesized alone so that their timing is
-not hidden behind the worst path of the pipeline:
+The largest parts of the SH chain, synthesized alone before this round so
+that their timing is not hidden behind the worst path of the pipeline (not
+taken again on the final RTL):
 
 .. list-table::
    :header-rows: 1
@@ -818,8 +964,16 @@ not hidden behind the worst path of the pipeline:
      - -161
      - -38
 
-The budget is 300,000 cells, and the pipeline is 54,905 over it. These parts
-of the fold are not built:
+The budget is 300,000 cells, and the pipeline is 76,501 over it on the
+final RTL, 9,037 more than at the start of this round. The run that added
+the Newton step on the multiplier of B, the single SH alignment and the
+second copy set of the band products was 4,109 cells smaller than the one
+before it, and the copies, the carry-save product of the multiply-add and
+the registered covariance terms account for the growth. Of the other ways to share operators over the interval, R (three
+41 by 41 products in phases 0 to 8) and Sigma (phases 0 to 5) overlap in
+time, and band 2 and band 3 issue in every phase of their own stages, so
+merging them needs a joint schedule of both bands that the table generator
+does not make. These parts of the fold are not built:
 
 * Sigma and the sigmoid on the multiply-add of the position chain. Sigma is
   rounded once from the exact sum of three 105-bit products, which a
@@ -856,9 +1010,9 @@ the Gaussian conversion specification gives):
    * - shared reciprocal
      - 1
      - 3 (norm seed), 13 (sigmoid sum)
-   * - Newton step, 49 by 26 and 26 by 50
+   * - Newton step, on the multiplier of B
      - 1
-     - 10 and 13
+     - 11 and 14
    * - position multiply-add, 24 by 48
      - 1 and 2
      - stage 1: x and y chains in 0, 1, 5, 6, 10 and 11, the u_i in 12 to

@@ -10,22 +10,24 @@ module bw_ggu_cov #(
     input  wire [ 47:0] scale,  // FP16 s_x, s_y, s_z
     input  wire [245:0] pairs,  // R_ik R_jk of the entry of phase - 3, by k
     /* verilator lint_on UNUSEDSIGNAL */
-    output reg  [191:0] cov     // s00 s01 s02 s11 s12 s22
+    output wire [191:0] cov     // s00 s01 s02 s11 s12 s22, s22 passes through in phase 15
 );
 
   localparam [31:0] FP32_QNAN = 32'h7FC0_0000;
   localparam [3:0] ENTRIES = 4'd6;
-  localparam [3:0] LATENCY = 4'd9;  // operands, two products, sum, sign, leading zeros, alignment
+  localparam [3:0] LATENCY = 4'd10;  // operands, two products, shift, sum, sign, leading zeros, alignment
 
   // SQUARED SCALES
   // The scales hold for the whole stage, so these registers settle in phase 0,
   // well before the first product needs them.
   localparam COPIES = 4;  // one per 21 columns of the pair
+  localparam SHIFT_COPIES = 12;  // one per 14 columns of the shifter
 
-  // Each copy of a squared significand drives a quarter of its product, so
-  // that no one register fans out to all 82 columns.
+  // Each copy of a squared significand drives a quarter of its product, and
+  // each copy of a shift a twelfth of its shifter, so that no one register
+  // fans out to a whole row.
   (* keep *) reg [22*COPIES-1:0] square[0:2];  // significand squared
-  (* keep *) reg [6*COPIES-1:0] twice[0:2];  // exponent shift, doubled
+  (* keep *) reg [6*SHIFT_COPIES-1:0] twice[0:2];  // exponent shift, doubled
   reg [2:0] finite;
 
   genvar k;
@@ -42,7 +44,7 @@ module bw_ggu_cov #(
       always @(posedge clk) begin
         if (en) begin
           square[k] <= {COPIES{squared}};
-          twice[k]  <= {COPIES{shift, 1'b0}};
+          twice[k]  <= {SHIFT_COPIES{shift, 1'b0}};
           finite[k] <= (h[14:10] != 5'h1F);
         end
       end
@@ -122,9 +124,9 @@ module bw_ggu_cov #(
       );
 
       // Each copy of the shift drives its own slice of the shifter.
-      for (c = 0; c < COPIES; c = c + 1) begin : g_slice
-        localparam LOW = (166 * c) / COPIES;
-        localparam HIGH = (166 * (c + 1)) / COPIES;
+      for (c = 0; c < SHIFT_COPIES; c = c + 1) begin : g_slice
+        localparam LOW = (166 * c) / SHIFT_COPIES;
+        localparam HIGH = (166 * (c + 1)) / SHIFT_COPIES;
         /* verilator lint_off UNUSEDSIGNAL */
         wire [165:0] slice = {{61{scaled[104]}}, scaled} << twice[k][6*c+:6];
         /* verilator lint_on UNUSEDSIGNAL */
@@ -134,14 +136,24 @@ module bw_ggu_cov #(
   endgenerate
 
   // SUM AND SIGN
+  // The shifted terms are reduced to carry-save form and registered, so that
+  // the shift and the carry-propagate add are stages of their own.
+  reg [165:0] partial_sum;
+  reg [165:0] partial_carry;
   reg [165:0] total;
   reg         negative;
   reg [165:0] magnitude;
 
   always @(posedge clk) begin
     if (en) begin
-      total     <= shifted[0] + shifted[1] + shifted[2];
-      negative  <= total[165];
+      partial_sum <= shifted[0] ^ shifted[1] ^ shifted[2];
+      partial_carry <= {
+        (shifted[0][164:0] & shifted[1][164:0]) | (shifted[0][164:0] & shifted[2][164:0]) |
+            (shifted[1][164:0] & shifted[2][164:0]),
+        1'b0
+      };
+      total <= partial_sum + partial_carry;
+      negative <= total[165];
       magnitude <= total[165] ? -total : total;
     end
   end
@@ -212,12 +224,18 @@ module bw_ggu_cov #(
       .y         (entry)
   );
 
-  wire [3:0] done = phase - LATENCY;
+  // The last entry is written at the stage shift, so it is also passed
+  // straight to the output in that phase.
+  wire [  3:0] done = phase - LATENCY;
+  wire [ 31:0] value = (&finite) ? entry : FP32_QNAN;
+  reg  [191:0] held;
 
   always @(posedge clk) begin
     if (en && phase >= LATENCY && done < ENTRIES) begin
-      cov[32*done+:32] <= (&finite) ? entry : FP32_QNAN;
+      held[32*done+:32] <= value;
     end
   end
+
+  assign cov = {(phase == 4'd15) ? value : held[191:160], held[159:0]};
 
 endmodule

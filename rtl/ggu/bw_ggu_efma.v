@@ -16,7 +16,7 @@ module bw_ggu_efma (
 
   localparam WIN = 128;
 
-  // STAGE 1: PARTIAL PRODUCTS AND ALIGNMENT
+  // STAGE 1: PRODUCT IN CARRY-SAVE FORM AND ALIGNMENT
   wire        [ 7:0] a_field = a[30:23];
   wire        [23:0] a_man = {(a_field != 8'd0), a[22:0]};
   wire signed [15:0] a_exp = $signed({8'd0, (a_field == 8'd0) ? 8'd1 : a_field}) - 16'sd150;
@@ -29,8 +29,11 @@ module bw_ggu_efma (
   // the addend top (c_exp + 48), so the other operand alone needs a shifter.
   wire               p_anchor = !p_zero && (c_zero || (delta > -16'sd24));
 
-  reg         [47:0] s1_low;
-  reg         [47:0] s1_high;
+  wire        [71:0] product_sum;
+  wire        [71:0] product_carry;
+
+  reg         [71:0] s1_sum;
+  reg         [71:0] s1_carry;
   reg                s1_p_sign;
   reg                s1_p_zero;
   reg                s1_c_sign;
@@ -42,8 +45,8 @@ module bw_ggu_efma (
 
   always @(posedge clk) begin
     if (en) begin
-      s1_low        <= a_man * b_man[23:0];
-      s1_high       <= a_man * b_man[47:24];
+      s1_sum        <= product_sum;
+      s1_carry      <= product_carry;
       s1_p_sign     <= a[31] ^ b_sign;
       s1_p_zero     <= p_zero;
       s1_c_sign     <= c_sign;
@@ -56,7 +59,7 @@ module bw_ggu_efma (
   end
 
   // STAGE 2: PRODUCT AND OPERANDS ON THE WINDOW
-  wire [    71:0] p_man = {s1_high, 24'd0} + {24'd0, s1_low};
+  wire [    71:0] p_man = s1_sum + s1_carry;
 
   // A product that falls below the window is replaced by a sticky one. The
   // addend is then normalized and at least eight bits above it, so its exact
@@ -90,18 +93,33 @@ module bw_ggu_efma (
     end
   end
 
+  // product of stage 1, reduced to carry-save form
+  bw_mul_csa #(
+      .AW(48),
+      .BW(24)
+  ) u_product (
+      .a    (b_man),
+      .b    (a_man),
+      .sum  (product_sum),
+      .carry(product_carry)
+  );
+
+  // The addend is complemented here for a subtraction, so the sign decision
+  // does not fan out in front of the adders of the next stage.
+  wire                 subtract = s1_p_sign ^ s1_c_sign;
+
   reg        [WIN-1:0] s2_p;
-  reg        [WIN-1:0] s2_c;
+  reg        [WIN-1:0] s2_c_term;
+  reg                  s2_subtract;
   reg                  s2_p_sign;
-  reg                  s2_c_sign;
   reg signed [   15:0] s2_window_lsb;
 
   always @(posedge clk) begin
     if (en) begin
       s2_p          <= p_aligned;
-      s2_c          <= c_aligned;
+      s2_c_term     <= subtract ? ~c_aligned : c_aligned;
+      s2_subtract   <= subtract;
       s2_p_sign     <= s1_p_sign;
-      s2_c_sign     <= s1_c_sign;
       s2_window_lsb <= s1_window_lsb;
     end
   end
@@ -109,20 +127,23 @@ module bw_ggu_efma (
   // STAGE 3: SIGNED SUM AS SIGN AND MAGNITUDE
   // p + c or p - c comes from one adder and c - p from another, and the next
   // stage picks the positive one, so no negation follows an add.
-  wire same_sign = (s2_p_sign == s2_c_sign);
-  wire [WIN:0] c_term = same_sign ? {1'b0, s2_c} : ~{1'b0, s2_c};
-  wire [WIN+1:0] first_sum = {2'b00, s2_p} + {1'b0, c_term} + {{(WIN + 1) {1'b0}}, !same_sign};
+  wire [WIN+1:0] first_sum = {2'b00, s2_p} + {1'b0, s2_subtract, s2_c_term} +
+      {{(WIN + 1) {1'b0}}, s2_subtract};
 
-  // c - p is used only when it is positive, so it needs no sign bit
-  wire [WIN-1:0] c_minus_p = s2_c - s2_p;
-  wire p_below = !same_sign && !first_sum[WIN+1];
-  wire p_above = !same_sign && first_sum[WIN+1] && (s2_p != s2_c);
-  wire negative = same_sign ? (s2_p_sign && ((|s2_p) || (|s2_c))) : (s2_p_sign ? p_above : p_below);
+  // c - p is the complement of p + ~c, and it is used only when it is positive,
+  // so it needs no sign bit.
+  wire [WIN-1:0] c_minus_p = ~(s2_p + s2_c_term);
+  // The sign of the sum is decided in the next stage from registered flags,
+  // so that only the pick of the positive sum follows the carry out here.
+  wire p_below = s2_subtract && !first_sum[WIN+1];
 
   reg [WIN:0] s3_first;
   reg [WIN-1:0] s3_second;
   reg s3_take_second;
-  reg s3_sign;
+  reg s3_equal;
+  reg s3_nonzero;
+  reg s3_subtract;
+  reg s3_p_sign;
   reg signed [15:0] s3_window_lsb;
 
   always @(posedge clk) begin
@@ -130,7 +151,10 @@ module bw_ggu_efma (
       s3_first       <= first_sum[WIN:0];
       s3_second      <= c_minus_p;
       s3_take_second <= p_below;
-      s3_sign        <= negative;
+      s3_equal       <= &(s2_p ^ s2_c_term);
+      s3_nonzero     <= (|s2_p) || (|s2_c_term);
+      s3_subtract    <= s2_subtract;
+      s3_p_sign      <= s2_p_sign;
       s3_window_lsb  <= s2_window_lsb;
     end
   end
@@ -214,6 +238,9 @@ module bw_ggu_efma (
   // bit 64 and the rounding sees fixed places.
   wire [64:0] normalized = coarse[WIN:64] << fine_zeros;
 
+  wire p_above = s3_subtract && !s3_take_second && !s3_equal;
+  wire negative = !s3_subtract ? (s3_p_sign && s3_nonzero) : (s3_p_sign ? p_above : s3_take_second);
+
   reg [64:0] s4_normalized;
   reg s4_coarse_low;
   reg s4_zero;
@@ -226,7 +253,7 @@ module bw_ggu_efma (
       s4_normalized <= normalized;
       s4_coarse_low <= coarse_low;
       s4_zero       <= ~|groups;
-      s4_sign       <= s3_sign;
+      s4_sign       <= negative;
       s4_zeros      <= zeros;
       s4_window_lsb <= s3_window_lsb;
     end
@@ -237,14 +264,19 @@ module bw_ggu_efma (
   wire guard = s4_normalized[16];
   wire sticky = (|s4_normalized[15:0]) | s4_coarse_low;
   wire round_up = guard & (sticky | kept[0]);
-  wire [48:0] rounded = {1'b0, kept} + {48'd0, round_up};
+  wire [47:0] rounded = kept + {47'd0, round_up};
 
   // exponent of the leading bit, and of the carry out of the rounding
   wire signed [15:0] msb_exp = s4_window_lsb + 16'sd81 - $signed({8'd0, s4_zeros});
   wire signed [15:0] carry_exp = s4_window_lsb + 16'sd82 - $signed({8'd0, s4_zeros});
 
+  // A carry out of the rounding leaves every lower bit clear, and a zero sum
+  // rounds to zero, so the significand needs no select behind the increment.
+  // The carry is decoded from the kept bits, not taken from the adder.
+  wire carry_out = (&kept) & round_up;
+
   assign y_sign = s4_sign;
-  assign y_man  = s4_zero ? 48'd0 : rounded[48] ? rounded[48:1] : rounded[47:0];
-  assign y_exp  = s4_zero ? 16'sd0 : rounded[48] ? carry_exp : msb_exp;
+  assign y_man  = {rounded[47] | carry_out, rounded[46:0]};
+  assign y_exp  = s4_zero ? 16'sd0 : carry_out ? carry_exp : msb_exp;
 
 endmodule

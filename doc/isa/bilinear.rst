@@ -207,6 +207,13 @@ consecutive hypotheses move them by about a pixel, so most taps hit. Up to
 1,024 slice taps (128 taps of 8 slices) wait for their lines in order, and
 results leave in tap order.
 
+The first operation after the cache is invalidated takes its hypotheses in
+ascending order, and each later operation takes them in the opposite order
+to the one before. A batch next to the previous one then starts on the lines
+that the previous one read last. Every score is summed over views and slices
+in the order given above whatever the direction, so the direction changes
+timing only.
+
 Faults
 ^^^^^^
 

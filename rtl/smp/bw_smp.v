@@ -122,6 +122,7 @@ module bw_smp (
 
   // CONTROL
   wire cost_mode;
+  wire descend;
   wire [6:0] npix;
   wire [7:0] k_first;
   wire [7:0] k_count_m1;
@@ -179,6 +180,7 @@ module bw_smp (
       .ret_tag              (ret_tag),
       .ret_fault            (ret_fault),
       .cost_mode            (cost_mode),
+      .descend              (descend),
       .npix                 (npix),
       .k_first              (k_first),
       .k_count_m1           (k_count_m1),
@@ -256,6 +258,7 @@ module bw_smp (
       .abort      (abort),
       .start      (gen_start),
       .cost_mode  (cost_mode),
+      .descend    (descend),
       .npix       (npix),
       .views      (views),
       .slices     (slices),

@@ -18,6 +18,7 @@ module bw_smp_ctl (
     output reg [   4:0] ret_fault,
     // current operation
     output reg          cost_mode,
+    output reg          descend,
     output reg [   6:0] npix,
     output reg [   7:0] k_first,
     output reg [   7:0] k_count_m1,
@@ -227,6 +228,14 @@ module bw_smp_ctl (
         inval_pending <= 1'b1;
       end
     end
+  end
+
+  // HYPOTHESIS DIRECTION
+  // Operations on one cache sweep their hypotheses in alternate directions, so that the next batch
+  // starts on the lines that the previous one used last. A cache that starts empty starts upward.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) descend <= 1'b0;
+    else if (promote_run) descend <= ~invalidate & ~descend;
   end
 
   always @(posedge clk) begin

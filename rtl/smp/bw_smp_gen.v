@@ -5,6 +5,7 @@ module bw_smp_gen (
     input           abort,
     input           start,
     input           cost_mode,
+    input           descend,      // hypotheses from the last down to the first
     input  [   6:0] npix,
     input  [   1:0] views,        // sampled views, 1 to 3
     input  [   3:0] slices,
@@ -64,8 +65,16 @@ module bw_smp_gen (
   wire last_slice = {1'b0, slice} == slices - 4'd1;
   wire last_view = view == views;
   wire emit = (state == ST_RUN) & (remaining != 64'd0) & credit_ok;
-  wire marker = (state == ST_END) & cost_mode & (k[3:0] == 4'hF) & credit_ok;
-  wire k_done = cost_mode ? (k == hyps - 9'd1) : (k[7:0] == k_last);
+
+  // HYPOTHESIS ORDER
+  // A score word closes with the last hypothesis of its block of 16 in either direction.
+  wire [8:0] k_low = cost_mode ? 9'd0 : {1'b0, k_first};
+  wire [8:0] k_high = cost_mode ? hyps - 9'd1 : {1'b0, k_last};
+  wire [8:0] k_begin = descend ? k_high : k_low;
+  wire [8:0] k_next = descend ? k - 9'd1 : k + 9'd1;
+  wire k_done = descend ? (k == k_low) : (k == k_high);
+  wire block_end = descend ? (k[3:0] == 4'h0) : (k[3:0] == 4'hF);
+  wire marker = (state == ST_END) & cost_mode & block_end & credit_ok;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -77,7 +86,7 @@ module bw_smp_gen (
         ST_IDLE: begin
           if (start) begin
             state <= ST_LOAD;
-            k <= cost_mode ? 9'd0 : {1'b0, k_first};
+            k <= k_begin;
           end
         end
         ST_LOAD: begin
@@ -86,8 +95,8 @@ module bw_smp_gen (
           view <= 2'd1;
           slice <= 3'd0;
           // A hypothesis with no pixel and no marker to send takes one cycle.
-          if ((mask == 64'd0) & ~(cost_mode & (k[3:0] == 4'hF))) begin
-            k <= k + 9'd1;
+          if ((mask == 64'd0) & ~(cost_mode & block_end)) begin
+            k <= k_next;
             if (k_done) state <= ST_IDLE;
           end else begin
             state <= (mask == 64'd0) ? ST_END : ST_RUN;
@@ -111,8 +120,8 @@ module bw_smp_gen (
           end
         end
         ST_END: begin
-          if (marker | ~cost_mode | (k[3:0] != 4'hF)) begin
-            k <= k + 9'd1;
+          if (marker | ~cost_mode | ~block_end) begin
+            k <= k_next;
             state <= k_done ? ST_IDLE : ST_LOAD;
           end
         end

@@ -165,7 +165,7 @@ yet.
      - low
      - The hash of the next operation overlaps the current search, and the
        specification states the rate outside K <= (D/R)(V-1)/0.9.
-     - ``make perf-smp`` rows ``hashed`` (target point, 0.776 against 0.9, a known issue bound by the fill stream) and ``hashed_v2`` (0.499 against the stated 0.5, held to 0.45)
+     - ``make perf-smp`` rows ``hashed`` (target point, 0.912 against 0.9) and ``hashed_v2`` (0.520 against the stated 0.5, held to 0.45)
    * - 21
      - Counting one degree-3 Gaussian, R = V x Q (27 products) and the
        normalisation of Q (9) are wide products too, so 23 wide multipliers

@@ -978,17 +978,27 @@ unit-alone port budget.
 
 The tap-cache tags had paths of their own from the lookup set (``t_set``)
 through the hit, the miss pick and the victim to every slot of the tables.
-The LRU bit missed by 30 ps. With only that bit written a cycle late, the
-same lookup missed by up to 140 ps into the pending, zero and key tables and
-by 91 ps into the fill queue. The lookup now writes an allocation into the
-slot tables and the LRU bits a cycle after it (``upd_*``, ``lru_pend``), and a
-lookup of the same set in the next cycle reads the pending line through a
-bypass, so every lookup sees the tables as before. A fill request waits a
-cycle in a register in front of its queue, and the line addresses, region
-words and range checks of all four groups are formed beside the lookup, which
-only selects among them. None of these paths fails now. ``make perf-smp``
-gives the same rates as before (0.959, 0.958, 0.776, 0.499 and 0.962 slices
-per cycle).
+When the tags had two ways, the LRU bit missed by 30 ps, and with only that
+bit written a cycle late the same lookup missed by up to 140 ps into the
+pending, zero and key tables and by 91 ps into the fill queue. The lookup
+therefore writes an allocation into the slot tables and the LRU state a cycle
+after it (``upd_*``, ``rank_pend``), and a lookup of the same set in the next
+cycle reads the pending line and the moved ranks through a bypass, so every
+lookup sees the tables as before. A fill request waits a cycle in a register
+in front of its queue. The line addresses and range checks of all four groups
+are formed beside the lookup, which only selects among them, and the region
+word is added behind that register.
+
+The tags of each bank group are now sixteen sets of eight ways (``bw_smp_tagset``),
+with a 3-bit LRU rank per way and a pin flag per slot (``line_pinned``) kept
+beside the pin counts, so the victim choice reads one bit per way rather than
+an 11-bit count. The set is ``(x + 4 y + 3 p) mod 16`` of the line column
+``x``, the line row ``y`` and the plane ``p`` (view and slice), so the twelve
+planes of one position and the neighbouring lines of a sweep land in
+different sets. The regions of 64 and 128 words use two and four ways of one
+set. Together with the alternating hypothesis direction of consecutive
+operations, this took the hashed row of ``make perf-smp`` from 0.776 to 0.912
+slices per cycle. The other rows give 0.959, 0.958, 0.520 and 0.982.
 
 These misses come from the difference between the two timing models, not from
 the depth of the stages. Synthesis sizes each stage against its own layout

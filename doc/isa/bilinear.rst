@@ -293,43 +293,52 @@ their slices are counted over the same span. Fills count every operation.
      - Slices per cycle
    * - full sweep along rows
      - 98,304
-     - 102,459
+     - 102,460
      - 520
      - 0.959
    * - full sweep down columns
      - 98,304
-     - 102,591
+     - 102,592
      - 832
      - 0.958
    * - hashed, 4 views
      - 36,864
-     - 47,489
-     - 2,832
-     - 0.776
+     - 40,442
+     - 2,577
+     - 0.912
    * - hashed, 2 views
      - 12,288
-     - 24,638
-     - 780
-     - 0.499
+     - 23,629
+     - 484
+     - 0.520
    * - sample, 16 operations
      - 23,012
-     - 23,918
+     - 23,429
      - 1,112
-     - 0.962
+     - 0.982
 
-The 2-view row is held to 0.9 of its stated rate of 0.5. The 4-view hashed row
-is below 0.9 because it is bound by the fill stream. Each hitting batch starts
-on a new footprint of about 290 lines (12 slices of the three views, four
-quarter maps, about six lines each), which takes about 4,600 cycles to fill,
-while the first hypothesis of its window has only 768 slices. The batch's
-taps enter the pipeline right behind the previous batch's, but the 1,024
-queued taps start its fills only about 1,000 cycles early. The 4,096-word
-region holds 512 lines, fewer than that footprint and the lines of the
-current window together. Over the four batches the stream fills 2,832 lines,
-of which 1,620 are distinct, so about 1,200 fills bring back lines that an
-earlier batch had loaded and the region had since evicted.
+The 2-view row is held to 0.9 of its stated rate of 0.5. The 4-view hashed
+row is bound by the fill stream. Each batch touches about 800 lines while the
+4,096-word region holds 512, and over the four batches 1,620 lines are
+distinct, so every batch has to bring back lines that the one before it had
+loaded. Two measures keep the refills low enough:
+
+* Consecutive operations sweep their hypotheses in opposite directions, so a
+  batch starts on the lines that the previous batch read last.
+* Each bank group keeps its 128 lines in sixteen sets of eight ways with
+  exact LRU, and spreads neighbouring lines and the slices of one position
+  over all sets. A lookup stalls only when every way of its set is pinned by
+  a queued tap or still filling.
+
+With two ways and every operation ascending, the row filled 2,832 lines and
+ran at 0.776. The alternating direction alone cut the fills to 2,576 and gave
+0.831, and the eight ways, at about the same fill count, give 0.912. The
+stream is busy in about two thirds of the measured cycles, and the rest of
+the shortfall from 1.0 comes where a batch starts on a new footprint faster
+than 16 cycles a line can fill it. The margin is small. Hashed cases drawn
+with seeds 1 and 2 instead of 5 (``gen_smp.py --kind hashed``, otherwise as
+above) run at 0.892 and 0.870.
 
 When the testbench returns fills without the 16-cycle gap (``tb_smp`` with
-``+fill_gap=0``), the 4-view hashed row runs at 0.948 and the sample row at
-0.987, and cutting the latency to 20 cycles as well changes neither by more
-than 0.005.
+``+fill_gap=0``), the 4-view hashed row runs at 0.953 and the sample row at
+0.986, and cutting the latency to 20 cycles as well changes neither.

@@ -88,11 +88,28 @@ module bw_smp_tagset_chk (
     input logic rst_n,
     input logic release_valid,
     input logic [6:0] release_slot,
-    input logic [10:0] line_refs[0:127]
+    input logic [10:0] line_refs[0:127],
+    input logic [127:0] line_pinned,
+    input logic [23:0] set_rank[0:15]
 );
   // A released line was pinned.
   always @(posedge clk) begin
     if (rst_n && release_valid) assert (line_refs[release_slot] != 11'd0) else $error("release of an unpinned line");
+  end
+
+  function automatic logic ranks_distinct(input logic [23:0] ranks);
+    logic [7:0] seen;
+    seen = '0;
+    for (int w = 0; w < 8; w++) seen[ranks[3*w+:3]] = 1'b1;
+    return seen == 8'hFF;
+  endfunction
+
+  // The LRU ranks of every set are a permutation, and the pin flags follow the counts.
+  for (genvar set = 0; set < 16; set++) begin : g_set
+    assert property (@(posedge clk) disable iff (!rst_n) ranks_distinct(set_rank[set]));
+  end
+  for (genvar slot = 0; slot < 128; slot++) begin : g_slot
+    assert property (@(posedge clk) disable iff (!rst_n) line_pinned[slot] == (line_refs[slot] != 11'd0));
   end
 endmodule
 

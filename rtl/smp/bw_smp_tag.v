@@ -60,7 +60,11 @@ module bw_smp_tag #(
   wire [7:0] quarter_h = map_h[8:1] + {7'd0, map_h[0]};
   wire [5:0] lines_w = quarter_w[7:2] + {5'd0, quarter_w[1:0] != 2'd0};  // QWL
   wire [6:0] lines_h = quarter_h[7:1] + {6'd0, quarter_h[0]};  // QHL
-  wire [5:0] set_mask = rb_len[11:6] - 6'd1 | {6{rb_len[12]}};
+
+  // Eight ways of sets of eight slots, or two or four ways in the two smallest regions.
+  wire [4:0] region_sets = rb_len[12:8];
+  wire [3:0] set_mask = region_sets[4] ? 4'hF : (region_sets[3:0] == 4'd0) ? 4'h0 : region_sets[3:0] - 4'd1;
+  wire [7:0] way_mask = (region_sets != 5'd0) ? 8'hFF : rb_len[7] ? 8'h0F : 8'h03;
 
   // T0: PER-LANE LINE
   reg t_valid;
@@ -71,7 +75,7 @@ module bw_smp_tag #(
   reg [3:0] t_need;
   reg [3:0] t_done;
   reg [15:0] t_key[0:3];
-  reg [5:0] t_set[0:3];
+  reg [3:0] t_set[0:3];
   reg [2:0] t_offset[0:3];
   reg [26:0] t_line[0:3];  // line number including the view offset
   reg [6:0] t_slot[0:3];
@@ -89,7 +93,7 @@ module bw_smp_tag #(
   // verilator lint_off UNUSEDSIGNAL
   wire [4:0] view_slice_full = ({3'd0, in_view} - 5'd1) * {1'b0, slices} + {2'd0, in_slice};
   // verilator lint_on UNUSEDSIGNAL
-  wire [2:0] view_slice = view_slice_full[2:0];  // set bits only
+  wire [3:0] view_slice = view_slice_full[3:0];  // set bits only
 
   genvar g;
   generate
@@ -107,13 +111,17 @@ module bw_smp_tag #(
       wire [17:0] line = row * lines_w + {13'd0, line_x};
       wire [25:0] view_lines = view_stride * in_view;
 
+      // Neighbouring lines and the planes of one position fall into different sets, so that the
+      // lines that a sweep holds at once spread over all sets.
+      wire [3:0] set_hash = line_x[3:0] + {line_y[1:0], 2'd0} + {view_slice[2:0], 1'b0} + view_slice;
+
       // A tap whose word equals the previous tap's, in the same line, takes it from the previous read.
       // The line cannot change in between, because no other lookup comes between the two.
       always @(posedge clk) begin
         if (take) begin
           t_same[g] <= ({in_view, in_slice, line_y, line_x} == t_key[g]) & ({qy[0], qx[1:0]} == t_offset[g]);
           t_key[g] <= {in_view, in_slice, line_y, line_x};
-          t_set[g] <= {view_slice[2:0], line_y[1:0], line_x[0]} & set_mask;
+          t_set[g] <= set_hash & set_mask;
           t_offset[g] <= {qy[0], qx[1:0]};
           t_line[g] <= {1'b0, view_lines} + {9'd0, line};
         end
@@ -194,6 +202,7 @@ module bw_smp_tag #(
           .invalidate      (invalidate),
           .clear_pins      (clear_pins),
           .look_set        (t_set[g]),
+          .look_ways       (way_mask),
           .look_key        (t_key[g]),
           .look_hit        (hit[g]),
           .look_hit_slot   (hit_slot[7*g+:7]),
@@ -273,23 +282,19 @@ module bw_smp_tag #(
 
   // FILL REQUESTS
   // A fill request waits one cycle in a register before its queue, so that the lookup only loads
-  // that register and not every word of the queue.
-  // Every lane's line address and both of its region words are formed beside the lookup, so that
-  // the lookup result only selects among them.
+  // that register and not every word of the queue. Every lane's line address is formed beside the
+  // lookup, which only selects among them, and the region word is added behind the register.
   wire [39:0] lane_addr[0:3];
-  wire [12:0] lane_spm [0:7];
   generate
     for (g = 0; g < 4; g = g + 1) begin : g_fill_addr
       assign lane_addr[g] = map_base + {4'd0, t_line[g], 9'd0};
-      assign lane_spm[2*g] = rb_base + {1'b0, t_set[g], 1'b0, g[1:0], 3'd0};
-      assign lane_spm[2*g+1] = rb_base + {1'b0, t_set[g], 1'b1, g[1:0], 3'd0};
     end
   endgenerate
   wire [39:0] pick_addr = lane_addr[pick_group];
-  wire [12:0] pick_spm = lane_spm[{pick_group, victim_slot[7*pick_group]}];
   reg fill_stage_valid;
-  reg [FILL_W-1:0] fill_stage;
+  reg [FILL_W-14:0] fill_stage;  // operation bank, address, group, slot
   wire fill_queue_ready;
+  wire [12:0] stage_spm = rb_base + {1'b0, fill_stage[6:0], fill_stage[8:7], 3'd0};
 
   assign fill_push_ready = ~fill_stage_valid | fill_queue_ready;
 
@@ -300,7 +305,7 @@ module bw_smp_tag #(
 
   always @(posedge clk) begin
     if (fill_push_ready) begin
-      fill_stage <= {t_tag[22], pick_addr, pick_spm, pick_group, victim_slot[7*pick_group+:7]};
+      fill_stage <= {t_tag[22], pick_addr, pick_group, victim_slot[7*pick_group+:7]};
     end
   end
 
@@ -313,7 +318,7 @@ module bw_smp_tag #(
       .flush    (1'b0),
       .in_valid (fill_stage_valid),
       .in_ready (fill_queue_ready),
-      .in_data  (fill_stage),
+      .in_data  ({fill_stage[FILL_W-14:9], stage_spm, fill_stage[8:0]}),
       .out_valid(fill_head_valid),
       .out_ready(fill_req_ready & flight_ready),
       .out_data (fill_head),

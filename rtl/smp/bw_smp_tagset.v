@@ -1,11 +1,12 @@
-// Tap-cache tags of one bank group: two ways, line pins and fill state.
+// Tap-cache tags of one bank group: eight ways, exact LRU, line pins and fill state.
 module bw_smp_tagset (
     input         clk,
     input         rst_n,
     input         invalidate,
     input         clear_pins,
     // lookup
-    input  [ 5:0] look_set,          // masked to the region's sets
+    input  [ 3:0] look_set,          // masked to the region's sets
+    input  [ 7:0] look_ways,         // ways that the region holds
     input  [15:0] look_key,
     output        look_hit,
     output [ 6:0] look_hit_slot,
@@ -27,65 +28,116 @@ module bw_smp_tagset (
     output        busy
 );
   localparam SLOTS = 128;
+  localparam SETS = 16;
+  localparam WAYS = 8;
   localparam REF_W = 11;  // pins of one line, up to every tap in the queue
 
   reg [SLOTS-1:0] line_valid;
   reg [SLOTS-1:0] line_zero;
   reg [SLOTS-1:0] line_pending;
+  reg [SLOTS-1:0] line_pinned;  // line_refs is not zero
   reg [15:0] line_key[0:SLOTS-1];
   reg [REF_W-1:0] line_refs[0:SLOTS-1];
-  reg [63:0] set_lru;  // way that was used least recently
+  reg [3*WAYS-1:0] set_rank[0:SETS-1];  // 0 for the way used last, 7 for the least recent
 
   // PENDING UPDATE
   // A line allocated by a lookup is written into the slot tables a cycle late, because the lookup
   // decides it too late in its own cycle to reach every slot. A lookup in the next cycle reads the
-  // pending line through the bypass below. The way used last goes into set_lru the same way.
+  // pending line through the bypass below. The ranks of the set used last are moved the same way.
   reg upd_alloc;
   reg upd_valid;  // the allocation was not invalidated in its own cycle
   reg [6:0] upd_slot;
   reg [15:0] upd_key;
   reg upd_zero;
-  reg lru_pend;
-  reg [5:0] lru_pend_set;
-  reg lru_pend_way;
+  reg rank_pend;
+  reg [3:0] rank_pend_set;
+  reg [2:0] rank_pend_way;
 
-  // LOOKUP
-  wire [5:0] set = look_set;
-  wire [6:0] slot0 = {set, 1'b0};
-  wire [6:0] slot1 = {set, 1'b1};
-  wire upd0 = upd_alloc & (upd_slot == slot0);
-  wire upd1 = upd_alloc & (upd_slot == slot1);
-  wire valid0 = upd0 ? upd_valid : line_valid[slot0];
-  wire valid1 = upd1 ? upd_valid : line_valid[slot1];
-  wire [15:0] key0 = upd0 ? upd_key : line_key[slot0];
-  wire [15:0] key1 = upd1 ? upd_key : line_key[slot1];
-  wire zero0 = upd0 ? upd_zero : line_zero[slot0];
-  wire zero1 = upd1 ? upd_zero : line_zero[slot1];
-  wire pending0 = upd0 ? ~upd_zero : line_pending[slot0];
-  wire pending1 = upd1 ? ~upd_zero : line_pending[slot1];
-  wire hit0 = valid0 & (key0 == look_key);
-  wire hit1 = valid1 & (key1 == look_key);
   // A pin counts a cycle late, so the slot pinned last cycle is not free yet.
   reg pin_q;
   reg [6:0] pin_slot_q;
-  wire held0 = pin_q & (pin_slot_q == slot0);
-  wire held1 = pin_q & (pin_slot_q == slot1);
-  wire free0 = ~valid0 | (~pending0 & ~held0 & (line_refs[slot0] == {REF_W{1'b0}}));
-  wire free1 = ~valid1 | (~pending1 & ~held1 & (line_refs[slot1] == {REF_W{1'b0}}));
-  wire lru_way = (lru_pend & (lru_pend_set == set)) ? lru_pend_way : set_lru[set];
 
-  reg victim_way;
+  // LOOKUP
+  wire [3:0] set = look_set;
+  wire [3*WAYS-1:0] stored_rank = set_rank[set];
+  wire rank_bypass = rank_pend & (rank_pend_set == set);
+  wire [2:0] moved_rank = stored_rank[3*rank_pend_way+:3];
+
+  reg [WAYS-1:0] way_hit;
+  reg [WAYS-1:0] way_free;
+  reg [WAYS-1:0] way_empty;
+  reg [WAYS-1:0] way_zero;
+  reg [3*WAYS-1:0] way_rank;
+  reg [6:0] way_slot;
+  reg way_valid;
+  reg way_pending;
+  reg [15:0] way_key;
+  reg [2:0] rank;
+  integer w;
   always @(*) begin
-    if (~valid0) victim_way = 1'b0;
-    else if (~valid1) victim_way = 1'b1;
-    else if (lru_way ? free1 : free0) victim_way = lru_way;
-    else victim_way = ~lru_way;
+    for (w = 0; w < WAYS; w = w + 1) begin
+      way_slot = {set, w[2:0]};
+      way_valid = line_valid[way_slot];
+      way_key = line_key[way_slot];
+      way_zero[w] = line_zero[way_slot];
+      way_pending = line_pending[way_slot];
+      if (upd_alloc & (upd_slot == way_slot)) begin
+        way_valid = upd_valid;
+        way_key = upd_key;
+        way_zero[w] = upd_zero;
+        way_pending = ~upd_zero;
+      end
+      way_hit[w] = look_ways[w] & way_valid & (way_key == look_key);
+      way_empty[w] = look_ways[w] & ~way_valid;
+      way_free[w] = look_ways[w] & (~way_valid | (~way_pending & ~line_pinned[way_slot]
+          & ~(pin_q & (pin_slot_q == way_slot))));
+      rank = stored_rank[3*w+:3];
+      if (rank_bypass) begin
+        if (w[2:0] == rank_pend_way) rank = 3'd0;
+        else if (rank < moved_rank) rank = rank + 3'd1;
+      end
+      way_rank[3*w+:3] = rank;
+    end
   end
 
-  assign look_hit = hit0 | hit1;
-  assign look_hit_slot = hit1 ? slot1 : slot0;
-  assign look_hit_zero = hit1 ? zero1 : zero0;
-  assign look_victim_ok = free0 | free1;
+  // The hit way and the first empty way.
+  reg [2:0] hit_way;
+  reg [2:0] empty_way;
+  integer e;
+  always @(*) begin
+    hit_way   = 3'd0;
+    empty_way = 3'd0;
+    for (e = WAYS - 1; e >= 0; e = e - 1) begin
+      if (way_hit[e]) hit_way = e[2:0];
+      if (way_empty[e]) empty_way = e[2:0];
+    end
+  end
+
+  // Among free ways the least recent one. Ranks are a permutation, so at most one way matches.
+  reg [WAYS-1:0] rank_level[0:WAYS-1];  // ways of each rank that are free
+  reg [2:0] oldest_way;
+  integer r;
+  integer o;
+  always @(*) begin
+    for (r = 0; r < WAYS; r = r + 1) begin
+      for (o = 0; o < WAYS; o = o + 1)
+      rank_level[r][o] = way_free[o] & (way_rank[3*o+:3] == r[2:0]);
+    end
+    oldest_way = 3'd0;
+    for (r = 0; r < WAYS; r = r + 1) begin
+      if (rank_level[r] != {WAYS{1'b0}}) begin
+        oldest_way = 3'd0;
+        for (o = 0; o < WAYS; o = o + 1) if (rank_level[r][o]) oldest_way = o[2:0];
+      end
+    end
+  end
+
+  wire [2:0] victim_way = (way_empty != {WAYS{1'b0}}) ? empty_way : oldest_way;
+
+  assign look_hit = way_hit != {WAYS{1'b0}};
+  assign look_hit_slot = {set, hit_way};
+  assign look_hit_zero = way_zero[hit_way];
+  assign look_victim_ok = way_free != {WAYS{1'b0}};
   assign look_victim_slot = {set, victim_way};
 
   wire use_valid = acquire | allocate;
@@ -93,32 +145,54 @@ module bw_smp_tagset (
   wire pin = (acquire & ~look_hit_zero & ~share) | (allocate & ~allocate_zero);
 
   // SLOT STATE
+  reg [REF_W-1:0] refs_next[0:SLOTS-1];
   integer i;
+  always @(*) begin
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      if (clear_pins) refs_next[i] = {REF_W{1'b0}};
+      else
+        refs_next[i] = line_refs[i] + {{(REF_W - 1) {1'b0}}, pin_q & (pin_slot_q == i[6:0])}
+          - {{(REF_W - 1) {1'b0}}, release_valid & (release_slot == i[6:0])};
+    end
+  end
+
+  integer n;
+  integer u;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       line_valid   <= {SLOTS{1'b0}};
       line_pending <= {SLOTS{1'b0}};
+      line_pinned  <= {SLOTS{1'b0}};
       pin_q        <= 1'b0;
       upd_alloc    <= 1'b0;
-      lru_pend     <= 1'b0;
-      for (i = 0; i < SLOTS; i = i + 1) line_refs[i] <= {REF_W{1'b0}};
+      rank_pend    <= 1'b0;
+      for (n = 0; n < SLOTS; n = n + 1) line_refs[n] <= {REF_W{1'b0}};
+      for (n = 0; n < SETS; n = n + 1)
+      set_rank[n] <= {3'd7, 3'd6, 3'd5, 3'd4, 3'd3, 3'd2, 3'd1, 3'd0};
     end else begin
       upd_alloc <= allocate;
-      lru_pend  <= use_valid;
+      rank_pend <= use_valid;
 
       if (invalidate) line_valid <= {SLOTS{1'b0}};
       else if (upd_alloc & upd_valid) line_valid[upd_slot] <= 1'b1;
 
       pin_q <= pin & ~clear_pins;
-      for (i = 0; i < SLOTS; i = i + 1) begin
-        if (clear_pins) line_refs[i] <= {REF_W{1'b0}};
-        else
-          line_refs[i] <= line_refs[i] + {{(REF_W - 1) {1'b0}}, pin_q & (pin_slot_q == i[6:0])}
-            - {{(REF_W - 1) {1'b0}}, release_valid & (release_slot == i[6:0])};
+      for (n = 0; n < SLOTS; n = n + 1) begin
+        line_refs[n]   <= refs_next[n];
+        line_pinned[n] <= refs_next[n] != {REF_W{1'b0}};
       end
 
       if (upd_alloc) line_pending[upd_slot] <= ~upd_zero;
       if (fill_done) line_pending[fill_slot] <= 1'b0;
+
+      // The way used moves to rank 0 and the ways more recent than it move down by one.
+      if (rank_pend) begin
+        for (u = 0; u < WAYS; u = u + 1) begin
+          if (u[2:0] == rank_pend_way) set_rank[rank_pend_set][3*u+:3] <= 3'd0;
+          else if (set_rank[rank_pend_set][3*u+:3] < set_rank[rank_pend_set][3*rank_pend_way+:3])
+            set_rank[rank_pend_set][3*u+:3] <= set_rank[rank_pend_set][3*u+:3] + 3'd1;
+        end
+      end
     end
   end
 
@@ -128,13 +202,12 @@ module bw_smp_tagset (
     upd_slot <= use_slot;
     upd_key <= look_key;
     upd_zero <= allocate_zero;
-    lru_pend_set <= set;
-    lru_pend_way <= ~use_slot[0];
+    rank_pend_set <= set;
+    rank_pend_way <= use_slot[2:0];
     if (upd_alloc) begin
       line_key[upd_slot]  <= upd_key;
       line_zero[upd_slot] <= upd_zero;
     end
-    if (lru_pend) set_lru[lru_pend_set] <= lru_pend_way;
   end
 
   assign query_pending = (upd_alloc & ~upd_zero & (upd_slot == query_slot)) | line_pending[query_slot];

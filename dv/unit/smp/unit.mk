@@ -46,7 +46,7 @@ test-smp: $(PY) $(SMP_TB) $(SMP_HOMO_TB)
 # to back with every lookup hitting, K = 32, R = 8 and 4 or 2 views, timed from the first retire.
 # The 2-view row is held to 0.9 of the rate stated for the hash, (D / R)(V - 1) / K = 0.5. The sample
 # row is sixteen sample operations of two hypotheses on one 8 by 8 batch, 4 views, 128 channels.
-SMP_PERF_ROWS := throughput:0:0.9:0 vertical:0:0.9:0 hashed:32:0.9:1 hashed_v2:32:0.45:0 sample:0:0.9:0
+SMP_PERF_ROWS := throughput:0:0.9:0 vertical:0:0.9:0 hashed:32:0.9:0 hashed_v2:32:0.45:0 sample:0:0.9:0
 
 .PHONY: perf-smp
 perf-smp: $(PY) $(SMP_TB)

@@ -999,6 +999,17 @@ different sets. The regions of 64 and 128 words use two and four ways of one
 set. Together with the alternating hypothesis direction of consecutive
 operations, this took the hashed row of ``make perf-smp`` from 0.776 to 0.912
 slices per cycle. The other rows give 0.959, 0.958, 0.520 and 0.982.
+``make synth-smp`` has not been run on the eight-way tags, so the ``bw_smp``
+rows above predate them and the timing of the wider lookup is not measured.
+
+Through the top level (``make perf-smp-top``, four full sweeps of 8 by 8
+blocks at full size, 200 cycles of latency) the final RTL gives 0.935 slices
+per cycle (393,216 slices in 420,598 busy cycles, 1,169 read bursts), with
+every byte equal to the model. The same run on the RTL before this change
+gave 0.967 (406,706 cycles, 1,550 bursts), and with the alternating direction
+alone 0.972 (404,600 cycles, 1,454 bursts). The eight-way tags therefore cut
+the fills of this stream by a fifth but cost it about 16,000 cycles. We have
+not yet found where those cycles go.
 
 These misses come from the difference between the two timing models, not from
 the depth of the stages. Synthesis sizes each stage against its own layout

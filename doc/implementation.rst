@@ -1152,17 +1152,38 @@ unit-alone port budget.
 
 The tap-cache tags had paths of their own from the lookup set (``t_set``)
 through the hit, the miss pick and the victim to every slot of the tables.
-The LRU bit missed by 30 ps. With only that bit written a cycle late, the
-same lookup missed by up to 140 ps into the pending, zero and key tables and
-by 91 ps into the fill queue. The lookup now writes an allocation into the
-slot tables and the LRU bits a cycle after it (``upd_*``, ``lru_pend``), and a
-lookup of the same set in the next cycle reads the pending line through a
-bypass, so every lookup sees the tables as before. A fill request waits a
-cycle in a register in front of its queue, and the line addresses, region
-words and range checks of all four groups are formed beside the lookup, which
-only selects among them. None of these paths fails now. ``make perf-smp``
-gives the same rates as before (0.959, 0.958, 0.776, 0.499 and 0.962 slices
-per cycle).
+When the tags had two ways, the LRU bit missed by 30 ps, and with only that
+bit written a cycle late the same lookup missed by up to 140 ps into the
+pending, zero and key tables and by 91 ps into the fill queue. The lookup
+therefore writes an allocation into the slot tables and the LRU state a cycle
+after it (``upd_*``, ``rank_pend``), and a lookup of the same set in the next
+cycle reads the pending line and the moved ranks through a bypass, so every
+lookup sees the tables as before. A fill request waits a cycle in a register
+in front of its queue. The line addresses and range checks of all four groups
+are formed beside the lookup, which only selects among them, and the region
+word is added behind that register.
+
+The tags of each bank group are now sixteen sets of eight ways (``bw_smp_tagset``),
+with a 3-bit LRU rank per way and a pin flag per slot (``line_pinned``) kept
+beside the pin counts, so the victim choice reads one bit per way rather than
+an 11-bit count. The set is ``(x + 4 y + 3 p) mod 16`` of the line column
+``x``, the line row ``y`` and the plane ``p`` (view and slice), so the twelve
+planes of one position and the neighbouring lines of a sweep land in
+different sets. The regions of 64 and 128 words use two and four ways of one
+set. Together with the alternating hypothesis direction of consecutive
+operations, this took the hashed row of ``make perf-smp`` from 0.776 to 0.912
+slices per cycle. The other rows give 0.959, 0.958, 0.520 and 0.982.
+``make synth-smp`` has not been run on the eight-way tags, so the ``bw_smp``
+rows above predate them and the timing of the wider lookup is not measured.
+
+Through the top level (``make perf-smp-top``, four full sweeps of 8 by 8
+blocks at full size, 200 cycles of latency) the final RTL gives 0.935 slices
+per cycle (393,216 slices in 420,598 busy cycles, 1,169 read bursts), with
+every byte equal to the model. The same run on the RTL before this change
+gave 0.967 (406,706 cycles, 1,550 bursts), and with the alternating direction
+alone 0.972 (404,600 cycles, 1,454 bursts). The eight-way tags therefore cut
+the fills of this stream by a fifth but cost it about 16,000 cycles. We have
+not yet found where those cycles go.
 
 These misses come from the difference between the two timing models, not from
 the depth of the stages. Synthesis sizes each stage against its own layout

@@ -151,6 +151,31 @@ test-top-full: $(TOP_FULL) cases
 	@$(TOP_CASE_RUN) test-top-full $(TOP_FULL) $(TOP_FULL) $(BUILD)/cases $(TOP_BUILD)/full \
 	  200:2 $(TOP_FULL_CASE)
 
+# LONG CASES (outside CI)
+# Each run is CASE:LATENCY:SEED:BUDGET and gets a simulation of its own, because one case can take
+# hours. The budgets are far above the model's MAC-active counts (10.7 million cycles for
+# e2e_medium, 3.9 million for big_map), so a run that reaches one is stuck rather than slow.
+TOP_LONG_RUNS ?= e2e_medium:200:2:200000000 t32_c256_d256:200:2:200000000 \
+  big_map:200:1:40000000 big_map:400:3:40000000
+TOP_LONG_RUN = EXPLAIN="$(TOP_EXPLAIN)" RUN_FLAGS="$(VL_RUN_FLAGS) +heartbeat=1000000" \
+  KNOWN=$(TOP_KNOWN) RUN_TIMEOUT=86400 JOBS=1 dv/tb/run_cases.sh
+
+.PHONY: test-top-long
+test-top-long: $(TOP_DEFAULT) $(TOP_MINIMAL) cases
+	@mkdir -p $(TOP_BUILD)/long; rm -f $(TOP_BUILD)/long/*.summary; \
+	for run in $(TOP_LONG_RUNS); do \
+	  IFS=: read -r name latency seed budget <<< "$$run"; \
+	  while [ "$$(jobs -rp | wc -l)" -ge $(TOP_JOBS) ]; do wait -n; done; \
+	  JOB_TIMEOUT=$$budget $(TOP_LONG_RUN) test-top-long-$$name $(TOP_DEFAULT) $(TOP_MINIMAL) \
+	    $(BUILD)/cases $(TOP_BUILD)/long/$${name}_$$latency "$$latency:$$seed" $$name \
+	    > $(TOP_BUILD)/long/$${name}_$$latency.summary 2>&1 & \
+	done; wait; \
+	status=0; for run in $(TOP_LONG_RUNS); do \
+	  IFS=: read -r name latency seed budget <<< "$$run"; \
+	  summary=$(TOP_BUILD)/long/$${name}_$$latency.summary; cat $$summary; \
+	  grep -q -E "^test-top-long-$$name: [0-9]+ passed, 0 failed" $$summary || status=1; \
+	done; exit $$status
+
 # MEASUREMENTS THROUGH THE TOP LEVEL (outside CI)
 # Full size, no backpressure, figures from the counters read over APB after the job.
 TOP_PERF_BIN ?= $(TOP_FULL)

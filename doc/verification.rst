@@ -179,6 +179,18 @@ checked against the ports only. The busy and stall counts depend on timing
 in general, so the model gives a stall count only where the program fixes
 it, and the busy count only through the bound above.
 
+Of the 125 cases in ``dv/tests/cases``, 70 end without a fault. Each of
+them carries the model's exact count of the nine counters of the
+``expect_regs.txt`` file and of the MAC-active cycles at ``MX_DIM=8``, and
+32 of them also carry the exact AXI read and write beats. Every counter
+but two therefore has an exact model count that is not zero on at least 13
+cases (the depth-cache hits) and up to 70 (instructions retired). The two
+exceptions are the stall counter, checked exactly only as zero on
+``fence_only`` and ``stall_free`` and against a lower bound on three cases,
+and the busy counter, which has no model count. The record stream
+``perf_records`` also printed every counter in ``make perf-records-top``,
+and its retired instructions, Gaussians and records equal the model's.
+
 Results
 -------
 
@@ -221,6 +233,122 @@ the same at both latencies.
    * - ``frame_twice_lag``, and ``mx_wsync_cold`` with ``mx_weight_ring``
      - 3 cases at both latencies
      - 6 runs passed, 0 failed
+
+Long cases
+----------
+
+Three encoder cases are too long for the short list and run in ``make
+test-top-long``, one simulation per run with a cycle budget of its own. The
+model's MAC-active count at the layout size bounds each job from below, and
+the budgets lie far above it, so a run that reaches its budget is stuck
+rather than slow. ``big_map`` completed at 60 cycles of latency on an
+earlier RTL in 7,758,541 cycles, with every byte equal to the model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Latency, seed
+     - MAC-active cycles (model)
+     - Budget
+     - Result on this RTL
+   * - ``e2e_medium``
+     - 200, 2
+     - 10,747,904
+     - 200,000,000
+     - stopped by hand after 37 minutes, below 1,000,000 cycles
+   * - ``t32_c256_d256``
+     - 200, 2
+     - 524,288
+     - 200,000,000
+     - stopped by hand after 91 minutes, below 1,000,000 cycles
+   * - ``big_map``
+     - 200, 1
+     - 3,942,400
+     - 40,000,000
+     - stopped by hand after 91 minutes, below 1,000,000 cycles
+   * - ``big_map``
+     - 400, 3
+     - 3,942,400
+     - 40,000,000
+     - not started
+
+These runs shared eight cores at a load of 30 to 55. The simulator stopped
+each of them on an internal fault, once or twice, and started it again from
+cycle zero at a lower optimisation level, after which none printed its first
+progress line. ``e2e_small`` at 60 cycles of latency reached 200,000 of its
+601,232 cycles in about four minutes and then restarted the same way. So no
+long case has completed on this RTL and none has a measured cycle count.
+The runs found no mismatch or assertion before they were stopped, which
+says little, because memory is compared at the end of the job.
+
+Sweep and throughput runs
+-------------------------
+
+``make test-top-sweep`` was not run in full on this RTL. Its 121 cases at
+nine runs each need far more simulation time than the loaded machine gave.
+Its grid check passed (20 encoder cases, no gap). We ran parts of it at 200
+cycles of latency with backpressure seed 1, a point that the short runs do
+not take:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cases
+     - Cycles of the run
+     - Result
+   * - ``grid_minimal_sh1`` (minimal build)
+     - 216,256
+     - passed, every byte equal to the model
+   * - ``grid_wide_d256``
+     - 566,986
+     - passed, every byte equal to the model
+   * - ``grid_256``
+     - 331,234
+     - passed, every byte equal to the model
+   * - the 36 fault cases of the Errors table that the short list names, each
+       followed by ``dma_roundtrip``
+     - 2,231 to 157,949 a case, with the job after the fault
+     - 36 passed, 0 failed
+   * - the 25 mode cases of the short list (SH near zero, sparse paths,
+       deconvolution, INT8, attention and weight-ring cases)
+     - 1,719 to 219,360 a case
+     - 25 passed, every byte equal to the model
+
+The last sweep on record, at 200 cycles with seeds 1 and 2 on the RTL before
+the fused multiply-add, passed 89 runs of 53 cases.
+
+``make perf-records-top`` ran on this RTL at full size:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Latency
+     - Record write rate
+     - Bound min(32, 4096 / (latency + 16))
+     - Cycles of the run
+   * - 60
+     - 15.26 B per cycle (201,408 bytes in 13,196 cycles)
+     - 32.00 B per cycle (48 percent)
+     - 18,424
+   * - 200
+     - 11.53 B per cycle (201,408 bytes in 17,469 cycles)
+     - 18.96 B per cycle (61 percent)
+     - 22,899
+   * - 400
+     - 6.65 B per cycle (201,408 bytes in 30,269 cycles)
+     - 9.85 B per cycle (68 percent)
+     - 37,984
+
+Each of the three jobs wrote 200,864 bytes equal to the model's and passed
+all of its 163 checks. The rates equal those of the earlier RTL.
+
+The Verilator build of the top level for two clean runs of ``e2e_small``
+(60 cycles with seed 1 and 400 cycles with seed 3) did not finish. The
+out-of-memory killer stopped its front end after the C++ was written, and
+the C++ compile was stopped after 55 minutes with four of its objects
+built. The ``bw_mx`` check ``a_idle_quiet`` was therefore not watched in a
+new run.
 
 Cover points
 ------------

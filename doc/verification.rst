@@ -267,6 +267,12 @@ earlier RTL in 7,758,541 cycles, with every byte equal to the model.
      - 3,942,400
      - 40,000,000
      - stopped by hand after 91 minutes, below 1,000,000 cycles
+   * - ``t32_c256_d256``, again after the load fell to about 15
+     - 200, 2
+     - 524,288
+     - 200,000,000
+     - restarted by the simulator after 1,000,000 cycles, then stopped by
+       hand past 3,000,000 cycles, 26 minutes after its start
    * - ``big_map``
      - 400, 3
      - 3,942,400
@@ -277,8 +283,10 @@ These runs shared eight cores at a load of 30 to 55. The simulator stopped
 each of them on an internal fault, once or twice, and started it again from
 cycle zero at a lower optimisation level, after which none printed its first
 progress line. ``e2e_small`` at 60 cycles of latency reached 200,000 of its
-601,232 cycles in about four minutes and then restarted the same way. So no
-long case has completed on this RTL and none has a measured cycle count.
+601,232 cycles in about four minutes and then restarted the same way. The second run
+of ``t32_c256_d256`` restarted the same way after 1,000,000 cycles, so the
+restarts do not come from the load alone. No long case has completed on
+this RTL and none has a measured cycle count.
 The runs found no mismatch or assertion before they were stopped, which
 says little, because memory is compared at the end of the job.
 
@@ -314,6 +322,20 @@ not take:
        deconvolution, INT8, attention and weight-ring cases)
      - 1,719 to 219,360 a case
      - 25 passed, every byte equal to the model
+   * - the other 42 cases of the short list, among them ``e2e_small``
+       (616,293 cycles)
+     - 323 to 616,293 a case
+     - 42 passed, every byte of the 23 clean cases equal to the model
+   * - ``hazard_mix_2``, ``hazard_mix_3``, ``bilinear_cost``,
+       ``bilinear_sample``, ``dcache_hits``, ``grid_v4_c64_d64`` and
+       ``e2e_small_minimal`` (minimal build), which only the sweep runs
+     - 3,051 to 868,231 a case
+     - 7 passed, every byte equal to the model
+So every case of the short list also passed at 200 cycles with seed 1. The
+other sweep-only cases (``e2e_t16_predicated``, ``e2e_t32``,
+``e2e_medium_part``, ``grid_t4_c256``, ``grid_v3_c128_d128`` and the long
+cases) were not run in the sweep, and neither were the other eight latency and seed
+pairs of the grid.
 
 The last sweep on record, at 200 cycles with seeds 1 and 2 on the RTL before
 the fused multiply-add, passed 89 runs of 53 cases.

@@ -331,6 +331,7 @@ not take:
        ``e2e_small_minimal`` (minimal build), which only the sweep runs
      - 3,051 to 868,231 a case
      - 7 passed, every byte equal to the model
+
 So every case of the short list also passed at 200 cycles with seed 1. The
 other sweep-only cases (``e2e_t16_predicated``, ``e2e_t32``,
 ``e2e_medium_part``, ``grid_t4_c256``, ``grid_v3_c128_d128`` and the long

@@ -32,7 +32,8 @@ module bw_fp32_add (
 
   // ORDER BY MAGNITUDE
   // Both exponent differences are formed beside the magnitude compare, so the
-  // compare only selects.
+  // compare only selects. The near case needs only the distance of the
+  // exponents, so it is taken from both differences without the compare.
   wire [7:0] a_exp = (a[30:23] == 8'd0) ? 8'd1 : a[30:23];
   wire [7:0] b_exp = (b[30:23] == 8'd0) ? 8'd1 : b[30:23];
   wire [7:0] a_over_b = a_exp - b_exp;
@@ -45,6 +46,7 @@ module bw_fp32_add (
   reg [23:0] s1_larger_sig;
   reg [23:0] s1_smaller_sig;
   reg [4:0] s1_shift;
+  reg s1_same_exp;
   reg [7:0] s1_exp;
   reg s1_subtract;
   reg s1_near_case;
@@ -59,9 +61,10 @@ module bw_fp32_add (
       s1_larger_sig <= a_larger ? {a[30:23] != 8'd0, a[22:0]} : {b[30:23] != 8'd0, b[22:0]};
       s1_smaller_sig <= a_larger ? {b[30:23] != 8'd0, b[22:0]} : {a[30:23] != 8'd0, a[22:0]};
       s1_shift <= a_larger ? a_shift : b_shift;
+      s1_same_exp <= a_exp == b_exp;
       s1_exp <= a_larger ? a_exp : b_exp;
       s1_subtract <= a[31] ^ b[31];
-      s1_near_case <= (a[31] ^ b[31]) && ((a_larger ? a_shift : b_shift) <= 5'd1);
+      s1_near_case <= (a[31] ^ b[31]) && ((a_over_b <= 8'd1) || (b_over_a <= 8'd1));
       s1_sign <= a_larger ? a[31] : b[31];
       s1_zero_sign <= a[31] & b[31];
       s1_nan <= a_nan | b_nan | (a_inf & b_inf & (a[31] ^ b[31]));
@@ -81,9 +84,18 @@ module bw_fp32_add (
   // NEAR PATH DIFFERENCE
   // Operands whose exponents differ by at most one are subtracted exactly in
   // 25 bits. The larger magnitude comes first, so the difference is never
-  // negative.
-  wire [24:0] near_smaller = (s1_shift == 5'd0) ? {s1_smaller_sig, 1'b0} : {1'b0, s1_smaller_sig};
-  wire [24:0] near_difference = {s1_larger_sig, 1'b0} - near_smaller;
+  // negative. The larger operand ends in a zero, so the one of the complement
+  // goes into that bit.
+  wire [24:0] near_smaller = s1_same_exp ? {s1_smaller_sig, 1'b0} : {1'b0, s1_smaller_sig};
+  wire [24:0] near_difference;
+
+  bw_prefix_add #(
+      .W(25)
+  ) u_near_subtract (
+      .a  ({s1_larger_sig, 1'b1}),
+      .b  (~near_smaller),
+      .sum(near_difference)
+  );
 
   // STAGE 2 REGISTERS
   reg [23:0] s2_larger_sig;

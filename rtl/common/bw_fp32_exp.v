@@ -342,8 +342,16 @@ module bw_fp32_exp (
   // STAGE 8: REFINEMENT ADD
   // Products are truncated by the algorithm.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [63:0] refined = s7_refined_sum + s7_refined_carry;
+  wire [63:0] refined;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  bw_prefix_add #(
+      .W(64)
+  ) u_refined_add (
+      .a  (s7_refined_sum),
+      .b  (s7_refined_carry),
+      .sum(refined)
+  );
 
   reg  [31:0] s8_half_up;
   reg  [ 4:0] s8_distance;

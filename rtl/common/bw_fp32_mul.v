@@ -110,6 +110,16 @@ module bw_fp32_mul (
   end
 
   // STAGE 2: PRODUCT ADD
+  wire [47:0] product;
+
+  bw_prefix_add #(
+      .W(48)
+  ) u_product_add (
+      .a  (s1_product_sum),
+      .b  (s1_product_carry),
+      .sum(product)
+  );
+
   reg [47:0] s2_product;
   reg [5:0] s2_zeros;
   reg signed [11:0] s2_norm_exp;
@@ -125,7 +135,7 @@ module bw_fp32_mul (
 
   always @(posedge clk) begin
     if (en) begin
-      s2_product <= s1_product_sum + s1_product_carry;
+      s2_product <= product;
       s2_zeros <= s1_zeros;
       s2_norm_exp <= s1_norm_exp;
       s2_fits_high <= s1_fits_high;

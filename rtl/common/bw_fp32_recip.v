@@ -269,8 +269,17 @@ module bw_fp32_recip (
   // that rounded up to an odd value).
   // Products are truncated by the algorithm.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [49:0] refined = s5_refined_sum + s5_refined_carry;
+  wire [49:0] refined;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  bw_prefix_add #(
+      .W(50)
+  ) u_refined_add (
+      .a  (s5_refined_sum),
+      .b  (s5_refined_carry),
+      .sum(refined)
+  );
+
   wire [30:0] half_up = refined[48:18];
   reg [24:0] rounded_sig;
   reg tie;

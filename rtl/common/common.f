@@ -1,4 +1,5 @@
 rtl/common/bw_lzc.v
+rtl/common/bw_prefix_add.v
 rtl/common/bw_fp32_round.v
 rtl/common/bw_csa_tree.v
 rtl/common/bw_mul_csa.v

@@ -37,6 +37,8 @@ module bw_fp32_fma (
   localparam NORM_TOP = 102;
   localparam [LZ_W-1:0] NORM_BASE = NORM_TOP - (SUM_W - 1);
   localparam KEEP_W = 28;  // shifter bits kept past stage 3, NORM_TOP+1 down to NORM_TOP-26
+  localparam SLICE_W = 10;  // magnitude bits per copy of the subtract flag
+  localparam SLICES = (MAG_W + SLICE_W - 1) / SLICE_W;
 
   reg [3:0] valid_pipe;
 
@@ -145,7 +147,8 @@ module bw_fp32_fma (
   reg [PROD_W-1:0] s1_sum;
   reg [PROD_W-1:0] s1_carry;
   reg [SUM_W-1:0] s1_addend;
-  reg s1_subtract;
+  (* keep *) reg s1_subtract;
+  (* keep *) reg [SLICES-1:0] s1_subtract_slice;
   reg s1_sign;
   reg signed [EXP_W-1:0] s1_top_exp;
   reg s1_nan;
@@ -159,6 +162,7 @@ module bw_fp32_fma (
       s1_carry <= tree[TREE_ROWS-1];
       s1_addend <= addend_signed;
       s1_subtract <= subtract;
+      s1_subtract_slice <= {SLICES{subtract}};
       s1_sign <= product_sign;
       s1_top_exp <= top_exp;
       s1_nan <= invalid;
@@ -208,7 +212,24 @@ module bw_fp32_fma (
   wire [MAG_W-1:0] total = half_sum[MAG_W-1:0] ^ {carry_out[MAG_W-2:0], 1'b0};
   wire [SUM_W-1:0] total_plus_one = half_sum ^ {carry_out_plus_one, 1'b1};
   wire negative = s1_subtract & total_plus_one[SUM_W-1];
-  wire [MAG_W-1:0] magnitude = negative ? ~total : s1_subtract ? total_plus_one[MAG_W-1:0] : total;
+  wire [MAG_W-1:0] magnitude;
+
+  // MAGNITUDE SELECT
+  // Each slice of the select has its own copy of the subtract flag, kept apart
+  // in synthesis. One flag for all 78 bits and the anticipation had missed the
+  // clock in units that place many of these operators.
+  genvar slice;
+  generate
+    for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_slice
+      localparam LOW = slice * SLICE_W;
+      localparam HIGH = (LOW + SLICE_W > MAG_W) ? MAG_W - 1 : LOW + SLICE_W - 1;
+      wire slice_subtract = s1_subtract_slice[slice];
+      wire slice_negative = slice_subtract & total_plus_one[SUM_W-1];
+
+      assign magnitude[HIGH:LOW] = slice_negative ? ~total[HIGH:LOW] :
+          slice_subtract ? total_plus_one[HIGH:LOW] : total[HIGH:LOW];
+    end
+  endgenerate
 
   // LEADING-ZERO ANTICIPATION
   // The marked position is the leading digit of the magnitude give or take
@@ -224,13 +245,44 @@ module bw_fp32_fma (
                               (~lza_t_above & ((lza_z & ~lza_z_below) | (lza_g & ~lza_g_below)));
   wire [LZ_W-1:0] lza_zeros;
 
-  bw_lzc #(
-      .W (SUM_W),
-      .CW(LZ_W)
-  ) u_lza_lzc (
-      .in   (lza_mark),
-      .count(lza_zeros)
-  );
+  // LEADING-ZERO COUNT
+  // The count is a tree of two-way selects, written out because synthesis
+  // built the plain count as a chain that missed the clock inside large units.
+  // The marked word is padded below with a one, so the count stops at 79.
+  wire [(1<<LZ_W)-1:0] count_in = {lza_mark, 1'b1, {((1 << LZ_W) - SUM_W - 1) {1'b0}}};
+
+  genvar count_level;
+  genvar node;
+  generate
+    for (count_level = 1; count_level < LZ_W; count_level = count_level + 1) begin : g_count
+      localparam GROUPS = 1 << (LZ_W - count_level);
+      // The lowest group holds the pad bit, so the top level reads no found flag of it.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [GROUPS-1:0] found;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [GROUPS*count_level-1:0] zeros;
+
+      for (node = 0; node < GROUPS; node = node + 1) begin : g_group
+        if (count_level == 1) begin : g_pair
+          assign found[node] = count_in[2*node+1] | count_in[2*node];
+          assign zeros[node] = !count_in[2*node+1];
+        end else begin : g_node
+          wire high_found = g_count[count_level-1].found[2*node+1];
+          wire [count_level-2:0] high_zeros =
+              g_count[count_level-1].zeros[(2*node+1)*(count_level-1)+:count_level-1];
+          wire [count_level-2:0] low_zeros =
+              g_count[count_level-1].zeros[(2*node)*(count_level-1)+:count_level-1];
+
+          assign found[node] = high_found | g_count[count_level-1].found[2*node];
+          assign zeros[node*count_level+:count_level] =
+              high_found ? {1'b0, high_zeros} : {1'b1, low_zeros};
+        end
+      end
+    end
+  endgenerate
+
+  assign lza_zeros = g_count[LZ_W-1].found[1] ? {1'b0, g_count[LZ_W-1].zeros[2*(LZ_W-1)-1:LZ_W-1]} :
+      {1'b1, g_count[LZ_W-1].zeros[LZ_W-2:0]};
 
   // STAGE 2 REGISTERS
   reg [MAG_W-1:0] s2_magnitude;

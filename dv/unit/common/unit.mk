@@ -23,7 +23,7 @@ test-common: $(PY) $(COMMON_FMA_VECTORS)
 	verilator $(VL_FLAGS) -j 2 -Wno-lint -Wno-style --top-module tb_fp -Mdir $(COMMON_BUILD)/obj_fp \
 	  $(COMMON_RTL) dv/unit/common/tb_fp.sv -o tb_fp > $(COMMON_BUILD)/build_fp.log 2>&1 || (cat $(COMMON_BUILD)/build_fp.log; exit 1)
 	verilator $(VL_FLAGS) -j 2 -Wno-lint -Wno-style --top-module tb_fma -Mdir $(COMMON_BUILD)/obj_fma \
-	  $(COMMON_RTL) dv/unit/common/tb_fma.sv -o tb_fma > $(COMMON_BUILD)/build_fma.log 2>&1 || (cat $(COMMON_BUILD)/build_fma.log; exit 1)
+	  $(COMMON_RTL) dv/sva/bw_fp32_chk.sv dv/unit/common/tb_fma.sv -o tb_fma > $(COMMON_BUILD)/build_fma.log 2>&1 || (cat $(COMMON_BUILD)/build_fma.log; exit 1)
 	verilator $(VL_FLAGS) -j 2 -Wno-lint -Wno-style --top-module tb_lib -Mdir $(COMMON_BUILD)/obj_lib \
 	  $(COMMON_RTL) dv/sva/bw_common_chk.sv dv/unit/common/tb_lib.sv -o tb_lib > $(COMMON_BUILD)/build_lib.log 2>&1 || (cat $(COMMON_BUILD)/build_lib.log; exit 1)
 	verilator $(VL_FLAGS) -j 2 -DBW_USE_MACROS -Wno-lint -Wno-style --top-module tb_lib -Mdir $(COMMON_BUILD)/obj_macro \
@@ -42,7 +42,7 @@ test-common: $(PY) $(COMMON_FMA_VECTORS)
 	  run macro_seed$$s $(COMMON_BUILD)/obj_macro/tb_lib $(VL_RUN_FLAGS) +verilator+seed+$$s; \
 	done; \
 	run fp_sim $(call sim_run,-Irtl/include $(COMMON_RTL) dv/unit/common/tb_fp.sv +vecdir=$(COMMON_BUILD)/vec,tb_fp,3); \
-	run fma_sim $(call sim_run,-Irtl/include $(COMMON_RTL) dv/unit/common/tb_fma.sv +vectors=$(COMMON_FMA_VECTORS),tb_fma,3); \
+	run fma_sim $(call sim_run,-Irtl/include $(COMMON_RTL) dv/sva/bw_fp32_chk.sv dv/unit/common/tb_fma.sv +vectors=$(COMMON_FMA_VECTORS),tb_fma,3); \
 	run lib_sim $(call sim_run_rand,-Irtl/include $(COMMON_RTL) dv/sva/bw_common_chk.sv dv/unit/common/tb_lib.sv,tb_lib,4,bw_fifo); \
 	echo "common: $$pass passed, $$fail failed"; test $$fail -eq 0
 

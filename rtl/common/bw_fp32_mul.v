@@ -110,17 +110,18 @@ module bw_fp32_mul (
   end
 
   // STAGE 2: PRODUCT ADD
-  wire [47:0] product;
+  // The add is split into halves, and the upper half is added with and
+  // without the carry of the lower one. Stage 3 picks the upper half. As one
+  // 48-bit add, synthesis built a carry chain inside large units that met its
+  // layout estimate and missed the clock in its timing report.
+  wire [24:0] low_sum = {1'b0, s1_product_sum[23:0]} + {1'b0, s1_product_carry[23:0]};
+  wire [23:0] high_plain = s1_product_sum[47:24] + s1_product_carry[47:24];
+  wire [23:0] high_plus_one = s1_product_sum[47:24] + s1_product_carry[47:24] + 24'd1;
 
-  bw_prefix_add #(
-      .W(48)
-  ) u_product_add (
-      .a  (s1_product_sum),
-      .b  (s1_product_carry),
-      .sum(product)
-  );
-
-  reg [47:0] s2_product;
+  reg [23:0] s2_product_low;
+  reg s2_low_carry;
+  reg [23:0] s2_high_plain;
+  reg [23:0] s2_high_plus_one;
   reg [5:0] s2_zeros;
   reg signed [11:0] s2_norm_exp;
   reg s2_fits_high;
@@ -135,7 +136,10 @@ module bw_fp32_mul (
 
   always @(posedge clk) begin
     if (en) begin
-      s2_product <= product;
+      s2_product_low <= low_sum[23:0];
+      s2_low_carry <= low_sum[24];
+      s2_high_plain <= high_plain;
+      s2_high_plus_one <= high_plus_one;
       s2_zeros <= s1_zeros;
       s2_norm_exp <= s1_norm_exp;
       s2_fits_high <= s1_fits_high;
@@ -154,11 +158,12 @@ module bw_fp32_mul (
   // A result below the normal range is shifted straight to exponent 1 here, left
   // by less than the leading zeros or right with a sticky bit, so the rounder
   // needs no subnormal shifter of its own.
-  wire [47:0] operand_shifted = s2_product << s2_zeros;
+  wire [47:0] product = {s2_low_carry ? s2_high_plus_one : s2_high_plain, s2_product_low};
+  wire [47:0] operand_shifted = product << s2_zeros;
   wire high = operand_shifted[47];
   wire fits = high ? s2_fits_high : s2_fits_low;
-  wire [47:0] limit_shifted = s2_product << s2_left_limit;
-  wire [95:0] right_spread = {s2_product, 48'd0} >> s2_right;
+  wire [47:0] limit_shifted = product << s2_left_limit;
+  wire [95:0] right_spread = {product, 48'd0} >> s2_right;
 
   // STAGE 3 REGISTERS
   reg [47:0] s3_sig;

@@ -362,19 +362,22 @@ module bw_vec_chain #(
   );
 
   // MULTIPLY
-  // The selects of both operands are registered a cycle ahead, one copy per lane, to keep the
-  // decode and its fan-out out of the product stage. A step without a product here multiplies by
-  // one, which returns its value, so the last multiply-add reads the multiplier alone.
+  // The selects of both operands are registered a cycle ahead, one copy per byte of each lane, to
+  // keep the decode and its fan-out out of the product stage. With one copy per lane, the select
+  // drove 32 bits and missed the clock into the multiplier's first stage. A step without a product
+  // here multiplies by one, which returns its value, so the last multiply-add reads the multiplier
+  // alone.
+  localparam SELECT_COPIES = 128;  // one per byte of the 32 lanes
   wire [1:0] r_op_early = tag_pipe[C_M2-1][BW_VEC_C_R+:2];
   wire [1:0] m2_op_early = tag_pipe[C_M2-1][BW_VEC_C_M2+:2];
   wire [BW_VEC_JW-1:0] j_m2_early = tag_pipe[C_M2-1][BW_VEC_T_J+:BW_VEC_JW];
-  (* keep *) reg [31:0] m2_recip;
-  (* keep *) reg [31:0] m2_root;
+  (* keep *) reg [SELECT_COPIES-1:0] m2_recip;
+  (* keep *) reg [SELECT_COPIES-1:0] m2_root;
   reg [1023:0] m2_b;
 
   always @(posedge clk) begin
-    m2_recip <= {32{r_op_early == BW_VEC_R_RECIP}};
-    m2_root  <= {32{r_op_early == BW_VEC_R_RSQRT}};
+    m2_recip <= {SELECT_COPIES{r_op_early == BW_VEC_R_RECIP}};
+    m2_root  <= {SELECT_COPIES{r_op_early == BW_VEC_R_RSQRT}};
     case (m2_op_early)
       BW_VEC_M2_KEEP: m2_b <= keep_m2_early;
       BW_VEC_M2_SB: m2_b <= halves(slot(sb_lo, j_m2_early), slot(sb_hi, j_m2_early));
@@ -384,10 +387,10 @@ module bw_vec_chain #(
 
   reg [1023:0] v_m2;
   always @(*) begin
-    for (l = 0; l < 32; l = l + 1) begin
-      if (m2_recip[l]) v_m2[l*32+:32] = r_y[l*32+:32];
-      else if (m2_root[l]) v_m2[l*32+:32] = (l == 0) ? root_y_late : 32'd0;
-      else v_m2[l*32+:32] = a2_bypass[l*32+:32];
+    for (l = 0; l < SELECT_COPIES; l = l + 1) begin
+      if (m2_recip[l]) v_m2[l*8+:8] = r_y[l*8+:8];
+      else if (m2_root[l]) v_m2[l*8+:8] = (l < 4) ? root_y_late[(l%4)*8+:8] : 8'd0;
+      else v_m2[l*8+:8] = a2_bypass[l*8+:8];
     end
   end
 

@@ -204,17 +204,21 @@ module bw_fp32_rsqrt (
 
   // STAGE 5: CORRECTION FACTOR
   // The square is shifted down by 16 in carry-save form, and the carry out of
-  // its low 16 bits enters the add beside the two upper halves.
+  // its low 16 bits adds three times one to the sum of the two upper halves.
+  // The sum is formed with and without that three and picked by the carry, so
+  // the low add runs beside the sum rather than ahead of it.
   // Only the carry out of the low half is used.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [16:0] square_low = {1'b0, s4_square_sum[15:0]} + {1'b0, s4_square_carry[15:0]};
   /* verilator lint_on UNUSEDSIGNAL */
   wire [36:0] square_high_sum = {15'd0, s4_square_sum[37:16]};
   wire [36:0] square_high_carry = {15'd0, s4_square_carry[37:16]};
-  wire [36:0] square_round = {36'd0, square_low[16]};
-  wire [36:0] factor = 37'h8_0000_0000 + {{8{s4_error[26]}}, s4_error, 2'b00} +
-      {square_high_sum[35:0], 1'b0} + {square_high_carry[35:0], 1'b0} + {square_round[35:0], 1'b0} +
-      square_high_sum + square_high_carry + square_round;
+  wire [36:0] error_wide = {{8{s4_error[26]}}, s4_error, 2'b00};
+  wire [36:0] factor_plain = 37'h8_0000_0000 + error_wide + {square_high_sum[35:0], 1'b0} +
+      {square_high_carry[35:0], 1'b0} + square_high_sum + square_high_carry;
+  wire [36:0] factor_carried = 37'h8_0000_0003 + error_wide + {square_high_sum[35:0], 1'b0} +
+      {square_high_carry[35:0], 1'b0} + square_high_sum + square_high_carry;
+  wire [36:0] factor = square_low[16] ? factor_carried : factor_plain;
 
   reg [36:0] s5_factor;
   reg [15:0] s5_seed;

@@ -252,12 +252,12 @@ constraints as ``make synth``:
      - -5
      - +34
    * - ``bw_dcache``
-     - 131,042
-     - 22,478
-     - 37,374
-     - -177
-     - -448
-     - +8
+     - 133,314
+     - 22,463
+     - 37,563
+     - -73
+     - -463
+     - +6
    * - ``bw_tile``
      - 1,085,604
      - 158,747
@@ -308,12 +308,12 @@ constraints as ``make synth``:
      - +766
      - +104
    * - ``bw_fp32_fma``
-     - 5,070
-     - 366
-     - 616
-     - +133
-     - -193
-     - +0
+     - 4,946
+     - 375
+     - 607
+     - +307
+     - -125
+     - +14
 
 The ``bw_mx`` row at ``DIM=8`` is the layout size, from ``make
 synth-mx-dim8`` at medium effort and with the memory limit at the default
@@ -371,7 +371,9 @@ sees the product only as bits below its own last bit. The stages are:
   carry-propagate add, beside a leading-zero anticipation on the merged
   words. The add is a parallel-prefix carry tree that gives the sum with and
   without the carry-in, so a negative difference is complemented without a
-  second add;
+  second add. The anticipated count is a tree of two-way selects, and each
+  ten-bit slice of the magnitude select reads its own register of the
+  subtract flag;
 * the normalizing left shift by the anticipated count, which stops where the
   exponent reaches the subnormal range;
 * the one-bit correction of the anticipation, the rounding to nearest even,
@@ -385,12 +387,25 @@ Moving the inversion of the addend and its sticky bit into stage 1 gave
 -80 ps (estimate +15 ps), and registering both sums and choosing between
 them in stage 3 gave -119 ps (estimate +11 ps), because synthesis slowed the
 adder further into the time it had freed. With the carry tree written out in
-the RTL the worst register-to-register path is the anticipation's
+the RTL the worst register-to-register path was the anticipation's
 leading-zero count in stage 2, at +133 ps in the report and +214 ps in the
-estimate. The worst input path (-193 ps) runs from the exponent of ``a``
+estimate. The worst input path (-193 ps) ran from the exponent of ``a``
 into the alignment shifter under the unit-alone port budget, and most of its
-loss is the unbuffered fan-out of the shift amount. The estimate of that
-path, which is also the worst path of the estimate, is +0 ps.
+loss was the unbuffered fan-out of the shift amount.
+
+Inside units that place many of these operators, stage 2 still missed:
+``bw_dcache`` by 177 ps and ``bw_vec`` by up to 131 ps, from the subtract
+flag of stage 1 (``s1_subtract``), which drove all 78 bits of the magnitude
+select and the anticipation. With eight copies of the flag, one per slice of
+the select and marked to be kept apart in synthesis, the worst path of
+``make synth-dcache`` moved to the anticipation itself (-151 ps, from
+``s1_addend`` to ``s2_zeros``), because synthesis had built the count of 79
+bits as a chain. The count is now written out as a tree of two-way selects,
+and no path of the multiply-add fails in ``make synth-dcache``. Alone
+(``make synth-fp32-fma``) the operator has 4,946 cells, 375 registers and
+607 um2, its worst register-to-register path is +307 ps (in the magnitude
+select), the worst input path -125 ps (the same alignment path) and the
+estimate +14 ps.
 
 The rows of ``bw_cmd``, ``bw_dma`` and ``bw_tile`` come from ``make
 synth-cmd``, ``make synth-dma`` and ``make synth-tile`` at the default medium
@@ -583,7 +598,10 @@ missed by 49 ps. We took the unit's own logic out of those paths:
   alone.
 * The operands of the multiplier and of the last multiply-add come from
   registers loaded a cycle ahead, and the selects that remain are kept as one
-  register per lane. Only the accumulator lanes reach the last multiply-add
+  register per lane. The select of the multiplier's first operand (the
+  reciprocal, the root or the bypass) is kept as one register per byte of
+  each lane, because with one per lane it drove 32 bits and missed by 65 ps
+  into the multiplier's first stage. Only the accumulator lanes reach the last multiply-add
   straight from the RAM, through one select.
 * Each step sequencer offers its next beat from registers and runs its
   counters one beat ahead. The range limits and pixel counts that a beat is
@@ -965,10 +983,18 @@ committed position moved to ``bw_fp32_fma``. The ``bw_dcache`` and ``bw_smp`` ro
 again on the final RTL of this release, with the retimed operators. The worst
 path of ``bw_smp`` (-223 ps) lies between the second and third stages of an
 FP16 multiply-add of the matching cost (``u_exec.g_channel[*].u_mac11``). The worst
-path of ``bw_dcache`` (-177 ps) runs from the subtract flag of the
+path of ``bw_dcache`` (-177 ps) ran from the subtract flag of the
 fused multiply-add's first stage (``u_position.s1_subtract``) into the
 leading-zero count of its second stage, the same fan-out that ``make
-synth-vec`` reports, while alone the operator meets the clock with +133 ps.
+synth-vec`` reported, while alone the operator met the clock with +133 ps.
+After the subtract flag was copied per slice and the count written as a
+tree (see the fused multiply-add below), ``make synth-dcache`` gave the
+``bw_dcache`` row above. Its only failing register-to-register paths now lie
+in the first stage of the hash's FP16 multiply-adds, from ``table_q`` to
+``u_mac.s1_sum`` (-73 ps) and ``u_mac.s1_carry`` (-44 ps). No path of an FP32
+operator fails. Its failing input paths (-463 ps) start at ``job_cfg`` and
+``commit_depth`` under the unit-alone port budget (-383 ps in the run
+before the last changes to the adder and the multiplier).
 The retimed operators are larger, so ``bw_smp`` grew from 697,170 to 872,516
 cells. Every failing register-to-register
 path of both units lies inside a shared FP operator (``bw_fp32_mul``,
@@ -1028,10 +1054,21 @@ Every product in the library operators is reduced to carry-save form by a
 tree of 3:2 compressors (``bw_mul_csa`` over ``bw_csa_tree``) and registered
 as a pair of words. The add of the pair is done in the next stage, together
 with the terms that follow it, so no stage holds a product and its
-carry-propagate add. The operators and their stages:
+carry-propagate add. Left as a plain sum, these adds met the clock when
+each operator was synthesized alone, but inside ``bw_vec``, which places
+hundreds of them, synthesis built them as carry chains that met its own
+layout estimate and missed the clock in its timing report by up to 200 ps.
+The refinement adds of the reciprocal and the exponential, the error add of
+the root and the near subtract of the adder are now a parallel-prefix carry
+tree written out in ``bw_prefix_add``. Synthesis still turned that tree into
+a 48-bit chain of full adders in the multiplier of ``bw_vec`` (-66 ps), so
+the multiplier adds its pair in two halves instead (see below).
+The operators and their stages:
 
-* ``bw_fp32_mul``: reduction, add, normalizing shift, rounding. This is the
-  only latency that changed (from 3 to 4 cycles). The unfused multiply-add
+* ``bw_fp32_mul``: reduction; the add of the lower 24 bits and of the upper
+  24 bits with and without the lower carry; the pick of the upper half and
+  the normalizing shift; rounding. This is the only latency that changed
+  (from 3 to 4 cycles). The unfused multiply-add
   that followed it has left the library, because every multiply followed by
   an add is now one ``bw_fp32_fma``.
 * ``bw_fp32_add``: a near path for differences of operands whose exponents
@@ -1078,21 +1115,21 @@ register.
      - Target
    * - ``bw_fp32_mul``
      - 4
-     - 3,362
-     - 306
-     - 436
-     - +148
-     - +92
-     - +153
+     - 3,457
+     - 330
+     - 450
+     - +890
+     - -47
+     - +14
      - ``synth-fp-mul``
    * - ``bw_fp32_add``
      - 4
-     - 1,567
-     - 269
-     - 210
-     - +458
-     - +20
-     - +103
+     - 1,650
+     - 270
+     - 218
+     - +558
+     - +102
+     - +191
      - ``synth-fp-add``
    * - ``bw_fp16_mac``
      - 3
@@ -1105,30 +1142,30 @@ register.
      - ``synth-fp-mac``
    * - ``bw_fp32_recip``
      - 6
-     - 6,338
+     - 6,339
      - 515
-     - 825
-     - +33
-     - -80
-     - +46
+     - 828
+     - +424
+     - -97
+     - +48
      - ``synth-fp-recip``
    * - ``bw_fp32_rsqrt``
      - 8
-     - 7,202
+     - 7,290
      - 617
-     - 929
-     - +53
-     - -139
-     - +22
+     - 940
+     - +45
+     - -144
+     - +33
      - ``synth-fp-rsqrt``
    * - ``bw_fp32_exp``
      - 9
-     - 11,513
+     - 11,646
      - 1,013
-     - 1,526
-     - +89
-     - +230
-     - +104
+     - 1,539
+     - +176
+     - +252
+     - +196
      - ``synth-fp-exp``
    * - ``bw_int32_to_fp32``
      - 2
@@ -1149,11 +1186,11 @@ The worst register-to-register path of each operator:
      - Start point
      - End point
    * - ``bw_fp32_mul``
-     - ``s1_product_sum``
-     - ``s2_product`` (product add)
+     - ``s2_zeros``
+     - ``s3_exp`` (normalizing shift)
    * - ``bw_fp32_add``
-     - ``s1_shift``
-     - ``s2_near_difference`` (near subtract)
+     - ``s2_near_difference``
+     - ``s3_near_value`` (near normalize)
    * - ``bw_fp16_mac``
      - ``s2_magnitude``
      - ``s3_y`` (far rounding)
@@ -1161,11 +1198,11 @@ The worst register-to-register path of each operator:
      - ``s5_refined_carry``
      - ``s6_y`` (refinement add and rounding select)
    * - ``bw_fp32_rsqrt``
-     - ``s2_product_sum``
-     - ``s3_error`` (error add)
+     - ``s4_square_carry``
+     - ``s5_factor`` (correction factor)
    * - ``bw_fp32_exp``
-     - ``s7_refined_carry``
-     - ``s8_half_up`` (refinement add)
+     - ``s5_table_sum``
+     - ``s6_table`` (table value add)
    * - ``bw_int32_to_fp32``
      - ``s1_negate_one``
      - ``s2_y`` (rounding add)
@@ -1174,8 +1211,17 @@ The failing input paths of ``bw_fp16_mac``, ``bw_fp32_recip`` and
 ``bw_fp32_rsqrt`` run through the first stage, which holds the leading-zero
 counts and a shift (of the multiplier operand and of c in the multiply-add,
 of the significand ahead of the seed table in the reciprocal and the root).
-Each miss is far smaller than the input delay of 1,042 ps that the budget
-puts in front of the stage.
+The failing input path of ``bw_fp32_mul`` (-47 ps) runs from the exponent of
+``a`` through the operand leading-zero counts into ``s1_norm_exp``. Its first
+stage did not change, and it met with +92 ps in the run before. Each miss is
+far smaller than the input delay of 1,042 ps that the budget puts in front of
+the stage.
+
+The rows of the multiplier, the adder, the reciprocal, the root and the
+exponential were taken again after their adds changed. In that run the root
+missed by 6 ps in stage 5, whose add of the upper halves of the square waited
+for the carry out of the lower half. The stage now forms the factor with and
+without that carry and picks one, and the root meets the clock with +45 ps.
 
 Two operators needed more than one attempt. The first version of
 ``bw_fp32_exp`` applied the sign of the scaled operand in its second stage

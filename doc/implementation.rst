@@ -245,12 +245,12 @@ constraints as ``make synth``:
      - -189
      - +4
    * - ``bw_vec``
-     - 1,312,496
-     - 219,074
-     - 231,221
-     - -200
-     - -5
-     - +34
+     - 1,322,412
+     - 220,642
+     - 232,831
+     - -15
+     - -16
+     - +36
    * - ``bw_dcache``
      - 133,314
      - 22,463
@@ -582,7 +582,7 @@ and accumulate nothing leave by a short path beside the chain. The 32
 accumulators of 1,024 bits are a RAM, and the eight step sequencers, the
 result queue (64 entries of 1,103 bits, a RAM) and the commit queue (32
 entries of 83 bits) come on top, so ``bw_vec`` holds about 219,000 register
-bits and 1.31 million cells (``make synth-vec``). The ``bw_vec`` row of the
+bits and 1.32 million cells (``make synth-vec``). The ``bw_vec`` row of the
 whole-block table above is from before this change.
 
 Before this change the operand selects in front of the exponential and the
@@ -612,20 +612,39 @@ missed by 49 ps. We took the unit's own logic out of those paths:
   the registered run state only, because through the pick it had reached the
   sequencer counters (-311 ps under the unit-alone port budget).
 
-After these changes no failing register-to-register path starts or ends in
-the unit's own logic. Every failing path lies inside a shared block: the
+After these changes no failing register-to-register path started or ended
+in the unit's own logic. Every failing path lay inside a shared block: the
 second stage of the four-stage multiplier (-200 ps), a late stage of the
 exponential (-189 ps), the root (-147 ps), the second stage of the fused
 multiply-add (-131 ps in the last multiply-add, -117 ps in the first) and the
-last stage of the reciprocal (-119 ps). The layout estimate meets the clock
-with 34 ps to spare. The only failing path from an input (-5 ps) runs from
-``spmw_req_ready`` into the address of the result queue's RAM, under the
-unit-alone port budget. The retimed library's carry-save operators took the
-unit from 1.07 to 1.31 million cells. The run before that library was merged
-had failed by 394 ps, in the second stage of the earlier fused multiply-add.
-Between runs of the same flow on nearly the same RTL these figures moved by
-up to 200 ps, so the table gives the last run only, which was taken at the
-default (medium) effort.
+last stage of the reciprocal (-119 ps). The retimed library's carry-save
+operators took the unit from 1.07 to 1.31 million cells. The run before that
+library was merged had failed by 394 ps, in the second stage of the earlier
+fused multiply-add.
+
+We then changed the shared operators (see FP operators below) and took
+``make synth-vec`` twice:
+
+* With the carry-save adds written out as prefix trees and the copies of the
+  multiply-add's subtract flag, the unit failed by 66 ps in 20 endpoints:
+  the multiplier's product add, which synthesis had turned back into a
+  48-bit chain of full adders, the multiplier's operand select
+  (``m2_recip`` into ``u_mul.s1_norm_exp``, -65 ps) and the root's stage 5
+  (-4 ps). No path of the exponential, the reciprocal or the multiply-add
+  failed.
+* With the multiplier's add split into halves and the operand select held
+  as one register per byte, the unit failed by 15 ps in one endpoint, the
+  root's stage 5 (``u_rsqrt.s4_square_sum`` to ``u_rsqrt.s5_factor``). That
+  stage was changed after this run started (it now picks between two sums by
+  the carry of the low half, +45 ps alone), and ``make synth-vec`` has not
+  been taken again since, so the row above is this second run.
+
+In the second run the layout estimate meets the clock with 36 ps to spare.
+The only failing path from an input (-16 ps) runs from ``spmw_req_ready``
+into the address of the result queue's RAM, under the unit-alone port
+budget. Between runs of the same flow on nearly the same RTL these figures
+moved by up to 200 ps, and every run was taken at the default (medium)
+effort.
 
 Failing paths
 -------------
@@ -913,7 +932,8 @@ to stage 3), and the estimate misses by 141 ps on the ``spm_req_valid``
 output, a port path under the unit-alone budget.
 
 The table below was taken before the retimed operators were merged, so its
-``bw_smp`` and ``bw_dcache`` rows are out of date (see the two rows above).
+``bw_smp``, ``bw_vec`` and ``bw_dcache`` rows are out of date (see the rows
+of the units table).
 The worst register-to-register paths elsewhere, which do not depend on port
 budgets:
 

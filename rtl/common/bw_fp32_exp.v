@@ -353,15 +353,15 @@ module bw_fp32_exp (
       .sum(refined)
   );
 
-  reg  [31:0] s8_half_up;
-  reg  [ 4:0] s8_distance;
-  reg  [31:0] s8_tie_mask;
-  reg  [ 7:0] s8_exp;
-  reg  [ 7:0] s8_exp_up;
-  reg         s8_overflow;
-  reg         s8_vanish;
-  reg         s8_one;
-  reg  [ 1:0] s8_special;
+  reg [31:0] s8_half_up;
+  reg [ 4:0] s8_distance;
+  reg [31:0] s8_tie_mask;
+  reg [ 7:0] s8_exp;
+  reg [ 7:0] s8_exp_up;
+  reg        s8_overflow;
+  reg        s8_vanish;
+  reg        s8_one;
+  reg [ 1:0] s8_special;
 
   always @(posedge clk) begin
     if (en) begin

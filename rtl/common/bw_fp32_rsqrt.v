@@ -124,14 +124,14 @@ module bw_fp32_rsqrt (
   // STAGE 3: ERROR TERM
   // The negated pair is ~sum + ~carry + 2. The constant is merged by one row of
   // half adders, which leaves bit 0 of the carry word free for it.
-  wire       [49:0] negated_sum = ~s2_product_sum;
-  wire       [49:0] negated_carry = ~s2_product_carry;
-  wire       [49:0] error_sum = negated_sum ^ negated_carry ^ 50'd2;
+  wire [49:0] negated_sum = ~s2_product_sum;
+  wire [49:0] negated_carry = ~s2_product_carry;
+  wire [49:0] error_sum = negated_sum ^ negated_carry ^ 50'd2;
   wire       [48:0] error_majority = (negated_sum[48:0] & negated_carry[48:0]) |
       ((negated_sum[48:0] | negated_carry[48:0]) & 49'd2);
   // The algorithm keeps only the reduced error bits.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire       [49:0] error;
+  wire [49:0] error;
   /* verilator lint_on UNUSEDSIGNAL */
 
   bw_prefix_add #(

@@ -12,7 +12,7 @@ module bw_prefix_add #(
   // The tree is written out because synthesis, left to plan a plain sum of a
   // carry-save pair inside a large unit, chose carry chains that met its own
   // layout estimate and missed the clock by its timing report.
-  wire [W-1:0] prefix_generate[0:LEVELS];
+  wire [W-1:0] prefix_generate[  0:LEVELS];
   wire [W-1:0] prefix_transmit[0:LEVELS-1];
 
   assign prefix_generate[0] = a & b;

@@ -245,12 +245,12 @@ constraints as ``make synth``:
      - -189
      - +4
    * - ``bw_vec``
-     - 1,322,412
+     - 1,322,866
      - 220,642
-     - 232,831
-     - -15
-     - -16
-     - +36
+     - 232,885
+     - +54
+     - +27
+     - +66
    * - ``bw_dcache``
      - 133,314
      - 22,463
@@ -623,7 +623,7 @@ library was merged had failed by 394 ps, in the second stage of the earlier
 fused multiply-add.
 
 We then changed the shared operators (see FP operators below) and took
-``make synth-vec`` twice:
+``make synth-vec`` three times:
 
 * With the carry-save adds written out as prefix trees and the copies of the
   multiply-add's subtract flag, the unit failed by 66 ps in 20 endpoints:
@@ -634,17 +634,19 @@ We then changed the shared operators (see FP operators below) and took
   failed.
 * With the multiplier's add split into halves and the operand select held
   as one register per byte, the unit failed by 15 ps in one endpoint, the
-  root's stage 5 (``u_rsqrt.s4_square_sum`` to ``u_rsqrt.s5_factor``). That
-  stage was changed after this run started (it now picks between two sums by
-  the carry of the low half, +45 ps alone), and ``make synth-vec`` has not
-  been taken again since, so the row above is this second run.
+  root's stage 5 (``u_rsqrt.s4_square_sum`` to ``u_rsqrt.s5_factor``), and
+  from an input by 16 ps (``spmw_req_ready`` into the address of the result
+  queue's RAM, under the unit-alone port budget).
+* With the root's stage 5 picking between two sums by the carry of the low
+  half, the unit meets the clock (the row above). The worst
+  register-to-register path (+54 ps) lies in the exponential's stage 6, the
+  worst input path (+27 ps) is the same path from ``spmw_req_ready``, and the
+  layout estimate meets the clock with 66 ps to spare.
 
-In the second run the layout estimate meets the clock with 36 ps to spare.
-The only failing path from an input (-16 ps) runs from ``spmw_req_ready``
-into the address of the result queue's RAM, under the unit-alone port
-budget. Between runs of the same flow on nearly the same RTL these figures
-moved by up to 200 ps, and every run was taken at the default (medium)
-effort.
+Between runs of the same flow on nearly the same RTL these figures moved by
+up to 200 ps, so a margin of 54 ps may not hold in every run. Every run was
+taken at the default (medium) effort, with synthesis aiming at the clock
+itself.
 
 Failing paths
 -------------

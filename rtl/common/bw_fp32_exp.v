@@ -342,18 +342,26 @@ module bw_fp32_exp (
   // STAGE 8: REFINEMENT ADD
   // Products are truncated by the algorithm.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [63:0] refined = s7_refined_sum + s7_refined_carry;
+  wire [63:0] refined;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  reg  [31:0] s8_half_up;
-  reg  [ 4:0] s8_distance;
-  reg  [31:0] s8_tie_mask;
-  reg  [ 7:0] s8_exp;
-  reg  [ 7:0] s8_exp_up;
-  reg         s8_overflow;
-  reg         s8_vanish;
-  reg         s8_one;
-  reg  [ 1:0] s8_special;
+  bw_prefix_add #(
+      .W(64)
+  ) u_refined_add (
+      .a  (s7_refined_sum),
+      .b  (s7_refined_carry),
+      .sum(refined)
+  );
+
+  reg [31:0] s8_half_up;
+  reg [ 4:0] s8_distance;
+  reg [31:0] s8_tie_mask;
+  reg [ 7:0] s8_exp;
+  reg [ 7:0] s8_exp_up;
+  reg        s8_overflow;
+  reg        s8_vanish;
+  reg        s8_one;
+  reg [ 1:0] s8_special;
 
   always @(posedge clk) begin
     if (en) begin

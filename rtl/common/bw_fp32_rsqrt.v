@@ -122,10 +122,25 @@ module bw_fp32_rsqrt (
   end
 
   // STAGE 3: ERROR TERM
+  // The negated pair is ~sum + ~carry + 2. The constant is merged by one row of
+  // half adders, which leaves bit 0 of the carry word free for it.
+  wire [49:0] negated_sum = ~s2_product_sum;
+  wire [49:0] negated_carry = ~s2_product_carry;
+  wire [49:0] error_sum = negated_sum ^ negated_carry ^ 50'd2;
+  wire       [48:0] error_majority = (negated_sum[48:0] & negated_carry[48:0]) |
+      ((negated_sum[48:0] | negated_carry[48:0]) & 49'd2);
   // The algorithm keeps only the reduced error bits.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire       [49:0] error = 50'd0 - s2_product_sum - s2_product_carry;
+  wire [49:0] error;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  bw_prefix_add #(
+      .W(50)
+  ) u_error_add (
+      .a  (error_sum),
+      .b  ({error_majority, 1'b0}),
+      .sum(error)
+  );
 
   reg signed [26:0] s3_error;
   reg        [15:0] s3_seed;
@@ -189,17 +204,21 @@ module bw_fp32_rsqrt (
 
   // STAGE 5: CORRECTION FACTOR
   // The square is shifted down by 16 in carry-save form, and the carry out of
-  // its low 16 bits enters the add beside the two upper halves.
+  // its low 16 bits adds three times one to the sum of the two upper halves.
+  // The sum is formed with and without that three and picked by the carry, so
+  // the low add runs beside the sum rather than ahead of it.
   // Only the carry out of the low half is used.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [16:0] square_low = {1'b0, s4_square_sum[15:0]} + {1'b0, s4_square_carry[15:0]};
   /* verilator lint_on UNUSEDSIGNAL */
   wire [36:0] square_high_sum = {15'd0, s4_square_sum[37:16]};
   wire [36:0] square_high_carry = {15'd0, s4_square_carry[37:16]};
-  wire [36:0] square_round = {36'd0, square_low[16]};
-  wire [36:0] factor = 37'h8_0000_0000 + {{8{s4_error[26]}}, s4_error, 2'b00} +
-      {square_high_sum[35:0], 1'b0} + {square_high_carry[35:0], 1'b0} + {square_round[35:0], 1'b0} +
-      square_high_sum + square_high_carry + square_round;
+  wire [36:0] error_wide = {{8{s4_error[26]}}, s4_error, 2'b00};
+  wire [36:0] factor_plain = 37'h8_0000_0000 + error_wide + {square_high_sum[35:0], 1'b0} +
+      {square_high_carry[35:0], 1'b0} + square_high_sum + square_high_carry;
+  wire [36:0] factor_carried = 37'h8_0000_0003 + error_wide + {square_high_sum[35:0], 1'b0} +
+      {square_high_carry[35:0], 1'b0} + square_high_sum + square_high_carry;
+  wire [36:0] factor = square_low[16] ? factor_carried : factor_plain;
 
   reg [36:0] s5_factor;
   reg [15:0] s5_seed;

@@ -192,19 +192,30 @@ module bw_tile_dist (
   end
 
   wire [3:0] sum_probe = tag[FRONT_LAT-1][3:0];
-  wire sum_first = tag[FRONT_LAT-1][4];
   wire sum_last = tag[FRONT_LAT-1][5];
 
   // SLICE ACCUMULATION
   // Slices come probe-interleaved and there are at least two probes, so the
-  // running sum of a probe is back at most one cycle late and is forwarded.
+  // running sum of a probe is back at most one cycle late. Its operand is
+  // picked a cycle ahead, and only a sum that lands in the cycle of the add
+  // is forwarded.
   reg [31:0] running[0:15];
-  reg [5:0] acc_tag[0:BW_FP32_ADD_LAT-1];
+  reg [5:0] acc_tag[0:BW_FP32_ADD_LAT-1];  // last, valid, probe
   wire acc_valid;
   wire [31:0] acc_y;
   wire [3:0] acc_probe = acc_tag[BW_FP32_ADD_LAT-1][3:0];
-  wire forward = acc_valid && (acc_probe == sum_probe);
-  wire [31:0] previous = sum_first ? 32'd0 : forward ? acc_y : running[sum_probe];
+  wire [3:0] next_probe = tag[FRONT_LAT-2][3:0];
+  wire next_first = tag[FRONT_LAT-2][4];
+  wire lands_now = acc_valid && (acc_probe == next_probe);
+  wire lands_next = acc_tag[BW_FP32_ADD_LAT-2][4] && (acc_tag[BW_FP32_ADD_LAT-2][3:0] == next_probe);
+  reg [31:0] previous_held;
+  reg forward;
+  wire [31:0] previous = forward ? acc_y : previous_held;
+
+  always @(posedge clk) begin
+    previous_held <= next_first ? 32'd0 : lands_now ? acc_y : running[next_probe];
+    forward       <= !next_first && lands_next;
+  end
 
   bw_fp32_add u_accumulate (
       .clk      (clk),
@@ -218,7 +229,7 @@ module bw_tile_dist (
   );
 
   always @(posedge clk) begin
-    acc_tag[0] <= {sum_last, 1'b0, sum_probe};
+    acc_tag[0] <= {sum_last, v5, sum_probe};
     for (t = 1; t < BW_FP32_ADD_LAT; t = t + 1) acc_tag[t] <= acc_tag[t-1];
     if (acc_valid) running[acc_probe] <= acc_y;
   end

@@ -117,6 +117,7 @@ module bw_tile_program (
   reg [31:0] sc_a_q;
   reg [31:0] sc_b_q;
   reg [31:0] sc_c_q;
+  reg [31:0] sc_recip_a_q;  // own copy, so the seed stage sees no fan-out
   wire sc_fma_done;
   wire sc_recip_done;
   wire [31:0] sc_fma_y;
@@ -138,6 +139,7 @@ module bw_tile_program (
     sc_a_q <= sc_a;
     sc_b_q <= sc_b;
     sc_c_q <= sc_c;
+    if (sc_recip_go) sc_recip_a_q <= sc_a;
   end
 
   bw_fp32_fma u_sc_fma (
@@ -157,7 +159,7 @@ module bw_tile_program (
       .rst_n    (rst_n),
       .en       (1'b1),
       .in_valid (sc_recip_go_q),
-      .a        (sc_a_q),
+      .a        (sc_recip_a_q),
       .out_valid(sc_recip_done),
       .y        (sc_recip_y)
   );

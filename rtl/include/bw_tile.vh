@@ -1,9 +1,35 @@
-// Soft-assignment lane encodings.
+// Tile scheduler states and soft-assignment lane encodings.
 // Every module includes the whole file and reads only some of its fields.
 // verilator lint_off UNUSEDPARAM
 
 localparam BW_TILE_PROBES = 10;
 localparam BW_TILE_SLICES = 8;
+
+// SEQUENCER STATES
+localparam [4:0] BW_TILE_ST_IDLE = 5'd0;
+localparam [4:0] BW_TILE_ST_BEGIN = 5'd1;
+localparam [4:0] BW_TILE_ST_GATHER = 5'd2;
+localparam [4:0] BW_TILE_ST_COORD = 5'd3;
+localparam [4:0] BW_TILE_ST_DRAIN = 5'd4;
+localparam [4:0] BW_TILE_ST_DECIDE = 5'd5;
+localparam [4:0] BW_TILE_ST_DECIDE_WAIT = 5'd6;
+localparam [4:0] BW_TILE_ST_EMIT = 5'd7;
+localparam [4:0] BW_TILE_ST_RESULTS = 5'd8;
+localparam [4:0] BW_TILE_ST_TILE_END = 5'd9;
+localparam [4:0] BW_TILE_ST_FLUSH = 5'd10;
+localparam [4:0] BW_TILE_ST_FLUSH_WAIT = 5'd11;
+localparam [4:0] BW_TILE_ST_RETIRE = 5'd12;
+localparam [4:0] BW_TILE_ST_PROBE_FEAT = 5'd13;
+localparam [4:0] BW_TILE_ST_ABSORB = 5'd14;
+localparam [4:0] BW_TILE_ST_REPS = 5'd15;
+localparam [4:0] BW_TILE_ST_SETTLE = 5'd16;
+localparam [4:0] BW_TILE_ST_SPARSE_WAIT = 5'd17;  // the previous tile's pixels are still in the engine
+
+// SCRATCHPAD READS
+localparam [1:0] BW_TILE_READ_GATHER = 2'd0;
+localparam [1:0] BW_TILE_READ_STATS = 2'd1;
+localparam [1:0] BW_TILE_READ_DEPTH = 2'd2;
+localparam [1:0] BW_TILE_READ_FEAT = 2'd3;  // destination bit 12 marks a probe slice
 
 // LANE OPERATIONS
 localparam [2:0] BW_TL_ADD = 3'd0;

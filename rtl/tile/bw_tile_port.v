@@ -27,14 +27,15 @@ module bw_tile_port (
     output wire         rsp_valid,
     output wire [  1:0] rsp_kind,
     output wire [ 12:0] rsp_dest,
-    output reg  [  2:0] inflight,
+    output reg  [  2:0] inflight,       // reads taken and not yet returned
     output wire         queue_busy,     // a gather response is on its way to its write
+    output wire         write_busy,     // a write is held for the scratchpad
     output wire         quiet           // no request held, read outstanding or write queued
 );
 
   `include "bw_defs.vh"
+  `include "bw_tile.vh"
 
-  localparam [1:0] READ_GATHER = 2'd0;
   localparam WRITE_W = 13 + 512;
   localparam WRITE_DEPTH = 4;
 
@@ -52,7 +53,7 @@ module bw_tile_port (
   assign rsp_dest  = tag_dest[BW_SPM_RD_LAT-1];
 
   // WRITE QUEUE
-  wire wq_in_valid = rsp_valid && (rsp_kind == READ_GATHER);
+  wire wq_in_valid = rsp_valid && (rsp_kind == BW_TILE_READ_GATHER);
   // The read reservation keeps room for every response, so the queue is never full.
   /* verilator lint_off UNUSEDSIGNAL */
   wire wq_in_ready;
@@ -78,20 +79,21 @@ module bw_tile_port (
   );
 
   // LANE ARBITER
-  // A request that is not taken is held unchanged until it is, so the lane
-  // never withdraws or changes a pending beat.
-  reg         fresh_valid;
-  reg         fresh_write;
-  reg         fresh_pop;
-  reg [ 12:0] fresh_addr;
-  reg [511:0] fresh_wdata;
-  reg         hold;
-  reg         hold_write;
-  reg         hold_pop;
-  reg [ 12:0] hold_addr;
-  reg [511:0] hold_wdata;
-  reg [  1:0] hold_kind;
-  reg [ 12:0] hold_dest;
+  // Requests leave from registers, so the scratchpad sees no logic of the
+  // sequencer. A beat that is not taken is held unchanged until it is.
+  reg          fresh_valid;
+  reg          fresh_write;
+  reg          fresh_pop;
+  reg  [ 12:0] fresh_addr;
+  reg  [511:0] fresh_wdata;
+  reg          hold;
+  reg  [  1:0] hold_kind;
+  reg  [ 12:0] hold_dest;
+  wire         slot_free = !hold || spm_req_ready;
+  wire         take = fresh_valid && slot_free;
+
+  // Only a gather read needs room in the write queue for its data.
+  wire         read_room = room || (read_kind != BW_TILE_READ_GATHER);
 
   always @(*) begin
     fresh_valid = 1'b0;
@@ -109,41 +111,35 @@ module bw_tile_port (
       fresh_write = 1'b1;
       fresh_addr  = write_addr;
       fresh_wdata = write_data;
-    end else if (read_want && room && !abort) begin
+    end else if (read_want && read_room && !abort) begin
       fresh_valid = 1'b1;
     end
   end
 
   always @(*) begin
-    spm_req_valid = hold | fresh_valid;
-    spm_req_write = hold ? hold_write : fresh_write;
-    spm_req_addr  = hold ? hold_addr : fresh_addr;
-    spm_req_wdata = hold ? hold_wdata : fresh_wdata;
-    wq_out_ready  = spm_req_ready && (hold ? hold_pop : fresh_pop);
+    spm_req_valid = hold;
+    wq_out_ready  = take && fresh_pop;
   end
-
-  wire [ 1:0] issue_kind = hold ? hold_kind : read_kind;
-  wire [12:0] issue_dest = hold ? hold_dest : read_dest;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) hold <= 1'b0;
+    else if (take) hold <= 1'b1;
     else if (spm_req_ready) hold <= 1'b0;
-    else if (fresh_valid) hold <= 1'b1;
   end
 
   always @(posedge clk) begin
-    if (!hold && fresh_valid) begin
-      hold_write <= fresh_write;
-      hold_pop   <= fresh_pop;
-      hold_addr  <= fresh_addr;
-      hold_wdata <= fresh_wdata;
-      hold_kind  <= read_kind;
-      hold_dest  <= read_dest;
+    if (take) begin
+      spm_req_write <= fresh_write;
+      spm_req_addr  <= fresh_addr;
+      spm_req_wdata <= fresh_wdata;
+      hold_kind     <= read_kind;
+      hold_dest     <= read_dest;
     end
   end
 
-  assign read_fire  = spm_req_valid && !spm_req_write && spm_req_ready;
-  assign write_fire = spm_req_valid && spm_req_write && spm_req_ready;
+  assign read_fire  = take && !fresh_write;
+  assign write_fire = take && fresh_write && !fresh_pop;
+  wire spm_read = hold && !spm_req_write && spm_req_ready;
 
   // TAG LINE
   always @(posedge clk or negedge rst_n) begin
@@ -151,14 +147,14 @@ module bw_tile_port (
       tag_valid <= {BW_SPM_RD_LAT{1'b0}};
       inflight  <= 3'd0;
     end else begin
-      tag_valid <= {tag_valid[BW_SPM_RD_LAT-2:0], read_fire};
+      tag_valid <= {tag_valid[BW_SPM_RD_LAT-2:0], spm_read};
       inflight  <= inflight + {2'd0, read_fire} - {2'd0, rsp_valid};
     end
   end
 
   always @(posedge clk) begin
-    tag_kind[0] <= issue_kind;
-    tag_dest[0] <= issue_dest;
+    tag_kind[0] <= hold_kind;
+    tag_dest[0] <= hold_dest;
     for (t = 1; t < BW_SPM_RD_LAT; t = t + 1) begin
       tag_kind[t] <= tag_kind[t-1];
       tag_dest[t] <= tag_dest[t-1];
@@ -166,6 +162,7 @@ module bw_tile_port (
   end
 
   assign queue_busy = wq_out_valid || wq_in_valid;
+  assign write_busy = hold && spm_req_write;
   assign quiet = (inflight == 3'd0) && !wq_out_valid && !hold;
 
 endmodule

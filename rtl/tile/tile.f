@@ -9,4 +9,5 @@ rtl/tile/bw_tile_saes.v
 rtl/tile/bw_tile_sparse.v
 rtl/tile/bw_tile_geometry.v
 rtl/tile/bw_tile_port.v
+rtl/tile/bw_tile_sequencer.v
 rtl/tile/bw_tile.v

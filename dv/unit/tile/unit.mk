@@ -51,6 +51,20 @@ test-tile: $(TILE_DIR)/tb $(TILE_DIR)/minimal $(TILE_DIR)/dist $(TILE_DIR)/vecto
 	  END {if (n != 6) f++; printf "test-tile: %d passed, %d failed\n", p, f; exit (f > 0 || status != 0)}' \
 	  $(TILE_DIR)/results.txt
 
+# The simulator runs of test-tile alone, with no Verilator build, as a short test for the tile mutants.
+.PHONY: test-tile-quick
+test-tile-quick: $(TILE_DIR)/vectors.txt
+	@set -o pipefail; status=0; rm -f $(TILE_DIR)/quick.txt; \
+	for ready in 100 40; do \
+	  $(call sim_run,-Irtl/include -f rtl/common/common.f -f rtl/tile/tile.f dv/unit/tile/tb_tile.sv \
+	    dv/sva/bw_tile_chk.sv +vectors=$(TILE_DIR)/vectors.txt +ready=$$ready,tb_tile,5) 2>&1 \
+	    | tee -a $(TILE_DIR)/quick.txt | grep -E "FAIL|passed|rror" || status=1; \
+	done; \
+	awk -v status=$$status '/: [0-9]+ passed, [0-9]+ failed/ {p += $$(NF-3); f += $$(NF-1); n++} \
+	  /Assertion failed|%Error/ {f++} \
+	  END {if (n != 2) f++; printf "test-tile-quick: %d passed, %d failed\n", p, f; exit (f > 0 || status != 0)}' \
+	  $(TILE_DIR)/quick.txt
+
 # EMIT cycles per pixel over the whole batches of 64 pixels, by path and channel count, with no backpressure
 .PHONY: perf-tile
 perf-tile: $(TILE_DIR)/tb $(TILE_DIR)/vectors.txt

@@ -435,13 +435,24 @@ registers in the tile scheduler. A sixth stage in the multiply-add would give
 it margin, but then the three dependent steps of the back-projection no
 longer fit one 16-cycle stage.
 
-``bw_tile`` keeps the sequencer of the four PATH operations and hands the
-rest to modules of their own: the scratchpad lane with its arbiter, read
-tags and gather write queue (``bw_tile_port``), the clipped geometry, tile
-index and first slot of PATH.BEGIN (``bw_tile_geometry``), the probe set and
-pixel queue (``bw_tile_queue``), and the L0 and L1 emission side
-(``bw_tile_sparse``), which reads the probe and pixel features and holds the
-soft-assignment engine (``bw_tile_saes``). The engine is most of the unit.
+``bw_tile`` keeps the addresses of the current operation, the queue-row
+coordinates and the writer beats, and hands the rest to modules of their
+own: the sequencer of the four PATH operations (``bw_tile_sequencer``), the
+scratchpad lane with its arbiter, read tags and gather write queue
+(``bw_tile_port``), the clipped geometry, tile index and first slot of
+PATH.BEGIN (``bw_tile_geometry``), the probe set and pixel queue
+(``bw_tile_queue``), and the L0 and L1 emission side (``bw_tile_sparse``),
+which reads the probe and pixel features and holds the soft-assignment
+engine (``bw_tile_saes``).
+
+The lane sends every request from registers. A request that the lane takes
+from the sequencer waits in its output register until the scratchpad
+accepts it, so the pixel queue and the band arithmetic end at that register
+and not at ``spm_req_valid``. A read counts as in flight from the cycle the
+lane takes it, which adds one cycle to each read, and only a gather read
+needs room in the write queue for its data. An operation retires only once
+a write held in the lane has gone to the scratchpad, because the scoreboard
+releases its ranges at retirement. The engine is most of the unit.
 Its tile-level program (tile constants on a fused multiply-add and a
 reciprocal, probe offsets, representatives and their read-out) is
 ``bw_tile_program``. Absorbed pixels stream through the engine in stages,

@@ -257,7 +257,7 @@ module bw_tile_queue (
   wire [ 4:0] succ_x = ({1'b0, cur_x} == width - 6'd1) ? 5'd0 : cur_x + 5'd1;
   wire [ 4:0] succ_y = ({1'b0, cur_x} == width - 6'd1) ? cur_y + 5'd1 : cur_y;
   wire        div_end = (state == GEN_DIV) && (steps == 4'd0);
-  wire [10:0] position_next = start ? batch_first : advance ? position + 11'd1 : position;
+  wire [10:0] position_step = position + 11'd1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -265,8 +265,17 @@ module bw_tile_queue (
       beyond    <= 1'b0;
       skip_here <= 1'b0;
     end else begin
-      in_probes <= (position_next < {7'd0, probes});
-      beyond    <= (position_next >= area);
+      // Each candidate head is compared on its own, so only the select waits for next.
+      if (start) begin
+        in_probes <= (batch_first < {7'd0, probes});
+        beyond    <= (batch_first >= area);
+      end else if (advance) begin
+        in_probes <= (position_step < {7'd0, probes});
+        beyond    <= (position_step >= area);
+      end else begin
+        in_probes <= (position < {7'd0, probes});
+        beyond    <= (position >= area);
+      end
       if (div_end) skip_here <= on_probe(div_remainder[4:0], div_quotient[4:0]);
       else if (scan_step) skip_here <= on_probe(succ_x, succ_y);
       else skip_here <= on_probe(cur_x, cur_y);

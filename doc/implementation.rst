@@ -259,12 +259,12 @@ constraints as ``make synth``:
      - -448
      - +8
    * - ``bw_tile``
-     - 1,085,604
-     - 158,747
-     - 172,596
-     - -412
-     - +104
-     - -141
+     - 1,093,608
+     - 158,812
+     - 173,093
+     - -341
+     - +135
+     - -30
    * - ``bw_wr``
      - 128,001
      - 35,451
@@ -512,7 +512,7 @@ batches of 64 pixels of the unit test with no backpressure:
      - Cycles per pixel
    * - Full, T = 16 and 32, C = 32
      - none
-     - 3.0
+     - 3.1
    * - L0, T = 16 and 32, C = 32
      - 10 and 12
      - 14.6
@@ -521,7 +521,7 @@ batches of 64 pixels of the unit test with no backpressure:
      - 14.1
    * - L0, T = 32, C = 64
      - 20
-     - 23.7
+     - 23.8
    * - L1, T = 16, C = 128
      - 32
      - 35.6
@@ -542,25 +542,28 @@ aliases, and this adds about three cycles per pixel. The serial sums in probe or
 L1 EMIT at 32 channels therefore takes about 4.8 times as long per pixel as
 a Full EMIT, and the record rate of a Full tile is not reached.
 
-Before the last merges the worst register-to-register path of ``bw_tile``
-(-323 ps) ran from the phase counter of a position chain through the
-operand select into the first stage of the Gaussian unit's extended
-multiply-add (``g_chain[0].u_position.u_backproj.u_fma``). With the selects
-of that chain registered, the worst path on the final RTL (-412 ps) lies
-between stages 2 and 3 of the extrinsic half's extended multiply-add. The next are inside the library operators of the lanes, the seed
-stage of the reciprocal (-309 ps) and a stage of the exponential
-(-276 ps), and the first stages of the multipliers and fused multiply-adds
-behind the lanes' operand registers. No path of the scheduler's own logic
-fails in the report. The tile index and first slot of PATH.BEGIN now settle
-over two registered stages from a tiles-per-row register, the scalar
-operators of the engine take their operands from registers, and the queue
-keeps its probe, past-tile and probe-skip flags in registers, so the paths
-from the take signal back into the queue no longer pass the probe
-comparisons. The layout estimate meets the clock on every
-register-to-register path (+42 ps worst, in the reciprocal). The failing
-input path (-31 ps, the camera translation into a position chain) and
-output path (``spm_req_valid`` from the queue position, -16 ps, -160 ps in
-the estimate) are under the unit-alone port budget. The fused multiply-adds
+The ``bw_tile`` row is from ``make synth-tile`` on the RTL with the
+registered lane requests and the sequencer in its own module. Its worst
+register-to-register path (-341 ps) runs from the operand registers of the
+back-projection half of a position chain into the first stage of its
+extended multiply-add (``g_chain[0].u_position.u_backproj.u_fma``), and the
+extrinsic half follows at -320 ps. Next come the library operators behind
+the lanes: the seed stage of the reciprocal (-316 ps in the tile-level
+program, -212 ps in a lane, each from an operand register of its own), the
+second stage of a subtracting fused multiply-add (-269 ps) and of the
+multipliers (-256 ps). These stages moved by up to 150 ps against the run
+before the change, where the same reciprocal missed by 170 ps. Two paths of
+the scheduler's own logic fail. The slice sum of the distance datapath
+misses by 246 ps from the register that selects the forwarded sum into the
+first stage of its adder (the operand is otherwise picked a cycle ahead),
+and the queue's past-the-tile flag missed by 127 ps from the tile width
+through the band test and the advance. The queue now compares each
+candidate head on its own and only selects on the advance, which was not
+synthesized again. Requests leave the lane from registers, so the layout
+estimate no longer fails on ``spm_req_valid`` (-141 ps before) and its worst
+path (-30 ps) lies inside a lane multiplier. The lane's output register adds
+one cycle to each read, and a Full EMIT takes 3.1 cycles per pixel instead
+of 3.0, because each group of 16 depths waits that cycle. The fused multiply-adds
 of the distance pairs, the kernels, the serial sums and the scalar
 constants, and the ring of spatial terms, took the unit from 906,463 to
 985,504 cells.
@@ -899,11 +902,12 @@ the Gaussian conversion specification gives):
      - 6 and 7
      - 14 and 15, then 0 to 12
 
-The ``bw_tile`` row was also taken again on the final RTL. Its worst path
-(-412 ps) lies inside the fused multiply-add of the extrinsic half of a
-position chain (``u_position.u_extrinsic.u_fma``, from the sign of stage 2
-to stage 3), and the estimate misses by 141 ps on the ``spm_req_valid``
-output, a port path under the unit-alone budget.
+The ``bw_tile`` row was taken again after the lane requests were
+registered (see the paragraphs on the tile scheduler above). Before that
+change its worst path (-412 ps) lay inside the fused multiply-add of the
+extrinsic half of a position chain (``u_position.u_extrinsic.u_fma``, from
+the sign of stage 2 to stage 3), and the estimate missed by 141 ps on the
+``spm_req_valid`` output.
 
 The table below was taken before the retimed operators were merged, so its
 ``bw_smp`` and ``bw_dcache`` rows are out of date (see the two rows above).

@@ -259,12 +259,12 @@ constraints as ``make synth``:
      - -448
      - +8
    * - ``bw_tile``
-     - 1,093,608
+     - 1,083,999
      - 158,812
-     - 173,093
-     - -341
-     - +135
-     - -30
+     - 172,237
+     - -347
+     - -0.3
+     - -38
    * - ``bw_wr``
      - 128,001
      - 35,451
@@ -543,27 +543,29 @@ L1 EMIT at 32 channels therefore takes about 4.8 times as long per pixel as
 a Full EMIT, and the record rate of a Full tile is not reached.
 
 The ``bw_tile`` row is from ``make synth-tile`` on the RTL with the
-registered lane requests and the sequencer in its own module. Its worst
-register-to-register path (-341 ps) runs from the operand registers of the
-back-projection half of a position chain into the first stage of its
-extended multiply-add (``g_chain[0].u_position.u_backproj.u_fma``), and the
-extrinsic half follows at -320 ps. Next come the library operators behind
-the lanes: the seed stage of the reciprocal (-316 ps in the tile-level
-program, -212 ps in a lane, each from an operand register of its own), the
-second stage of a subtracting fused multiply-add (-269 ps) and of the
-multipliers (-256 ps). These stages moved by up to 150 ps against the run
-before the change, where the same reciprocal missed by 170 ps. Two paths of
-the scheduler's own logic fail. The slice sum of the distance datapath
-misses by 246 ps from the register that selects the forwarded sum into the
-first stage of its adder (the operand is otherwise picked a cycle ahead),
-and the queue's past-the-tile flag missed by 127 ps from the tile width
-through the band test and the advance. The queue now compares each
-candidate head on its own and only selects on the advance, which was not
-synthesized again. Requests leave the lane from registers, so the layout
-estimate no longer fails on ``spm_req_valid`` (-141 ps before) and its worst
-path (-30 ps) lies inside a lane multiplier. The lane's output register adds
-one cycle to each read, and a Full EMIT takes 3.1 cycles per pixel instead
-of 3.0, because each group of 16 depths waits that cycle. The fused multiply-adds
+registered lane requests, the sequencer in its own module and the queue
+flags compared per candidate head. Its worst register-to-register path
+(-347 ps) runs from the operand registers of the back-projection half of a
+position chain into the first stage of its extended multiply-add
+(``g_chain[0].u_position.u_backproj.u_fma``), and the extrinsic half
+follows at -298 ps. The library operators behind the lanes miss by up to
+293 ps (the second stage of a subtracting fused multiply-add, the seed stage
+of the reciprocal from an operand register of its own, the second stage of
+the multipliers). The scheduler's own logic fails on the gather loop: from
+the queue position through the band arithmetic, the read request and its
+take in the lane, back to the queue's past-the-tile flag (-314 ps), to the
+lane's write queue (-288 ps) and to the enables of the lane's output
+registers (-208 ps), with 566 endpoints in all, and the sequencer's own
+registers at -106 ps. The register that selects the forwarded slice sum of
+the distance datapath misses by 233 ps into the first stage of its adder.
+A run on the RTL before the queue change gave -341 ps worst, -127 ps on the
+same loop and -30 ps in the estimate, and the library paths moved by up to
+150 ps between runs. Requests leave the lane from registers, so the layout
+estimate no longer fails on ``spm_req_valid`` (-141 ps before), and its
+worst path (-38 ps) lies inside a multiplier of the distance datapath. The
+lane's output register adds one cycle to each read, and a Full EMIT takes
+3.1 cycles per pixel instead of 3.0, because each group of 16 depths waits
+that cycle. The fused multiply-adds
 of the distance pairs, the kernels, the serial sums and the scalar
 constants, and the ring of spatial terms, took the unit from 906,463 to
 985,504 cells.

@@ -555,8 +555,8 @@ the multipliers). The scheduler's own logic fails on the gather loop: from
 the queue position through the band arithmetic, the read request and its
 take in the lane, back to the queue's past-the-tile flag (-314 ps), to the
 lane's write queue (-288 ps) and to the enables of the lane's output
-registers (-208 ps), with 566 endpoints in all, and the sequencer's own
-registers at -106 ps. The register that selects the forwarded slice sum of
+registers (-208 ps), with 566 endpoints in all, and to the sequencer's
+state at -106 ps. The register that selects the forwarded slice sum of
 the distance datapath misses by 233 ps into the first stage of its adder.
 A run on the RTL before the queue change gave -341 ps worst, -127 ps on the
 same loop and -30 ps in the estimate, and the library paths moved by up to

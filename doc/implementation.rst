@@ -259,12 +259,12 @@ constraints as ``make synth``:
      - -463
      - +6
    * - ``bw_tile``
-     - 1,085,604
-     - 158,747
-     - 172,596
-     - -412
-     - +104
-     - -141
+     - 1,083,999
+     - 158,812
+     - 172,237
+     - -347
+     - -0.3
+     - -38
    * - ``bw_wr``
      - 128,059
      - 35,484
@@ -483,13 +483,24 @@ paths. The rows above are from the last run, on the final RTL, and were
 taken without the synthesis margin inside the clock. ``make synth-tile`` was
 not run on this multiply-add here.
 
-``bw_tile`` keeps the sequencer of the four PATH operations and hands the
-rest to modules of their own: the scratchpad lane with its arbiter, read
-tags and gather write queue (``bw_tile_port``), the clipped geometry, tile
-index and first slot of PATH.BEGIN (``bw_tile_geometry``), the probe set and
-pixel queue (``bw_tile_queue``), and the L0 and L1 emission side
-(``bw_tile_sparse``), which reads the probe and pixel features and holds the
-soft-assignment engine (``bw_tile_saes``). The engine is most of the unit.
+``bw_tile`` keeps the addresses of the current operation, the queue-row
+coordinates and the writer beats, and hands the rest to modules of their
+own: the sequencer of the four PATH operations (``bw_tile_sequencer``), the
+scratchpad lane with its arbiter, read tags and gather write queue
+(``bw_tile_port``), the clipped geometry, tile index and first slot of
+PATH.BEGIN (``bw_tile_geometry``), the probe set and pixel queue
+(``bw_tile_queue``), and the L0 and L1 emission side (``bw_tile_sparse``),
+which reads the probe and pixel features and holds the soft-assignment
+engine (``bw_tile_saes``).
+
+The lane sends every request from registers. A request that the lane takes
+from the sequencer waits in its output register until the scratchpad
+accepts it, so the pixel queue and the band arithmetic end at that register
+and not at ``spm_req_valid``. A read counts as in flight from the cycle the
+lane takes it, which adds one cycle to each read, and only a gather read
+needs room in the write queue for its data. An operation retires only once
+a write held in the lane has gone to the scratchpad, because the scoreboard
+releases its ranges at retirement. The engine is most of the unit.
 Its tile-level program (tile constants on a fused multiply-add and a
 reciprocal, probe offsets, representatives and their read-out) is
 ``bw_tile_program``. Absorbed pixels stream through the engine in stages,
@@ -549,7 +560,7 @@ batches of 64 pixels of the unit test with no backpressure:
      - Cycles per pixel
    * - Full, T = 16 and 32, C = 32
      - none
-     - 3.0
+     - 3.1
    * - L0, T = 16 and 32, C = 32
      - 10 and 12
      - 14.6
@@ -558,7 +569,7 @@ batches of 64 pixels of the unit test with no backpressure:
      - 14.1
    * - L0, T = 32, C = 64
      - 20
-     - 23.7
+     - 23.8
    * - L1, T = 16, C = 128
      - 32
      - 35.6
@@ -579,25 +590,30 @@ aliases, and this adds about three cycles per pixel. The serial sums in probe or
 L1 EMIT at 32 channels therefore takes about 4.8 times as long per pixel as
 a Full EMIT, and the record rate of a Full tile is not reached.
 
-Before the last merges the worst register-to-register path of ``bw_tile``
-(-323 ps) ran from the phase counter of a position chain through the
-operand select into the first stage of the Gaussian unit's extended
-multiply-add (``g_chain[0].u_position.u_backproj.u_fma``). With the selects
-of that chain registered, the worst path on the final RTL (-412 ps) lies
-between stages 2 and 3 of the extrinsic half's extended multiply-add. The next are inside the library operators of the lanes, the seed
-stage of the reciprocal (-309 ps) and a stage of the exponential
-(-276 ps), and the first stages of the multipliers and fused multiply-adds
-behind the lanes' operand registers. No path of the scheduler's own logic
-fails in the report. The tile index and first slot of PATH.BEGIN now settle
-over two registered stages from a tiles-per-row register, the scalar
-operators of the engine take their operands from registers, and the queue
-keeps its probe, past-tile and probe-skip flags in registers, so the paths
-from the take signal back into the queue no longer pass the probe
-comparisons. The layout estimate meets the clock on every
-register-to-register path (+42 ps worst, in the reciprocal). The failing
-input path (-31 ps, the camera translation into a position chain) and
-output path (``spm_req_valid`` from the queue position, -16 ps, -160 ps in
-the estimate) are under the unit-alone port budget. The fused multiply-adds
+The ``bw_tile`` row is from ``make synth-tile`` on the RTL with the
+registered lane requests, the sequencer in its own module and the queue
+flags compared per candidate head. Its worst register-to-register path
+(-347 ps) runs from the operand registers of the back-projection half of a
+position chain into the first stage of its extended multiply-add
+(``g_chain[0].u_position.u_backproj.u_fma``), and the extrinsic half
+follows at -298 ps. The library operators behind the lanes miss by up to
+293 ps (the second stage of a subtracting fused multiply-add, the seed stage
+of the reciprocal from an operand register of its own, the second stage of
+the multipliers). The scheduler's own logic fails on the gather loop: from
+the queue position through the band arithmetic, the read request and its
+take in the lane, back to the queue's past-the-tile flag (-314 ps), to the
+lane's write queue (-288 ps) and to the enables of the lane's output
+registers (-208 ps), with 566 endpoints in all, and to the sequencer's
+state at -106 ps. The register that selects the forwarded slice sum of
+the distance datapath misses by 233 ps into the first stage of its adder.
+A run on the RTL before the queue change gave -341 ps worst, -127 ps on the
+same loop and -30 ps in the estimate, and the library paths moved by up to
+150 ps between runs. Requests leave the lane from registers, so the layout
+estimate no longer fails on ``spm_req_valid`` (-141 ps before), and its
+worst path (-38 ps) lies inside a multiplier of the distance datapath. The
+lane's output register adds one cycle to each read, and a Full EMIT takes
+3.1 cycles per pixel instead of 3.0, because each group of 16 depths waits
+that cycle. The fused multiply-adds
 of the distance pairs, the kernels, the serial sums and the scalar
 constants, and the ring of spatial terms, took the unit from 906,463 to
 985,504 cells.
@@ -1096,11 +1112,12 @@ the Gaussian conversion specification gives):
      - 6 and 7
      - 14 and 15, then 0 to 12
 
-The ``bw_tile`` row was also taken again on the final RTL. Its worst path
-(-412 ps) lies inside the fused multiply-add of the extrinsic half of a
-position chain (``u_position.u_extrinsic.u_fma``, from the sign of stage 2
-to stage 3), and the estimate misses by 141 ps on the ``spm_req_valid``
-output, a port path under the unit-alone budget.
+The ``bw_tile`` row was taken again after the lane requests were
+registered (see the paragraphs on the tile scheduler above). Before that
+change its worst path (-412 ps) lay inside the fused multiply-add of the
+extrinsic half of a position chain (``u_position.u_extrinsic.u_fma``, from
+the sign of stage 2 to stage 3), and the estimate missed by 141 ps on the
+``spm_req_valid`` output.
 
 The table below was taken before the retimed operators were merged, so its
 ``bw_smp``, ``bw_vec`` and ``bw_dcache`` rows are out of date (see the rows

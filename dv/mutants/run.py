@@ -68,8 +68,26 @@ def first_failure(line):
     return bool(FAILED_RUN.search(line) or FAILED_SUMMARY.search(line))
 
 
+def group_cpu(group):
+    """CPU seconds of the live processes of a process group and of the children they have reaped."""
+    total = 0
+    tick = os.sysconf("SC_CLK_TCK")
+    for entry in os.listdir("/proc"):
+        if not entry.isdigit():
+            continue
+        try:
+            text = pathlib.Path("/proc", entry, "stat").read_text()
+        except OSError:
+            continue
+        # the command name may hold spaces, so the fields are counted from its closing parenthesis
+        fields = text[text.rindex(")") + 2:].split()
+        if int(fields[2]) == group:
+            total += sum(int(value) for value in fields[11:15])
+    return total / tick
+
+
 def run_test(command, cwd, timeout, stop_early):
-    """Run the test in its own process group. Returns (status, tail of the output)."""
+    """Run the test in its own process group. Returns (status, tail of the output, CPU seconds)."""
     test = subprocess.Popen(command, cwd=cwd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
                             start_new_session=True)
     lines = queue.Queue()
@@ -97,17 +115,21 @@ def run_test(command, cwd, timeout, stop_early):
 
     if status:
         # the whole group goes, so no simulator outlives a stopped test
+        cpu = group_cpu(test.pid)
         try:
             os.killpg(test.pid, signal.SIGKILL)
         except ProcessLookupError:
             pass
         test.wait()
-        return status, ("" if status == "timeout" else output[-1])
-    test.wait()
-    return ("killed" if test.returncode != 0 else "survived"), "\n".join(output)[-300:]
+        return status, ("" if status == "timeout" else output[-1]), cpu
+    # wait4 gives the CPU time of make and of every process it waited for
+    _, code, usage = os.wait4(test.pid, 0)
+    test.returncode = os.waitstatus_to_exitcode(code)
+    cpu = usage.ru_utime + usage.ru_stime
+    return ("killed" if test.returncode != 0 else "survived"), "\n".join(output)[-300:], cpu
 
 
-def run_one(row, work, timeout, base, stop_early):
+def run_one(row, work, timeout, base, stop_early, waived):
     started = time.monotonic()
     dest = (work / row["id"]).resolve()
     copy_tree(dest, base, row["test"].removeprefix("test-"))
@@ -115,7 +137,7 @@ def run_one(row, work, timeout, base, stop_early):
     lines = path.read_text().splitlines()
     number = locate(lines, int(row["line"]), row["old"])
     if number is None:
-        return row, "line-gone", "", time.monotonic() - started
+        return row, "line-gone", "", time.monotonic() - started, 0.0
     lines[number - 1] = lines[number - 1].replace(row["old"], row["new"], 1)
     path.write_text("\n".join(lines) + "\n")
     lists = ["-f", "rtl/common/common.f"]
@@ -126,9 +148,12 @@ def run_one(row, work, timeout, base, stop_early):
         cwd=dest, capture_output=True, text=True,
     )
     if lint.returncode != 0:
-        return row, "no-build", (lint.stdout + lint.stderr)[-400:], time.monotonic() - started
-    status, tail = run_test(["make", row["test"]], dest, timeout, stop_early)
-    return row, status, tail, time.monotonic() - started
+        return row, "no-build", (lint.stdout + lint.stderr)[-400:], time.monotonic() - started, 0.0
+    # A waived row passes whether its test kills it or not, so only its line and its build are checked.
+    if waived:
+        return row, "waived", "", time.monotonic() - started, 0.0
+    status, tail, cpu = run_test(["make", row["test"]], dest, timeout, stop_early)
+    return row, status, tail, time.monotonic() - started, cpu
 
 
 def read_ids(path):
@@ -179,19 +204,20 @@ def main():
     order = {unit: rank for rank, unit in enumerate(SLOW_FIRST)}
     pending.sort(key=lambda r: order.get(r["unit"], len(order)))
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, r, work, args.timeout, base, not args.full) for r in pending]
+        futures = [pool.submit(run_one, r, work, args.timeout, base, not args.full, r["id"] in waivers and not args.full)
+                   for r in pending]
         for future in concurrent.futures.as_completed(futures):
-            row, status, tail, seconds = future.result()
+            row, status, tail, seconds, cpu = future.result()
             results.append((row, status))
-            print(f"{row['id']}\t{row['unit']}\t{row['test']}\t{status}\t{seconds:.0f} s", flush=True)
+            print(f"{row['id']}\t{row['unit']}\t{row['test']}\t{status}\t{seconds:.0f} s\t{cpu:.0f} s CPU", flush=True)
             if status in ("survived", "no-build", "line-gone", "killed") and tail:
                 print("    " + tail.replace("\n", "\n    "))
 
     killed = sum(1 for _, s in results if s == "killed")
     shown = sum(1 for _, s in results if s == "proved")
-    waived = [r["id"] for r, s in results if s == "survived" and r["id"] in waivers]
+    waived = [r["id"] for r, s in results if s in ("survived", "waived") and r["id"] in waivers]
     for ident in waived:
-        print(f"{ident} survived, waived: {waivers[ident]}")
+        print(f"{ident} waived: {waivers[ident]}")
     failed = len(results) - killed - shown - len(waived)
     print(f"mutants killed: {killed}, proved equivalent: {shown}, waived: {len(waived)}")
     print(f"mutants: {killed + shown} passed, {failed} failed")

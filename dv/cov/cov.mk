@@ -5,8 +5,10 @@ COV_TOP_TESTS = $(filter test-top-%,$(TOP_TESTS))
 COV_VL_FLAGS := $(VL_FLAGS) --coverage-line --coverage-user
 COV_REPORT := python3 dv/cov/report.py
 COV_REPORT_FLAGS := --exclusions dv/cov/exclusions.txt
-# The tests of make test that the coverage runs do not repeat
-COV_OTHER_TESTS = $(filter-out $(addprefix test-,$(COV_UNITS)),$(UNIT_TESTS) $(TOP_TESTS))
+# The tests of make test that the coverage runs do not repeat. The top-level tests other than
+# the cases run whole in the Verilator build of coverage-top, and only a part of the cases does.
+COV_TOP_WHOLE := test-top-regs test-top-jobs test-top-reset
+COV_OTHER_TESTS = $(filter-out $(addprefix test-,$(COV_UNITS)) $(COV_TOP_WHOLE),$(UNIT_TESTS) $(TOP_TESTS))
 
 # Every run names its own data file when it starts. Verilator writes coverage.dat in the working
 # directory by default, so runs of one test target would overwrite each other.
@@ -26,8 +28,9 @@ test-other: $(COV_OTHER_TESTS)
 coverage-run-%: $(PY)
 	@rm -rf $(COV_BUILD)/dat/$* && mkdir -p $(COV_BUILD)/dat/$* $(COV_BUILD)/log
 	@echo "coverage: running test-$* with coverage, log in $(COV_BUILD)/log/$*.log"
-	@$(MAKE) --no-print-directory test-$* BUILD=$(COV_BUILD) PY=$(PY) \
-	  'VL_FLAGS=$(COV_VL_FLAGS)' 'VL_RUN_FLAGS=$(call cov_run_flags,$*)' > $(COV_BUILD)/log/$*.log 2>&1 || true
+	@TIMEFORMAT="coverage: test-$* took %0R s, CPU %0U s user and %0S s system"; \
+	  time ($(MAKE) --no-print-directory test-$* BUILD=$(COV_BUILD) PY=$(PY) \
+	  'VL_FLAGS=$(COV_VL_FLAGS)' 'VL_RUN_FLAGS=$(call cov_run_flags,$*)' > $(COV_BUILD)/log/$*.log 2>&1 || true)
 	@grep -E "^(test-)?$*: [0-9]+ passed, [0-9]+ failed" $(COV_BUILD)/log/$*.log | tail -1 > $(COV_BUILD)/dat/$*/status.txt; \
 	  [ -s $(COV_BUILD)/dat/$*/status.txt ] || echo "test-$* did not finish" > $(COV_BUILD)/dat/$*/status.txt
 	@$(call cov_merge,$(COV_BUILD)/$*.dat,$(COV_BUILD)/dat/$*/*.dat)
@@ -47,15 +50,20 @@ COV_TOP_CASES ?= $(TOP_ERROR_CASES) fence_only ring_wrap dma_roundtrip store_the
 COV_TOP_RUNS ?= 60:2
 COV_TOP_SLOW_CASES ?= illegal_conv gemm_range quat_zero dma_read_decerr fetch_slverr_decoded
 COV_TOP_SLOW_RUNS ?= 400:3
-cov_top_make = $(MAKE) --no-print-directory $(1) TOP_ENGINE=vl TOP_BUILD=$(COV_BUILD)/top PY=$(PY) \
+cov_top_make = TIMEFORMAT="coverage: top level, $(4), took %0R s, CPU %0U s user and %0S s system"; \
+	time ($(MAKE) --no-print-directory $(1) TOP_ENGINE=vl TOP_BUILD=$(COV_BUILD)/top PY=$(PY) \
 	'TOP_CASES=$(2)' 'TOP_SHORT_RUNS=$(3)' 'VL_FLAGS=$(COV_VL_FLAGS)' \
-	'VL_RUN_FLAGS=$(call cov_run_flags,top)' TOP_COV_DIR=$(COV_BUILD)/dat/top > $(COV_BUILD)/log/top_$(4).log 2>&1
+	'VL_RUN_FLAGS=$(call cov_run_flags,top)' TOP_COV_DIR=$(COV_BUILD)/dat/top > $(COV_BUILD)/log/top_$(4).log 2>&1)
 cov_top_status = line=$$(grep -E "^$(1): [0-9]+ passed, [0-9]+ failed" $(COV_BUILD)/log/top_$(2).log | tail -1); \
 	status="$$status$${status:+; }$${line:-$(1) did not finish}"
-coverage-run-top: $(PY)
+# The cases are made here, so that the top-level runs of test-other do not make them at the same time.
+# The two top-level builds run one after the other, because each takes several gigabytes.
+coverage-run-top: $(PY) cases
 	@rm -rf $(COV_BUILD)/dat/top && mkdir -p $(COV_BUILD)/dat/top $(COV_BUILD)/log
 	@rm -f $(COV_BUILD)/log/top_*.log
 	@echo "coverage: running $(COV_TOP_TESTS) with coverage, logs in $(COV_BUILD)/log/top_*.log"
+	@$(call cov_top_make,-j1 $(COV_BUILD)/top/vl_default/bw_tb $(COV_BUILD)/top/vl_minimal/bw_tb,,,build) \
+	  || { grep -m20 -A3 "%Error" $(COV_BUILD)/log/top_build.log; echo "top-level build failed" > $(COV_BUILD)/dat/top/status.txt; exit 1; }
 	@status=""; for t in $(COV_TOP_TESTS); do \
 	  $(call cov_top_make,$$t,$(COV_TOP_CASES),$(COV_TOP_RUNS),$$t); \
 	  $(call cov_top_status,$$t,$$t); \

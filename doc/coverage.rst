@@ -66,25 +66,28 @@ Running it
      - Every unit test and the top-level tests with coverage, then the
        merged report.
    * - ``make coverage-units``
-     - Every unit test with coverage. Together with ``make test-other`` it
-       runs every test of ``make test`` once, so that a run with coverage
-       need not repeat the unit tests without it.
+     - Every unit test with coverage.
    * - ``make coverage-top``
      - The top-level tests in Verilator with coverage.
    * - ``make test-other``
-     - The tests of ``make test`` that ``coverage-units`` does not run (the
-       model's self-tests, the top-level tests in the team simulator and the
-       multiply-add vectors of the Gaussian unit).
+     - The tests of ``make test`` that the two targets above do not run
+       whole: the model's self-tests, ``test-top-cases`` in the team
+       simulator and the multiply-add vectors of the Gaussian unit.
+       Together the three targets run every test of ``make test`` once, and
+       CI runs them in place of ``make test``.
    * - ``make coverage-report``
      - The merged report over the data already in ``build/cov/``.
    * - ``make coverage-<unit>``
      - The unit's own tests, with figures for ``rtl/<unit>/`` only.
 
-The simulator runs inside the unit test targets are repeated as well but
-write no coverage data.
+The team simulator's runs inside the unit test targets run there as well
+but write no coverage data. Each test target prints its wall time and its
+CPU time.
 
 The top level runs ``test-top-regs``, ``test-top-jobs``, ``test-top-reset``
-and ``test-top-cases`` in Verilator. At the layout size Verilator simulates a
+and ``test-top-cases`` in Verilator. The default and the minimal build are
+built one after the other, because each takes several gigabytes. At the
+layout size Verilator simulates a
 few hundred cycles a second, so ``test-top-cases`` runs the cases of
 ``COV_TOP_CASES`` (``dv/cov/cov.mk``) once each, at 60 cycles of latency and
 backpressure pattern 2, and the fault cases of ``COV_TOP_SLOW_CASES`` once

@@ -261,8 +261,9 @@ Continuous integration
 ----------------------
 
 ``.ci/run`` sizes every parallel step by ``nproc``, which counts only the
-cores the run may use, so a run under ``taskset -c 0,1`` uses two jobs. The
-steps are:
+cores the run may use, so a run under ``taskset -c 0,1`` uses two jobs. Each
+step prints its wall time and its CPU time, and the run ends with one line
+that counts the steps passed and failed. The steps are:
 
 .. list-table::
    :header-rows: 1
@@ -271,45 +272,40 @@ steps are:
      - Make targets
    * - Lint
      - ``make lint``
-   * - Tests and proofs
-     - ``make test formal mutants-proof``, with at most four equivalence
-       jobs
+   * - Tests, coverage and proofs
+     - ``make coverage-units coverage-top test-other formal mutants-proof``,
+       with at most four equivalence jobs
+   * - Coverage report
+     - ``make coverage-report``
    * - Elaboration
      - ``make elab``
    * - Mutants
      - ``make mutants-ci``, each copy starting from the unit folders of the
-       test step
+       coverage runs
 
-Coverage is not part of CI yet, because its figures have not been taken on
-every unit and the top level (``doc/coverage.rst``). Checks outside CI are
-``make coverage``, ``make accuracy``, ``make test-top-sweep``, ``make
-test-top-full``, the throughput targets, ``make synth``, ``make pnr`` and
-``make mutants`` over every unit.
+Every test of ``make test`` runs once in CI:
 
-We measured the CPU time of the steps one at a time on a machine shared with
-other jobs (user plus system time from ``/usr/bin/time``):
+* The unit tests run with coverage in ``coverage-units``, with the same
+  sources, seeds and simulator runs as in ``make test``.
+* ``test-top-regs``, ``test-top-jobs`` and ``test-top-reset`` run in the
+  Verilator build of ``coverage-top`` and not again in the team simulator.
+  The runs of ``test-top-regs`` that start the simulator from a random
+  two-state start are part of that target and still run.
+* ``test-top-cases`` runs in the team simulator in ``test-other`` with every
+  short case at 60 and 400 cycles of latency, and the cases of
+  ``COV_TOP_CASES`` run once more in Verilator for coverage and the cover
+  points (``doc/coverage.rst``).
+* ``test-other`` also runs the model's self-tests and the vectors of the
+  extended multiply-add of the Gaussian unit.
 
-.. list-table::
-   :header-rows: 1
+A mutant row listed in ``dv/mutants/waivers.txt`` is applied and built but
+its test is not run, because either outcome passes. The only such row, M32,
+is proved equal to the original by ``make formal-tile``, which runs in the
+proof step. The reference model runs with one BLAS thread, because its
+matrices are small and extra threads only spin on cores that make has
+already filled.
 
-   * - Part
-     - CPU time
-   * - Top-level Verilator build with coverage, layout size, ``-j 2``
-     - 7.0 minutes (4.2 minutes of wall time on two idle cores)
-   * - ``fence_only`` in that build
-     - 2.6 seconds
-   * - ``e2e_small`` in that build
-     - about 23 minutes per 600,000 cycles (601,232 cycles at 60 cycles of
-       latency)
-   * - ``make lint`` at ``-j2``
-     - more than 13 minutes (the two Verilator ``-Wall`` runs had not
-       finished when they were stopped)
-   * - ``make coverage-units``, first seven units (cmd, common, dcache, dma,
-       ggu, mx, reg)
-     - finished, total not recorded because the run was stopped in smp
-
-The machine ran at a load of 20 to 40 on eight cores during these runs, so
-the remaining steps were not measured one at a time, and the two-core wall
-time of ``.ci/run`` is not known. The last full run took 31.6
-minutes on eight cores before coverage was added. Whether a two-core run
-fits in 90 minutes has not been shown.
+Checks outside CI are ``make coverage`` (the same figures from a separate
+run), ``make accuracy``, ``make test-top-sweep``, ``make test-top-full``,
+the long top-level cases, the throughput targets, ``make synth``, ``make
+pnr``, ``make gate-reset-reg`` and ``make mutants`` over every unit.

@@ -102,6 +102,33 @@ coverage behind.
 Results
 -------
 
+On the RTL of this release only two units have figures of their own tests,
+because the machine ran at a load of 30 to 55 on eight cores with no free
+memory and the other coverage runs were stopped before they finished:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Own lines
+     - Own branches
+     - Tests under coverage
+     - Target
+   * - bw_ggu
+     - 99.7% (778/780)
+     - 96.6% (399/413)
+     - 17,641 passed, 0 failed
+     - ``make coverage-ggu``
+   * - bw_mx
+     - 92.9% (380/409)
+     - 91.6% (305/333)
+     - 26 of the 27 runs, the last one stopped
+     - ``make coverage-mx`` (stopped), read with ``dv/cov/report.py``
+
+The other units, the merged figure and the cover points were not measured
+on this RTL. The figures that follow are from an intermediate RTL of this
+release.
+
 The figures below come from ``make coverage-units``, stopped during
 ``test-smp`` because the machine was overloaded, and read with ``make
 coverage-report``. Each unit's figure merges its own tests with those of the

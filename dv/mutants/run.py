@@ -31,6 +31,7 @@ def load(table):
 
 
 def copy_tree(dest, base, unit):
+    # the base folder is the unit's own, whichever of its tests the row runs
     if dest.exists():
         shutil.rmtree(dest)
     files = subprocess.run(
@@ -132,7 +133,7 @@ def run_test(command, cwd, timeout, stop_early):
 def run_one(row, work, timeout, base, stop_early, waived):
     started = time.monotonic()
     dest = (work / row["id"]).resolve()
-    copy_tree(dest, base, row["test"].removeprefix("test-"))
+    copy_tree(dest, base, row["unit"])
     path = dest / row["file"]
     lines = path.read_text().splitlines()
     number = locate(lines, int(row["line"]), row["old"])

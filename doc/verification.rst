@@ -309,3 +309,42 @@ Checks outside CI are ``make coverage`` (the same figures from a separate
 run), ``make accuracy``, ``make test-top-sweep``, ``make test-top-full``,
 the long top-level cases, the throughput targets, ``make synth``, ``make
 pnr``, ``make gate-reset-reg`` and ``make mutants`` over every unit.
+
+We measured CPU time (user plus system) on a machine shared with other jobs
+at a load of 30 to 55 on eight cores and with little free memory, so every
+figure is an upper bound:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - CPU time
+     - Wall time
+   * - ``make lint``, two jobs, in the CI run under ``taskset -c 0,1``
+     - 813 seconds (235 user, 578 system), stopped when the minimal
+       build's Verilator run was killed for lack of memory
+     - 1,363 seconds
+   * - ``test-cmd`` with coverage, same run
+     - 97 seconds
+     - 206 seconds
+   * - ``test-ggu`` with coverage
+     - 322 seconds
+     - 547 seconds
+   * - ``test-model`` (before the BLAS threads were limited)
+     - 252 seconds (142 user, 111 system)
+     - 1,751 seconds
+   * - ``test-ggu-efma``
+     - 19 seconds
+     - 106 seconds
+   * - One ``bw_tile`` mutant row on the two simulator runs of
+       ``test-tile`` alone, six rows, each killed by the testbench
+     - not counted, because the simulator's processes leave the test's
+       process group
+     - 143 to 235 seconds
+   * - Top-level Verilator build with coverage, layout size, ``-j 2``
+       (earlier measurement)
+     - 7.0 minutes
+     - 4.2 minutes on two idle cores
+
+The two-core run of ``.ci/run`` was stopped in the test step, so whether
+CI fits in 90 minutes on two cores has not been shown.

@@ -102,9 +102,13 @@ coverage behind.
 Results
 -------
 
-On the RTL of this release only two units have figures of their own tests,
-because the machine ran at a load of 30 to 55 on eight cores with no free
-memory and the other coverage runs were stopped before they finished:
+On the RTL of this release six units have figures of their own tests. They
+come from the coverage runs of the measured two-core CI run (``make
+coverage-units``), read per unit with ``dv/cov/report.py``, and for bw_ggu
+and bw_mx from separate ``make coverage-run-ggu`` and ``make
+coverage-run-mx`` runs, the second stopped in its last run. The machine ran
+at a load of 30 to 55 on eight cores with little free memory, and the runs
+of the other units had not finished when these notes were written.
 
 .. list-table::
    :header-rows: 1
@@ -113,17 +117,30 @@ memory and the other coverage runs were stopped before they finished:
      - Own lines
      - Own branches
      - Tests under coverage
-     - Target
+   * - bw_cmd
+     - 99.2% (250/252)
+     - 98.8% (159/161)
+     - 10 passed, 0 failed
+   * - common
+     - 99.3% (1133/1141)
+     - 100.0% (1231/1231)
+     - 14 passed, 0 failed
+   * - bw_dcache
+     - 99.3% (140/141)
+     - 95.8% (92/96)
+     - 5 passed, 0 failed
+   * - bw_dma
+     - 100.0% (273/273)
+     - 99.6% (223/224)
+     - 40 passed, 0 failed, 2 known issues
    * - bw_ggu
      - 99.7% (778/780)
      - 96.6% (399/413)
      - 17,641 passed, 0 failed
-     - ``make coverage-ggu``
    * - bw_mx
      - 92.9% (380/409)
      - 91.6% (305/333)
      - 26 of the 27 runs, the last one stopped
-     - ``make coverage-mx`` (stopped), read with ``dv/cov/report.py``
 
 The other units, the merged figure and the cover points were not measured
 on this RTL. The figures that follow are from an intermediate RTL of this

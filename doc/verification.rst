@@ -324,9 +324,11 @@ figure is an upper bound:
      - 813 seconds (235 user, 578 system), stopped when the minimal
        build's Verilator run was killed for lack of memory
      - 1,363 seconds
-   * - ``test-cmd`` with coverage, same run
-     - 97 seconds
-     - 206 seconds
+   * - ``test-cmd``, ``test-dcache``, ``test-common`` and ``test-dma``
+       with coverage, same run
+     - 97, 129, 257 and 89 seconds
+     - 206, 1,012, 1,267 and 101 seconds (the second and third include a
+       pause of 13 minutes)
    * - ``test-ggu`` with coverage
      - 322 seconds
      - 547 seconds
@@ -338,8 +340,7 @@ figure is an upper bound:
      - 106 seconds
    * - One ``bw_tile`` mutant row on the two simulator runs of
        ``test-tile`` alone, six rows, each killed by the testbench
-     - not counted, because the simulator's processes leave the test's
-       process group
+     - 8 to 24 seconds up to the first failed run
      - 143 to 235 seconds
    * - Top-level Verilator build with coverage, layout size, ``-j 2``
        (earlier measurement)

@@ -102,11 +102,9 @@ coverage behind.
 Results
 -------
 
-On the RTL of this release six units have figures of their own tests. They
+On the RTL of this release seven units have figures of their own tests. They
 come from the coverage runs of the measured two-core CI run (``make
-coverage-units``), read per unit with ``dv/cov/report.py``, and for bw_ggu
-and bw_mx from separate ``make coverage-run-ggu`` and ``make
-coverage-run-mx`` runs, the second stopped in its last run. The machine ran
+coverage-units``), read per unit with ``dv/cov/report.py``. The machine ran
 at a load of 30 to 55 on eight cores with little free memory, and the runs
 of the other units had not finished when these notes were written.
 
@@ -140,7 +138,11 @@ of the other units had not finished when these notes were written.
    * - bw_mx
      - 92.9% (380/409)
      - 91.6% (305/333)
-     - 26 of the 27 runs, the last one stopped
+     - 27 passed, 0 failed
+   * - bw_reg
+     - 100.0% (92/92)
+     - 98.7% (75/76)
+     - 4 passed, 0 failed
 
 The other units, the merged figure and the cover points were not measured
 on this RTL. The figures that follow are from an intermediate RTL of this

@@ -324,11 +324,11 @@ figure is an upper bound:
      - 813 seconds (235 user, 578 system), stopped when the minimal
        build's Verilator run was killed for lack of memory
      - 1,363 seconds
-   * - ``test-cmd``, ``test-dcache``, ``test-common`` and ``test-dma``
-       with coverage, same run
-     - 97, 129, 257 and 89 seconds
-     - 206, 1,012, 1,267 and 101 seconds (the second and third include a
-       pause of 13 minutes)
+   * - ``test-cmd``, ``test-dcache``, ``test-common``, ``test-dma``,
+       ``test-ggu``, ``test-reg`` and ``test-mx`` with coverage, same run
+     - 97, 129, 257, 89, 295, 61 and 318 seconds
+     - 206, 1,012, 1,267, 101, 354, 85 and 414 seconds (the second and
+       third include a pause of 13 minutes)
    * - ``test-ggu`` with coverage
      - 322 seconds
      - 547 seconds

@@ -102,7 +102,7 @@ coverage behind.
 Results
 -------
 
-On the RTL of this release seven units have figures of their own tests. They
+On the RTL of this release nine units have figures of their own tests. They
 come from the coverage runs of the measured two-core CI run (``make
 coverage-units``), read per unit with ``dv/cov/report.py``. The machine ran
 at a load of 30 to 55 on eight cores with little free memory, and the runs
@@ -143,9 +143,17 @@ of the other units had not finished when these notes were written.
      - 100.0% (92/92)
      - 98.7% (75/76)
      - 4 passed, 0 failed
+   * - bw_smp
+     - 99.1% (337/340)
+     - 95.1% (312/328)
+     - 5 passed, 0 failed
+   * - bw_spm
+     - 100.0% (33/33)
+     - 100.0% (24/24)
+     - 4 passed, 0 failed
 
-The other units, the merged figure and the cover points were not measured
-on this RTL. The figures that follow are from an intermediate RTL of this
+bw_tile, bw_vec, bw_wr, the top level, the merged figure and the cover
+points were not measured on this RTL. The figures that follow are from an intermediate RTL of this
 release.
 
 The figures below come from ``make coverage-units``, stopped during

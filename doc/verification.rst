@@ -325,10 +325,11 @@ figure is an upper bound:
        build's Verilator run was killed for lack of memory
      - 1,363 seconds
    * - ``test-cmd``, ``test-dcache``, ``test-common``, ``test-dma``,
-       ``test-ggu``, ``test-reg`` and ``test-mx`` with coverage, same run
-     - 97, 129, 257, 89, 295, 61 and 318 seconds
-     - 206, 1,012, 1,267, 101, 354, 85 and 414 seconds (the second and
-       third include a pause of 13 minutes)
+       ``test-ggu``, ``test-reg``, ``test-mx``, ``test-spm`` and ``test-smp``
+       with coverage, same run
+     - 97, 129, 257, 89, 295, 61, 318, 61 and 329 seconds
+     - 206, 1,012, 1,267, 101, 354, 85, 414, 62 and 258 seconds (the
+       second and third include a pause of 13 minutes)
    * - ``test-ggu`` with coverage
      - 322 seconds
      - 547 seconds

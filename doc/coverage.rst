@@ -66,25 +66,28 @@ Running it
      - Every unit test and the top-level tests with coverage, then the
        merged report.
    * - ``make coverage-units``
-     - Every unit test with coverage. Together with ``make test-other`` it
-       runs every test of ``make test`` once, so that a run with coverage
-       need not repeat the unit tests without it.
+     - Every unit test with coverage.
    * - ``make coverage-top``
      - The top-level tests in Verilator with coverage.
    * - ``make test-other``
-     - The tests of ``make test`` that ``coverage-units`` does not run (the
-       model's self-tests, the top-level tests in the team simulator and the
-       multiply-add vectors of the Gaussian unit).
+     - The tests of ``make test`` that the two targets above do not run
+       whole: the model's self-tests, ``test-top-cases`` in the team
+       simulator and the multiply-add vectors of the Gaussian unit.
+       Together the three targets run every test of ``make test`` once, and
+       CI runs them in place of ``make test``.
    * - ``make coverage-report``
      - The merged report over the data already in ``build/cov/``.
    * - ``make coverage-<unit>``
      - The unit's own tests, with figures for ``rtl/<unit>/`` only.
 
-The simulator runs inside the unit test targets are repeated as well but
-write no coverage data.
+The team simulator's runs inside the unit test targets run there as well
+but write no coverage data. Each test target prints its wall time and its
+CPU time.
 
 The top level runs ``test-top-regs``, ``test-top-jobs``, ``test-top-reset``
-and ``test-top-cases`` in Verilator. At the layout size Verilator simulates a
+and ``test-top-cases`` in Verilator. The default and the minimal build are
+built one after the other, because each takes several gigabytes. At the
+layout size Verilator simulates a
 few hundred cycles a second, so ``test-top-cases`` runs the cases of
 ``COV_TOP_CASES`` (``dv/cov/cov.mk``) once each, at 60 cycles of latency and
 backpressure pattern 2, and the fault cases of ``COV_TOP_SLOW_CASES`` once
@@ -98,6 +101,60 @@ coverage behind.
 
 Results
 -------
+
+On the RTL of this release nine units have figures of their own tests. They
+come from the coverage runs of the measured two-core CI run (``make
+coverage-units``), read per unit with ``dv/cov/report.py``. The machine ran
+at a load of 30 to 55 on eight cores with little free memory, and the runs
+of the other units had not finished when these notes were written.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Own lines
+     - Own branches
+     - Tests under coverage
+   * - bw_cmd
+     - 99.2% (250/252)
+     - 98.8% (159/161)
+     - 10 passed, 0 failed
+   * - common
+     - 99.3% (1133/1141)
+     - 100.0% (1231/1231)
+     - 14 passed, 0 failed
+   * - bw_dcache
+     - 99.3% (140/141)
+     - 95.8% (92/96)
+     - 5 passed, 0 failed
+   * - bw_dma
+     - 100.0% (273/273)
+     - 99.6% (223/224)
+     - 40 passed, 0 failed, 2 known issues
+   * - bw_ggu
+     - 99.7% (778/780)
+     - 96.6% (399/413)
+     - 17,641 passed, 0 failed
+   * - bw_mx
+     - 92.9% (380/409)
+     - 91.6% (305/333)
+     - 27 passed, 0 failed
+   * - bw_reg
+     - 100.0% (92/92)
+     - 98.7% (75/76)
+     - 4 passed, 0 failed
+   * - bw_smp
+     - 99.1% (337/340)
+     - 95.1% (312/328)
+     - 5 passed, 0 failed
+   * - bw_spm
+     - 100.0% (33/33)
+     - 100.0% (24/24)
+     - 4 passed, 0 failed
+
+bw_tile, bw_vec, bw_wr, the top level, the merged figure and the cover
+points were not measured on this RTL. The figures that follow are from an intermediate RTL of this
+release.
 
 The figures below come from ``make coverage-units``, stopped during
 ``test-smp`` because the machine was overloaded, and read with ``make

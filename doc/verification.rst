@@ -412,8 +412,9 @@ Continuous integration
 ----------------------
 
 ``.ci/run`` sizes every parallel step by ``nproc``, which counts only the
-cores the run may use, so a run under ``taskset -c 0,1`` uses two jobs. The
-steps are:
+cores the run may use, so a run under ``taskset -c 0,1`` uses two jobs. Each
+step prints its wall time and its CPU time, and the run ends with one line
+that counts the steps passed and failed. The steps are:
 
 .. list-table::
    :header-rows: 1
@@ -422,45 +423,81 @@ steps are:
      - Make targets
    * - Lint
      - ``make lint``
-   * - Tests and proofs
-     - ``make test formal mutants-proof``, with at most four equivalence
-       jobs
+   * - Tests, coverage and proofs
+     - ``make coverage-units coverage-top test-other formal mutants-proof``,
+       with at most four equivalence jobs
+   * - Coverage report
+     - ``make coverage-report``
    * - Elaboration
      - ``make elab``
    * - Mutants
      - ``make mutants-ci``, each copy starting from the unit folders of the
-       test step
+       coverage runs
 
-Coverage is not part of CI yet, because its figures have not been taken on
-every unit and the top level (``doc/coverage.rst``). Checks outside CI are
-``make coverage``, ``make accuracy``, ``make test-top-sweep``, ``make
-test-top-full``, the throughput targets, ``make synth``, ``make pnr`` and
-``make mutants`` over every unit.
+Every test of ``make test`` runs once in CI:
 
-We measured the CPU time of the steps one at a time on a machine shared with
-other jobs (user plus system time from ``/usr/bin/time``):
+* The unit tests run with coverage in ``coverage-units``, with the same
+  sources, seeds and simulator runs as in ``make test``.
+* ``test-top-regs``, ``test-top-jobs`` and ``test-top-reset`` run in the
+  Verilator build of ``coverage-top`` and not again in the team simulator.
+  The runs of ``test-top-regs`` that start the simulator from a random
+  two-state start are part of that target and still run.
+* ``test-top-cases`` runs in the team simulator in ``test-other`` with every
+  short case at 60 and 400 cycles of latency, and the cases of
+  ``COV_TOP_CASES`` run once more in Verilator for coverage and the cover
+  points (``doc/coverage.rst``).
+* ``test-other`` also runs the model's self-tests and the vectors of the
+  extended multiply-add of the Gaussian unit.
+
+A mutant row listed in ``dv/mutants/waivers.txt`` is applied and built but
+its test is not run, because either outcome passes. The only such row, M32,
+is proved equal to the original by ``make formal-tile``, which runs in the
+proof step. The reference model runs with one BLAS thread, because its
+matrices are small and extra threads only spin on cores that make has
+already filled.
+
+Checks outside CI are ``make coverage`` (the same figures from a separate
+run), ``make accuracy``, ``make test-top-sweep``, ``make test-top-full``,
+the long top-level cases, the throughput targets, ``make synth``, ``make
+pnr``, ``make gate-reset-reg`` and ``make mutants`` over every unit.
+
+We measured CPU time (user plus system) on a machine shared with other jobs
+at a load of 30 to 55 on eight cores and with little free memory, so every
+figure is an upper bound:
 
 .. list-table::
    :header-rows: 1
 
    * - Part
      - CPU time
+     - Wall time
+   * - ``make lint``, two jobs, in the CI run under ``taskset -c 0,1``
+     - 813 seconds (235 user, 578 system), stopped when the minimal
+       build's Verilator run was killed for lack of memory
+     - 1,363 seconds
+   * - ``test-cmd``, ``test-dcache``, ``test-common``, ``test-dma``,
+       ``test-ggu``, ``test-reg``, ``test-mx``, ``test-spm`` and ``test-smp``
+       with coverage, same run
+     - 97, 129, 257, 89, 295, 61, 318, 61 and 329 seconds
+     - 206, 1,012, 1,267, 101, 354, 85, 414, 62 and 258 seconds (the
+       second and third include a pause of 13 minutes)
+   * - ``test-ggu`` with coverage
+     - 322 seconds
+     - 547 seconds
+   * - ``test-model`` (before the BLAS threads were limited)
+     - 252 seconds (142 user, 111 system)
+     - 1,751 seconds
+   * - ``test-ggu-efma``
+     - 19 seconds
+     - 106 seconds
+   * - One ``bw_tile`` mutant row on the two simulator runs of
+       ``test-tile`` alone, six rows, each killed by the testbench
+     - 8 to 24 seconds up to the first failed run
+     - 143 to 235 seconds
    * - Top-level Verilator build with coverage, layout size, ``-j 2``
-     - 7.0 minutes (4.2 minutes of wall time on two idle cores)
-   * - ``fence_only`` in that build
-     - 2.6 seconds
-   * - ``e2e_small`` in that build
-     - about 23 minutes per 600,000 cycles (601,232 cycles at 60 cycles of
-       latency)
-   * - ``make lint`` at ``-j2``
-     - more than 13 minutes (the two Verilator ``-Wall`` runs had not
-       finished when they were stopped)
-   * - ``make coverage-units``, first seven units (cmd, common, dcache, dma,
-       ggu, mx, reg)
-     - finished, total not recorded because the run was stopped in smp
+       (earlier measurement)
+     - 7.0 minutes
+     - 4.2 minutes on two idle cores
 
-The machine ran at a load of 20 to 40 on eight cores during these runs, so
-the remaining steps were not measured one at a time, and the two-core wall
-time of ``.ci/run`` is not known. The last full run took 31.6
-minutes on eight cores before coverage was added. Whether a two-core run
-fits in 90 minutes has not been shown.
+The two-core run of ``.ci/run`` was stopped in the test step, so whether
+CI fits in 90 minutes on two cores has not been shown.

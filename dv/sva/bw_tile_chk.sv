@@ -128,7 +128,7 @@ bind bw_tile bw_tile_chk u_tile_chk (
     .inflight     (inflight),
     .sparse       (emit_sparse),
     .tile_begin   (queue_build),
-    .fault        (fault),
+    .fault        (u_sequencer.fault),
     .tile_area    (tile_area),
     .probe_count  (probe_count)
 );

@@ -73,8 +73,9 @@ Running it
      - The tests of ``make test`` that the two targets above do not run
        whole: the model's self-tests, ``test-top-cases`` in the team
        simulator and the multiply-add vectors of the Gaussian unit.
-       Together the three targets run every test of ``make test`` once, and
-       CI runs them in place of ``make test``.
+       Together the three targets run every test of ``make test`` once.
+       CI runs ``make test`` instead, because the top-level runs in
+       Verilator would take it past its time limit.
    * - ``make coverage-report``
      - The merged report over the data already in ``build/cov/``.
    * - ``make coverage-<unit>``
@@ -102,11 +103,14 @@ coverage behind.
 Results
 -------
 
-On the RTL of this release nine units have figures of their own tests. They
-come from the coverage runs of the measured two-core CI run (``make
-coverage-units``), read per unit with ``dv/cov/report.py``. The machine ran
-at a load of 30 to 55 on eight cores with little free memory, and the runs
-of the other units had not finished when these notes were written.
+On the RTL of this release every unit has figures of its own tests, and
+each is above 90 percent of its lines and branches. They come from ``make
+coverage-units`` in a run of the CI flow with coverage in a clean clone, on
+the RTL before the tile checker took its fault register from the PATH
+sequencer (a change of the checker only), read per unit with
+``dv/cov/report.py``. That run was stopped during the top-level runs in
+Verilator, so the top level, the merged figure and the cover points were not
+measured on this RTL.
 
 .. list-table::
    :header-rows: 1
@@ -120,7 +124,7 @@ of the other units had not finished when these notes were written.
      - 98.8% (159/161)
      - 10 passed, 0 failed
    * - common
-     - 99.3% (1133/1141)
+     - 99.2% (1133/1142)
      - 100.0% (1231/1231)
      - 14 passed, 0 failed
    * - bw_dcache
@@ -132,8 +136,8 @@ of the other units had not finished when these notes were written.
      - 99.6% (223/224)
      - 40 passed, 0 failed, 2 known issues
    * - bw_ggu
-     - 99.7% (778/780)
-     - 96.6% (399/413)
+     - 99.7% (791/793)
+     - 96.6% (402/416)
      - 17,641 passed, 0 failed
    * - bw_mx
      - 92.9% (380/409)
@@ -144,17 +148,27 @@ of the other units had not finished when these notes were written.
      - 98.7% (75/76)
      - 4 passed, 0 failed
    * - bw_smp
-     - 99.1% (337/340)
-     - 95.1% (312/328)
+     - 99.2% (366/369)
+     - 94.2% (322/342)
      - 5 passed, 0 failed
    * - bw_spm
      - 100.0% (33/33)
      - 100.0% (24/24)
      - 4 passed, 0 failed
+   * - bw_tile
+     - 98.1% (684/697)
+     - 96.5% (638/661)
+     - 52,784 passed, 0 failed
+   * - bw_vec
+     - 99.3% (845/851)
+     - 97.3% (641/659)
+     - 16 passed, 0 failed
+   * - bw_wr
+     - 100.0% (103/103)
+     - 98.8% (79/80)
+     - 22 passed, 0 failed
 
-bw_tile, bw_vec, bw_wr, the top level, the merged figure and the cover
-points were not measured on this RTL. The figures that follow are from an intermediate RTL of this
-release.
+The figures that follow are from an intermediate RTL of this release.
 
 The figures below come from ``make coverage-units``, stopped during
 ``test-smp`` because the machine was overloaded, and read with ``make

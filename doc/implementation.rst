@@ -59,11 +59,8 @@ boxes. The total adds up the cells and area of the parts and takes the worst
 slack of any part. The ``bw_ggu`` and ``bw_mx`` rows count every place of
 their kept elements (32 pipelines and 1,024 elements).
 
-The table was taken on the RTL before the fused multiply-add, the retimed FP
-operators and the shared position chain of the Gaussian pipeline. ``make
-synth`` has not been run again on the present RTL, so the rows below are out
-of date. The unit rows further down were taken again, unit by unit, on the
-present RTL where they say so.
+The table was taken on the RTL of this release, with synthesis aiming at
+0.88 of the period (``SYN_AIM``). Every slack is measured against 2,604 ps.
 
 .. list-table::
    :header-rows: 1
@@ -76,115 +73,116 @@ present RTL where they say so.
      - Worst from an input (ps)
      - Estimate (ps)
    * - ``bw_ggu`` (32 pipelines)
-     - 11,743,657
-     - 1,541,539
-     - 1,648,057
-     - -599
-     - -546
-     - -48
+     - 12,563,920
+     - 1,655,395
+     - 1,726,701
+     - -558
+     - -382
+     - +185
    * - ``bw_mx`` (1,024 elements)
-     - 3,300,683
-     - 602,369
-     - 485,463
-     - -364
-     - +677
-     - -310
+     - 4,300,830
+     - 734,467
+     - 610,005
+     - -294
+     - +407
+     - +166
    * - ``bw_vec``
-     - 1,080,118
-     - 214,703
-     - 204,289
-     - -313
-     - +90
-     - -7
+     - 1,330,621
+     - 220,642
+     - 233,438
+     - +231
+     - +345
+     - +292
    * - ``bw_tile``
-     - 906,463
-     - 139,849
-     - 148,733
-     - -493
-     - -80
-     - -457
+     - 1,100,821
+     - 160,468
+     - 174,471
+     - +95
+     - +213
+     - +307
    * - ``bw_smp``
-     - 689,012
-     - 147,862
-     - 186,777
-     - -234
-     - -351
-     - +74
+     - 851,405
+     - 165,901
+     - 206,480
+     - -27
+     - -145
+     - +164
    * - ``bw_spm``
-     - 353,029
+     - 353,234
      - 39,019
-     - 204,371
-     - +625
-     - -174
-     - -66
-   * - ``bw_dma``
-     - 160,082
-     - 38,149
-     - 45,002
-     - +119
-     - -28
+     - 204,481
+     - +791
      - -7
+     - +33
+   * - ``bw_dma``
+     - 159,453
+     - 38,149
+     - 44,996
+     - +376
+     - +149
+     - +118
    * - ``bw_wr``
-     - 127,688
-     - 35,451
-     - 19,127
-     - +110
-     - -155
-     - +9
+     - 126,023
+     - 35,484
+     - 19,190
+     - +352
+     - +262
+     - +252
    * - ``bw_dcache``
-     - 99,839
-     - 18,900
-     - 33,189
-     - -202
-     - -297
-     - +4
+     - 136,722
+     - 22,770
+     - 37,701
+     - +139
+     - +29
+     - +158
    * - ``bw_cmd``
-     - 59,705
+     - 59,702
      - 16,269
-     - 9,059
-     - +173
-     - +434
-     - +61
+     - 9,063
+     - +234
+     - +300
+     - +314
    * - ``bw_reg``
-     - 20,940
+     - 20,781
      - 5,726
-     - 3,485
-     - +787
-     - -98
-     - +40
+     - 3,486
+     - +974
+     - +132
+     - +316
    * - ``bw_top`` glue
      - 15
      - 0
      - 0
      - none
      - none
-     - +169
+     - +318
    * - Whole block
-     - 18,541,231
-     - 2,799,836
-     - 2,987,551
-     - -599
-     - -546
-     - -457
+     - 21,003,527
+     - 3,094,290
+     - 3,270,012
+     - -558
+     - -382
+     - +33
 
-The worst register-to-register path of the block (-599 ps) starts at the
-phase register of the Gaussian unit that the first two pipelines share with
-the dispatcher (``u_core.phase``) and ends in the first stage of a
-pipeline's extended multiply-add
-(``u_core.g_pipe[0].u_pipe/u_backproj.u_fma.s1_high``), so it is the phase
-decode inside one pipeline. Before every pipeline kept its own copy of the
-phase register, one register drove all 32 pipelines and the path missed by
-1,137 ps. The pipeline alone misses by 381 ps. The next worst parts are
-``bw_tile`` (-493 ps, with a layout estimate of -457 ps) and ``bw_mx``
-(-364 ps, estimate -310 ps). The paths from inputs carry the budget of the
-top-level ports, so the -546 ps of ``bw_ggu`` is pessimistic.
+The worst register-to-register path of the block (-558 ps) runs from the
+dispatcher's record head (``u_core.meta_head``) of the Gaussian unit into the
+first stage of a pipeline (``u_core.g_pipe[1].u_pipe/s1_negated_logit``), so
+it is the broadcast of one dispatcher register to 32 pipelines, which the
+pipeline alone does not see (+165 ps in ``make synth-ggu-pipe``). Its 2,000
+listed endpoints are all in ``u_core``. The input paths of ``bw_ggu`` end in
+``u_core.view`` from ``job_cfg`` (-382 ps) under the top-level port budget.
+``bw_mx`` at full size misses by 294 ps in the third stage of the elements'
+``bw_fp16_mac``, as at the layout size, and its drain by 274 ps. ``bw_smp``
+misses by 27 ps in the same stage of its matching-cost multiply-adds and by
+145 ps from an input, and ``bw_spm`` by 7 ps from input to output. ``bw_vec``,
+``bw_tile``, ``bw_dma``, ``bw_wr``, ``bw_dcache``, ``bw_cmd`` and ``bw_reg`` meet
+the clock.
 
 The glue has no registers. With the units as black boxes none of its paths
 is timed, and its estimate only counts the nets between the units.
 
-``make synth`` ran from start to end in one call in 7 minutes on 8 cores,
-reusing the ``bw_vec`` and ``bw_smp`` parts, whose stamps were newer than
-every one of their sources. ``bw_ggu`` peaks at 4.3 GB in synthesis. Its
+``make synth`` ran from start to end in one call, at ``-j2`` with two threads
+a part, in 24 minutes beside other work. ``bw_ggu`` peaks at 4.3 GB in synthesis. Its
 listing of failing endpoints is cut to the worst 2,000 (``endpoints=2000``),
 because the full listing took it past 6 GB and the kernel stopped it on a
 shared machine. The columns of CPU time
@@ -252,19 +250,19 @@ constraints as ``make synth``:
      - +27
      - +66
    * - ``bw_dcache``
-     - 133,314
-     - 22,463
-     - 37,563
-     - -73
-     - -463
-     - +6
+     - 136,722
+     - 22,770
+     - 37,701
+     - +139
+     - +29
+     - +158
    * - ``bw_tile``
-     - 1,083,999
-     - 158,812
-     - 172,237
-     - -347
-     - -0.3
-     - -38
+     - 1,100,821
+     - 160,468
+     - 174,471
+     - +95
+     - +213
+     - +307
    * - ``bw_wr``
      - 128,059
      - 35,484
@@ -273,26 +271,26 @@ constraints as ``make synth``:
      - -78
      - +39
    * - ``bw_smp``
-     - 831,819
-     - 163,624
-     - 203,997
-     - -368
-     - -416
-     - +22
+     - 837,695
+     - 165,224
+     - 205,306
+     - +61
+     - -70
+     - +156
    * - ``bw_ggu_pipe`` (one of 32)
-     - 376,501
+     - 381,217
      - 50,197
-     - 51,833
-     - -120
-     - +221
-     - +31
+     - 52,508
+     - +165
+     - +143
+     - +382
    * - ``bw_mx`` at ``DIM=8``
-     - 433,596
-     - 79,270
-     - 65,323
-     - -340
-     - +871
-     - +64
+     - 433,929
+     - 79,537
+     - 65,514
+     - -172
+     - +809
+     - +334
    * - ``bw_mx`` at ``DIM=32``
      - 3,300,683
      - 602,369
@@ -314,6 +312,21 @@ constraints as ``make synth``:
      - +307
      - -125
      - +14
+
+The rows of ``bw_dcache``, ``bw_smp``, ``bw_ggu_pipe``, ``bw_mx`` at ``DIM=8``
+and ``bw_tile`` were taken last, on the RTL of this release, with synthesis
+aiming at 0.88 of the period (``SYN_AIM``). Their slacks are still measured
+against 2,604 ps. Without the aim the tool judged each path by its own layout
+estimate, which had room, and left chained adders and unbuffered fan-out
+that its report then failed. With it, ``bw_dcache``, ``bw_ggu_pipe`` and
+``bw_smp`` meet the clock register to register, for 1 to 3 percent more
+cells. ``bw_mx`` at ``DIM=8`` still misses by 172 ps with the aim (by 72 ps
+in a run before the FP32 operator changes, with the same multiply-add), from the normalizing
+count of ``bw_fp16_mac`` to its result in the elements, on 43 endpoints. The
+other rows were taken at the full period, and the paragraphs below describe
+those runs, the ``bw_mx`` run at the full period included (-340 ps). ``bw_smp`` still misses from an input by 70 ps
+(``job_cfg`` into the write data of its output RAM), under the unit-alone
+port budget.
 
 The ``bw_mx`` row at ``DIM=8`` is the layout size, from ``make
 synth-mx-dim8`` at medium effort and with the memory limit at the default
@@ -590,7 +603,13 @@ aliases, and this adds about three cycles per pixel. The serial sums in probe or
 L1 EMIT at 32 channels therefore takes about 4.8 times as long per pixel as
 a Full EMIT, and the record rate of a Full tile is not reached.
 
-The ``bw_tile`` row is from ``make synth-tile`` on the RTL with the
+The ``bw_tile`` row is from ``make synth-tile`` on the RTL of this
+release, after the extended multiply-add of the position chain was
+retimed and the FP32 operators were changed, with synthesis aiming at 0.88
+of the period. It meets the clock (+95 ps register to register, worst in
+the seed stage of a lane's reciprocal, and +307 ps by the estimate), and the
+gather loop no longer fails. The run before, at the full period and before
+those two changes, is described next. It was taken on the RTL with the
 registered lane requests, the sequencer in its own module and the queue
 flags compared per candidate head. Its worst register-to-register path
 (-347 ps) runs from the operand registers of the back-projection half of a

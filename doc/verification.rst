@@ -423,31 +423,29 @@ that counts the steps passed and failed. The steps are:
      - Make targets
    * - Lint
      - ``make lint``
-   * - Tests, coverage and proofs
-     - ``make coverage-units coverage-top test-other formal mutants-proof``,
-       with at most four equivalence jobs
-   * - Coverage report
-     - ``make coverage-report``
+   * - Tests and proofs
+     - ``make test formal mutants-proof``, with at most four equivalence
+       jobs
    * - Elaboration
      - ``make elab``
    * - Mutants
      - ``make mutants-ci``, each copy starting from the unit folders of the
-       coverage runs
+       test step
 
-Every test of ``make test`` runs once in CI:
-
-* The unit tests run with coverage in ``coverage-units``, with the same
-  sources, seeds and simulator runs as in ``make test``.
-* ``test-top-regs``, ``test-top-jobs`` and ``test-top-reset`` run in the
-  Verilator build of ``coverage-top`` and not again in the team simulator.
-  The runs of ``test-top-regs`` that start the simulator from a random
-  two-state start are part of that target and still run.
-* ``test-top-cases`` runs in the team simulator in ``test-other`` with every
-  short case at 60 and 400 cycles of latency, and the cases of
-  ``COV_TOP_CASES`` run once more in Verilator for coverage and the cover
-  points (``doc/coverage.rst``).
-* ``test-other`` also runs the model's self-tests and the vectors of the
-  extended multiply-add of the Gaussian unit.
+Coverage is not part of CI. The flow that runs the unit tests once with
+coverage in place of ``make test`` (``make coverage-units coverage-top
+test-other``, then ``make coverage-report``) was run in a clean clone on
+eight cores, with synthesis jobs running beside it. Its lint and unit-test parts finished in 9 and about
+15 minutes, but the two top-level Verilator builds, which run one after the
+other because each takes several gigabytes, took 28 minutes, and the
+top-level runs in Verilator go one at a time at a few hundred cycles a
+second. That run was stopped 53 minutes in, still in the top-level runs, so its
+length to the end is not known. The step was left out of CI because it
+already took longer than the old CI run (41.6 minutes) as a whole. The unit figures it gave
+are in ``doc/coverage.rst``. The same run found that ``bw_tile_chk`` still
+read the tile's fault register after the PATH sequencer had taken it, so
+two range-fault cases at 60 and 400 cycles failed on the checker alone. The
+checker now reads the register in the sequencer.
 
 A mutant row listed in ``dv/mutants/waivers.txt`` is applied and built but
 its test is not run, because either outcome passes. The only such row, M32,
@@ -459,7 +457,7 @@ already filled.
 Checks outside CI are ``make coverage`` (the same figures from a separate
 run), ``make accuracy``, ``make test-top-sweep``, ``make test-top-full``,
 the long top-level cases, the throughput targets, ``make synth``, ``make
-pnr``, ``make gate-reset-reg`` and ``make mutants`` over every unit.
+pnr``, ``make gate-reset`` and ``make mutants`` over every unit.
 
 We measured CPU time (user plus system) on a machine shared with other jobs
 at a load of 30 to 55 on eight cores and with little free memory, so every

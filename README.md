@@ -323,7 +323,7 @@ with its reason. Failing top-level cases stay in the suite and are listed in
   minutes. The last measured run on eight cores used 220 minutes of CPU
   time, so two cores need at least 110. The `bw_tile` mutant rows now run
   in two to five minutes each instead of about ten, and the CPU time of the
-  run after that change was not measured. @CITIME@
+  run after that change was not measured.
 - Layout (`make pnr`) covers three units on this RTL. `bw_reg`, `bw_wr` and
   `bw_dma` meet every target and are proved equal to their RTL. `bw_cmd` was
   laid out and proved only on the previous RTL. `bw_spm`, `bw_dcache`,

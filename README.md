@@ -320,10 +320,11 @@ with its reason. Failing top-level cases stay in the suite and are listed in
   is gone. Rows of code rewritten in earlier releases that left the table
   were not replaced by new draws.
 - `.ci/run` restricted to two cores has not been shown to finish within 90
-  minutes. The last measured run on eight cores used 220 minutes of CPU
-  time, so two cores need at least 110. The `bw_tile` mutant rows now run
-  in two to five minutes each instead of about ten, and the CPU time of the
-  run after that change was not measured.
+  minutes. In a clean clone with an empty HOME on eight cores it passed in
+  40.7 minutes (lint 9.2, tests with the proofs and the mutant equivalence
+  jobs 18.9, elaboration 0.3, mutants 12.1) and used 189 minutes of CPU
+  time, so two cores need at least 95. The top-level cases and the lint of
+  the whole design take most of it. The two-core run itself was not made.
 - Layout (`make pnr`) covers three units on this RTL. `bw_reg`, `bw_wr` and
   `bw_dma` meet every target and are proved equal to their RTL. `bw_cmd` was
   laid out and proved only on the previous RTL. `bw_spm`, `bw_dcache`,

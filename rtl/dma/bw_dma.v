@@ -541,14 +541,14 @@ module bw_dma (
   end
 
   // RETIRE IN ORDER PER STREAM
-  reg [2:0] stream_tags[0:STREAMS*OPS-1];
+  reg [2:0] stream_tags[0:STREAMS-1][0:OPS-1];
   reg [2:0] stream_wr[0:STREAMS-1];
   reg [2:0] stream_rd[0:STREAMS-1];
   reg [STREAMS-1:0] head_done;
   reg [2:0] head_tag[0:STREAMS-1];
   always @(*) begin
     for (k = 0; k < STREAMS; k = k + 1) begin
-      head_tag[k]  = stream_tags[k*OPS+{29'd0, stream_rd[k]}];
+      head_tag[k]  = stream_tags[k][stream_rd[k]];
       head_done[k] = (stream_count[k] != 4'd0) && done[head_tag[k]];
     end
   end
@@ -597,7 +597,7 @@ module bw_dma (
   end
 
   always @(posedge clk) begin
-    if (issue) stream_tags[{27'd0, op_stream, stream_wr[op_stream]}] <= op_tag;
+    if (issue) stream_tags[op_stream][stream_wr[op_stream]] <= op_tag;
     if (retire) begin
       ret_tag_q   <= head_tag[ret_pick];
       ret_fault_q <= fault[head_tag[ret_pick]];

@@ -57,7 +57,6 @@ module bw_dma_lane #(
 
   integer k;
   integer m;
-  integer lane_index;
   genvar e;
 
   // FILL WORDS
@@ -197,13 +196,22 @@ module bw_dma_lane #(
   wire [LANES-1:0] lane_req = {st_rd_valid, fill_word_valid, ld_lane_req};
   wire lane_load = (!lane_valid || spm_req_ready) && (lane_req != {LANES{1'b0}});
   reg [2:0] lane_pick;
+  reg [2:0] lane_high_pick;
+  reg lane_high_any;
   always @(*) begin
-    lane_pick = lane_turn;
+    lane_high_pick = 3'd0;
+    lane_high_any  = 1'b0;
+    lane_pick      = lane_turn;
     for (m = LANES - 1; m >= 0; m = m - 1) begin
-      lane_index = {29'd0, lane_turn} + m;
-      if (lane_index >= LANES) lane_index = lane_index - LANES;
-      if (lane_index < LANES && lane_req[lane_index]) lane_pick = lane_index[2:0];
+      if (lane_req[m]) begin
+        lane_pick = m[2:0];
+        if (m[2:0] >= lane_turn) begin
+          lane_high_pick = m[2:0];
+          lane_high_any  = 1'b1;
+        end
+      end
     end
+    if (lane_high_any) lane_pick = lane_high_pick;
   end
 
   wire lane_take = lane_valid && spm_req_ready;

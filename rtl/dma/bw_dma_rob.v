@@ -44,8 +44,6 @@ module bw_dma_rob #(
 
   integer c;
   integer s;
-  integer ar_index;
-  integer rd_index;
 
   // ID AND SLOT STATE
   reg [IDS-1:0] id_busy;
@@ -89,21 +87,44 @@ module bw_dma_rob #(
   reg [CW-1:0] ar_turn;
   reg [CW-1:0] ar_pick;
   reg ar_any;
+  reg [CW-1:0] ar_high_pick;
+  reg ar_high_any;
+
+  // The first request at or after the turn wins, else the lowest. Every index
+  // is a constant, so a turn past the last client reads nothing undefined.
   always @(*) begin
-    ar_pick = ar_turn;
-    ar_any  = 1'b0;
+    ar_high_pick = {CW{1'b0}};
+    ar_high_any  = 1'b0;
+    ar_pick      = ar_turn;
+    ar_any       = 1'b0;
     for (c = CLIENTS - 1; c >= 0; c = c - 1) begin
-      ar_index = {{(32 - CW) {1'b0}}, ar_turn} + c;
-      if (ar_index >= CLIENTS) ar_index = ar_index - CLIENTS;
-      if (ar_index < CLIENTS && req_valid[ar_index]) begin
-        ar_pick = ar_index[CW-1:0];
+      if (req_valid[c]) begin
+        ar_pick = c[CW-1:0];
         ar_any  = 1'b1;
+        if (c[CW-1:0] >= ar_turn) begin
+          ar_high_pick = c[CW-1:0];
+          ar_high_any  = 1'b1;
+        end
+      end
+    end
+    if (ar_high_any) ar_pick = ar_high_pick;
+  end
+
+  reg [4:0] ar_beats;
+  reg [39:0] ar_addr_pick;
+  always @(*) begin
+    ar_beats = 5'd0;
+    ar_addr_pick = 40'd0;
+    for (c = 0; c < CLIENTS; c = c + 1) begin
+      if (ar_pick == c[CW-1:0]) begin
+        ar_beats = req_beats[5*c+:5];
+        ar_addr_pick = req_addr[40*c+:40];
       end
     end
   end
+
   reg alive;  // low in reset so no request is taken
   wire ar_load = alive && (!ar_v || ar_ready) && any_id && any_slot && ar_any;
-  wire [4:0] ar_beats = req_beats[5*ar_pick+:5];
 
   genvar g;
   generate
@@ -131,7 +152,7 @@ module bw_dma_rob #(
   always @(posedge clk) begin
     if (ar_load) begin
       ar_id_q   <= {1'b0, free_id};
-      ar_addr_q <= req_addr[40*ar_pick+:40];
+      ar_addr_q <= ar_addr_pick;
       ar_len_q  <= {3'd0, ar_beats - 1'b1};
     end
   end
@@ -142,8 +163,8 @@ module bw_dma_rob #(
   assign ar_len = ar_len_q;
 
   // PER-CLIENT SLOT ORDER
-  reg [5:0] order_slot[0:CLIENTS*SLOTS-1];
-  reg [4:0] order_beats[0:CLIENTS*SLOTS-1];
+  reg [5:0] order_slot[0:CLIENTS-1][0:SLOTS-1];
+  reg [4:0] order_beats[0:CLIENTS-1][0:SLOTS-1];
   reg [6:0] order_wr[0:CLIENTS-1];
   reg [6:0] order_rd[0:CLIENTS-1];
   reg [3:0] beat_index[0:CLIENTS-1];
@@ -194,22 +215,46 @@ module bw_dma_rob #(
   reg [CW-1:0] rd_turn;
   reg [CW-1:0] rd_pick;
   reg rd_any;
+  reg [CW-1:0] rd_high_pick;
+  reg rd_high_any;
   always @(*) begin
-    rd_pick = rd_turn;
-    rd_any  = 1'b0;
+    rd_high_pick = {CW{1'b0}};
+    rd_high_any  = 1'b0;
+    rd_pick      = rd_turn;
+    rd_any       = 1'b0;
     for (c = CLIENTS - 1; c >= 0; c = c - 1) begin
-      rd_index = {{(32 - CW) {1'b0}}, rd_turn} + c;
-      if (rd_index >= CLIENTS) rd_index = rd_index - CLIENTS;
-      if (rd_index < CLIENTS && can_read[rd_index]) begin
-        rd_pick = rd_index[CW-1:0];
+      if (can_read[c]) begin
+        rd_pick = c[CW-1:0];
         rd_any  = 1'b1;
+        if (c[CW-1:0] >= rd_turn) begin
+          rd_high_pick = c[CW-1:0];
+          rd_high_any  = 1'b1;
+        end
+      end
+    end
+    if (rd_high_any) rd_pick = rd_high_pick;
+  end
+
+  // PICKED HEAD
+  // A pick past the last client selects zeros rather than an undefined entry.
+  reg [5:0] rd_slot;
+  reg [3:0] rd_beat;
+  reg [4:0] rd_beats;
+  always @(*) begin
+    rd_slot  = 6'd0;
+    rd_beat  = 4'd0;
+    rd_beats = 5'd0;
+    for (c = 0; c < CLIENTS; c = c + 1) begin
+      if (rd_pick == c[CW-1:0]) begin
+        rd_slot  = head_slot[c];
+        rd_beat  = beat_index[c];
+        rd_beats = head_beats[c];
       end
     end
   end
 
-  wire [5:0] rd_slot = head_slot[rd_pick];
-  wire rd_last = ({1'b0, beat_index[rd_pick]} == head_beats[rd_pick] - 1'b1);
-  wire [9:0] pick_addr = {rd_slot, beat_index[rd_pick]};
+  wire rd_last = ({1'b0, rd_beat} == rd_beats - 1'b1);
+  wire [9:0] pick_addr = {rd_slot, rd_beat};
 
   // The picked read is registered before it reaches the array, because the pick
   // and the array's own address decode do not fit one cycle together.
@@ -231,8 +276,8 @@ module bw_dma_rob #(
   always @(*) begin
     for (c = 0; c < CLIENTS; c = c + 1) begin
       after_rd[c] = order_rd[c] + 1'b1;
-      after_slot[c] = order_slot[c*SLOTS+{26'd0, after_rd[c][5:0]}];
-      after_beats[c] = order_beats[c*SLOTS+{26'd0, after_rd[c][5:0]}];
+      after_slot[c] = order_slot[c][after_rd[c][5:0]];
+      after_beats[c] = order_beats[c][after_rd[c][5:0]];
     end
   end
 
@@ -312,8 +357,12 @@ module bw_dma_rob #(
     if (ar_load) begin
       id_slot[free_id] <= free_slot;
       id_beats[free_id] <= ar_beats;
-      order_slot[ar_pick*SLOTS+{26'd0, order_wr[ar_pick][5:0]}] <= free_slot;
-      order_beats[ar_pick*SLOTS+{26'd0, order_wr[ar_pick][5:0]}] <= ar_beats;
+    end
+    for (c = 0; c < CLIENTS; c = c + 1) begin
+      if (ar_load && ar_pick == c[CW-1:0]) begin
+        order_slot[c][order_wr[c][5:0]]  <= free_slot;
+        order_beats[c][order_wr[c][5:0]] <= ar_beats;
+      end
     end
     ram_rd_addr <= pick_addr;
     read_client <= rd_pick;

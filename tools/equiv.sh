@@ -27,14 +27,19 @@ done
 gatesyn ref "${ref_args[@]}"
 
 # JOB
-# An index that can pass the end of an array reads as x in the reference, and the netlist gives any
-# value there. With golden_x: free the check must first prove every such read unreachable, which
-# left bw_dma undecided at its budget, so a reference with x findings is checked with dont_care.
+# An x constant ("x Const") is what the reference writes as the unused default of every if-else
+# chain that it turns into a parallel mux, and it passes under golden_x: free unless it can reach a
+# compare point. An index that can pass the end of an array also reads as x, and the netlist gives
+# any value there. With golden_x: free the check must first prove every such read unreachable,
+# which left bw_dma undecided at its budget when it had one, so only a reference with x findings
+# of another kind is checked with dont_care.
 golden_x=free
-if grep -q '^x ' "$work/ref.found"; then
+if grep '^x ' "$work/ref.found" | grep -v -q '^x Const in '; then
   golden_x=dont_care
-  echo "equiv.sh: the reference has x findings, golden_x: dont_care:"
+  echo "equiv.sh: the reference has x findings other than if-else defaults, golden_x: dont_care:"
   grep '^x ' "$work/ref.found"
+else
+  echo "equiv.sh: golden_x: free"
 fi
 lib_list=$(printf "'%s', " "${libs[@]}")
 cat > "$work/job.yaml" <<EOF

@@ -90,3 +90,8 @@ gate_sim = $(SIM_BIN) sim -nospecify --timescale 1ns/1ps $(ASAP7_SIM_MODELS) $(1
 # $(call sim_launcher,SOURCES,TOP,DUT,SCRIPT): write SCRIPT, which compiles SOURCES in the team
 # simulator from a random two-state start in DUT and runs TOP with the plusargs it is given
 sim_launcher = printf '%s\n' '\#!/usr/bin/env bash' 'exec $(SIM_BIN) sim $(1) --timescale 1ns/1ps "$$@" --top $(2) --seed 3 --two-state=random:3 --two-state-module $(3)' > $(4) && chmod +x $(4)
+
+# $(call gate_launcher,SOURCES,TOP,SCRIPT): write SCRIPT, which compiles a netlist and its testbench
+# in the team simulator with the kit's functional cell models, every register starting unknown, and
+# runs TOP with the plusargs it is given
+gate_launcher = printf '%s\n' '\#!/usr/bin/env bash' 'exec $(SIM_BIN) sim -nospecify --timescale 1ns/1ps $(ASAP7_SIM_MODELS) $(1) "$$@" --top $(2) --seed 1' > $(3) && chmod +x $(3)

@@ -126,6 +126,62 @@ $(addprefix gate-reset-,$(GATE_UNITS)): gate-reset-%:
 	  $(call gate_sim,-Irtl/include $(GATE_MACRO_MODELS) $$netlist dv/gate/tb_gate_reset_$*.sv,tb_gate_reset_$*) > $(PNR)/$*/gate_reset.log 2>&1; \
 	  status=$$?; tail -3 $(PNR)/$*/gate_reset.log; test $$status -eq 0 && grep -q "gate reset $*: 1 passed, 0 failed" $(PNR)/$*/gate_reset.log
 
+# STITCHED GATE LEVEL
+# The layout build as netlists under the synthesized glue of bw_top: each unit routed where its
+# layout exists, else its synthesized netlist from the layout run, else one synthesized here at the
+# layout size. The glue is renamed bw_top_glue, and its black boxes lose their parameters, because
+# each unit netlist is built at one size already.
+GATE := $(BUILD)/gate
+GATE_PARTS := $(SYN_PARTS)
+GATE_SIZE := MX_DIM=8 GGU_PIPES=8
+GATE_PARAMS_reg := $(GATE_SIZE)
+GATE_PARAMS_mx := DIM=8
+GATE_PARAMS_ggu := PIPES=8
+GATE_PARAMS_spm := $(SYN_PARAMS_spm)
+GATE_CASES ?= fence_only
+GATE_RUNS ?= 60:1
+gate_netlist = $(firstword $(wildcard $(PNR)/$(1)/flow/results/asap7/bw_$(1)/base/6_final.v \
+  $(PNR)/$(1)/synth/bw_$(1).v) $(GATE)/syn/$(1)/bw_$(1).v)
+GATE_OWN := $(foreach part,$(GATE_PARTS),$(if $(filter $(GATE)/syn/%,$(call gate_netlist,$(part))),$(part)))
+GATE_NETLISTS := $(foreach part,$(GATE_PARTS),$(call gate_netlist,$(part)))
+GATE_SOURCES := -Irtl/include -Idv/tb $(GATE_MACRO_MODELS) $(GATE_NETLISTS) $(GATE)/glue.v dv/gate/bw_top_gates.sv
+
+.PHONY: gate-top gate-reset-top gate-glue $(addprefix gate-synth-,$(GATE_PARTS))
+# Low effort, because these netlists serve simulation only and the whole set must fit beside other
+# work. Timing figures come from the unit and layout runs.
+$(addprefix gate-synth-,$(GATE_PARTS)): SYN_EFFORT = low
+$(addprefix gate-synth-,$(GATE_PARTS)): gate-synth-%:
+	$(call synth_part,bw_$*,$(GATE_PARAMS_$*),$(GATE)/syn/$*,syn/bw_top.sdc,$(SYN_KEEP_$*),$(SYN_EXTRA_$*))
+gate-glue:
+	$(call synth_glue,$(GATE_SIZE),$(GATE)/syn/glue,syn/bw_top.sdc,$(addprefix bw_,$(GATE_PARTS)))
+$(GATE)/syn/%/done: $(SYN_FLOW) $$(wildcard $$(foreach dir,$$* $$(SYN_UNIT_DIRS_$$*),rtl/$$(dir)/*.v rtl/$$(dir)/*.f))
+	rm -rf $(@D)
+	$(MAKE) --no-print-directory gate-synth-$*
+	touch $@
+$(GATE)/syn/glue/done: $(SYN_FLOW) rtl/top/bw_top.v
+	rm -rf $(@D)
+	$(MAKE) --no-print-directory gate-glue
+	touch $@
+$(GATE)/glue.v: $(GATE)/syn/glue/done
+	sed -E -e 's/^module bw_top\(/module bw_top_glue(/' -e 's/^  (bw_[a-z]+) #\(.*\) (u_[a-z]+) \($$/  \1 \2 (/' \
+	  $(GATE)/syn/glue/bw_top.v > $@
+	@test `grep -c '^module bw_top_glue(' $@` -eq 1 && ! grep -q '^  bw_[a-z]* #(' $@
+
+# Which netlist stands for each unit is listed in netlists.txt beside the logs.
+$(GATE)/bw_tb: $(foreach part,$(GATE_OWN),$(GATE)/syn/$(part)/done) $(GATE)/glue.v dv/gate/bw_top_gates.sv $(TOP_TB)
+	@printf '%s\n' $(GATE_NETLISTS) > $(GATE)/netlists.txt
+	@$(call gate_launcher,$(GATE_SOURCES) -GMX_DIM=8 -GGGU_PIPES=8 $(TOP_TB),bw_tb,$@)
+
+gate-top: $(GATE)/bw_tb $(foreach case,$(GATE_CASES),$(BUILD)/cases/$(case)/meta.txt)
+	@RUN_TIMEOUT=$(or $(GATE_TIMEOUT),36000) $(TOP_CASE_RUN) gate-top $(GATE)/bw_tb $(GATE)/bw_tb $(BUILD)/cases \
+	  $(GATE)/cases "$(GATE_RUNS)" $(GATE_CASES)
+
+gate-reset: gate-reset-top
+gate-reset-top: $(foreach part,$(GATE_OWN),$(GATE)/syn/$(part)/done) $(GATE)/glue.v
+	@printf '%s\n' $(GATE_NETLISTS) > $(GATE)/netlists.txt
+	@$(call gate_sim,$(GATE_SOURCES) dv/gate/tb_gate_reset_top.sv,tb_gate_reset_top) > $(GATE)/gate_reset.log 2>&1; \
+	  status=$$?; tail -3 $(GATE)/gate_reset.log; test $$status -eq 0 && grep -q "gate reset top: 1 passed, 0 failed" $(GATE)/gate_reset.log
+
 # One table of the layouts; a missing report, an unparsed line or an undecided proof fails it.
 pnr-report:
 	python3 syn/pnr_table.py $(PNR) $(foreach unit,$(PNR_UNITS),$(unit)=$(or $(PNR_TOP_$(unit)),bw_$(unit))) | tee $(PNR)/table.rst; test $${PIPESTATUS[0]} -eq 0

@@ -109,16 +109,31 @@ module bw_smp (
   localparam TAP_DEPTH = 1024;
 
   // JOB FIELDS
-  wire [1:0] views = job_cfg[BW_JOB_VIEWS+:2] - 2'd1;  // sampled views, VIEWS is 2 to 4
-  wire [8:0] map_w = job_cfg[BW_JOB_MAP_W+:BW_JOB_MAP_W_W];
-  wire [8:0] map_h = job_cfg[BW_JOB_MAP_H+:BW_JOB_MAP_H_W];
-  wire [3:0] slices = job_cfg[BW_JOB_CHANNELS+5+:4];
-  wire [8:0] hyps = job_cfg[BW_JOB_HYPS+:BW_JOB_HYPS_W];
-  wire [1:0] log2r = job_cfg[BW_JOB_LOG2R+:BW_JOB_LOG2R_W];
-  wire [31:0] invd_base = job_cfg[BW_JOB_INVD_BASE+:BW_JOB_INVD_BASE_W];
-  wire [31:0] invd_step = job_cfg[BW_JOB_INVD_STEP+:BW_JOB_INVD_STEP_W];
-  wire [1151:0] homo_m = job_cfg[BW_JOB_HOMO_M+:BW_JOB_HOMO_M_W];
-  wire [383:0] homo_b = job_cfg[BW_JOB_HOMO_B+:BW_JOB_HOMO_B_W];
+  // The fields are registered once, so that no path starts at the job bus. The bus is stable for
+  // the whole job and the first operation reaches the sampler many cycles after START.
+  reg [1:0] views;  // sampled views, VIEWS is 2 to 4
+  reg [8:0] map_w;
+  reg [8:0] map_h;
+  reg [3:0] slices;
+  reg [8:0] hyps;
+  reg [1:0] log2r;
+  reg [31:0] invd_base;
+  reg [31:0] invd_step;
+  reg [1151:0] homo_m;
+  reg [383:0] homo_b;
+
+  always @(posedge clk) begin
+    views <= job_cfg[BW_JOB_VIEWS+:2] - 2'd1;
+    map_w <= job_cfg[BW_JOB_MAP_W+:BW_JOB_MAP_W_W];
+    map_h <= job_cfg[BW_JOB_MAP_H+:BW_JOB_MAP_H_W];
+    slices <= job_cfg[BW_JOB_CHANNELS+5+:4];
+    hyps <= job_cfg[BW_JOB_HYPS+:BW_JOB_HYPS_W];
+    log2r <= job_cfg[BW_JOB_LOG2R+:BW_JOB_LOG2R_W];
+    invd_base <= job_cfg[BW_JOB_INVD_BASE+:BW_JOB_INVD_BASE_W];
+    invd_step <= job_cfg[BW_JOB_INVD_STEP+:BW_JOB_INVD_STEP_W];
+    homo_m <= job_cfg[BW_JOB_HOMO_M+:BW_JOB_HOMO_M_W];
+    homo_b <= job_cfg[BW_JOB_HOMO_B+:BW_JOB_HOMO_B_W];
+  end
 
   // CONTROL
   wire cost_mode;

@@ -374,6 +374,12 @@ module tb_smp;
       end
     end
     $fclose(fd);
+
+    // A lookup without its window would hold the operation in its load for ever, so a case whose
+    // files disagree stops here.
+    n = 0;
+    foreach (sl_last[i]) if (sl_last[i]) n = n + 1;
+    if (n != win_hit_q.size()) $fatal(1, "%s: %0d lookups but %0d windows", dir, n, win_hit_q.size());
   endtask
 
   task automatic wait_retired();
@@ -565,6 +571,9 @@ module tb_smp;
       @(posedge clk);
       guard = guard + 1;
     end
+    $display("FAIL watchdog: %0d outstanding, %0d retired, %0d of %0d windows sent, %0d slices left, ctl %0d run %0d gen %0d idle %0d",
+             outstanding, retires, windows_sent, lookups_done, sl_data.size(), dut.u_ctl.state, dut.u_ctl.run_state,
+             dut.u_gen.state, idle);
     $fatal(1, "timeout");
   end
 

@@ -18,9 +18,10 @@ $(SMP_HOMO_TB): $(SMP_HOMO_SOURCES)
 	verilator $(VL_FLAGS) -j 2 -Wno-lint -Wno-style --top-module tb_smp_homo -Mdir $(SMP_BUILD)/homo_obj \
 	  $(SMP_HOMO_SOURCES) -o tb_smp_homo > $(SMP_BUILD)/homo_build.log 2>&1 || (tail -30 $(SMP_BUILD)/homo_build.log; exit 1)
 
-# Functional cases on three seeds, with lane, fill and stream backpressure of 20, 0 and 50 percent, and one
-# run in the team simulator from a random two-state start. The homography alone then takes 4,096 random
-# operand sets over eight jobs, half of them plane sweeps and half random matrices.
+# Functional cases on three seeds, with lane, fill and stream backpressure of 20, 0 and 50 percent, the
+# hashed stream of seed 3 under the measurement's settings, and one run in the team simulator from a
+# random two-state start. The homography alone then takes 4,096 random operand sets over eight jobs, half
+# of them plane sweeps and half random matrices.
 .PHONY: test-smp
 test-smp: $(PY) $(SMP_TB) $(SMP_HOMO_TB)
 	@pass=0; fail=0; \
@@ -30,6 +31,10 @@ test-smp: $(PY) $(SMP_TB) $(SMP_HOMO_TB)
 	     && grep -q " 0 mismatches" $(SMP_BUILD)/run$$1.log; then pass=$$((pass+1)); \
 	  else fail=$$((fail+1)); echo "seed $$1 failed, see $(SMP_BUILD)/run$$1.log"; grep -m5 -E "FAIL|Error|Fatal" $(SMP_BUILD)/run$$1.log; fi; \
 	done; \
+	$(PY) dv/unit/smp/gen_smp.py --kind hashed --seed 3 --out $(SMP_BUILD)/hashed3 || exit 1; \
+	if $(SMP_TB) $(VL_RUN_FLAGS) +dir=$(SMP_BUILD)/hashed3 +seed=3 +pressure=0 +latency=200 +jitter=0 +hash_k=32 \
+	     > $(SMP_BUILD)/run_hashed3.log 2>&1 && grep -q " 0 mismatches" $(SMP_BUILD)/run_hashed3.log; then pass=$$((pass+1)); \
+	else fail=$$((fail+1)); echo "hashed seed 3 failed, see $(SMP_BUILD)/run_hashed3.log"; grep -m5 -E "FAIL|Error|Fatal" $(SMP_BUILD)/run_hashed3.log; fi; \
 	if $(call sim_run_rand,-Irtl/include $(SMP_SOURCES) +dir=$(SMP_BUILD)/case2 +seed=2 +pressure=20,tb_smp,2,bw_smp) \
 	     > $(SMP_BUILD)/run_sim.log 2>&1 && grep -q " 0 mismatches" $(SMP_BUILD)/run_sim.log; then pass=$$((pass+1)); \
 	else fail=$$((fail+1)); echo "simulator run failed, see $(SMP_BUILD)/run_sim.log"; fi; \

@@ -1261,13 +1261,24 @@ slices per cycle. The other rows give 0.959, 0.958, 0.520 and 0.982.
 rows above predate them and the timing of the wider lookup is not measured.
 
 Through the top level (``make perf-smp-top``, four full sweeps of 8 by 8
-blocks at full size, 200 cycles of latency) the final RTL gives 0.935 slices
-per cycle (393,216 slices in 420,598 busy cycles, 1,169 read bursts), with
-every byte equal to the model. The same run on the RTL before this change
-gave 0.967 (406,706 cycles, 1,550 bursts), and with the alternating direction
-alone 0.972 (404,600 cycles, 1,454 bursts). The eight-way tags therefore cut
-the fills of this stream by a fifth but cost it about 16,000 cycles. We have
-not yet found where those cycles go.
+blocks, 200 cycles of latency) the case first placed its 4,096-word tap-cache
+region at word 1,024, so slots 96 to 127 of every group lay in the weight
+banks. There the bank is the word within the line, and the four lanes of a
+tap often meet in one bank. The eight-way tags spread the lines evenly over
+the sets, so sets 12 to 15, a quarter of all lines, sat in the weight banks,
+where the two-way tags had put only the planes with view-slice 6 and 7 (two of
+twelve). That run took 420,598 busy cycles (0.935, 1,169 read bursts) against
+404,600 (0.972, 1,454 bursts) with the two-way tags. Counters bound into the
+sampler for these runs (not kept in the project) show the tap-queue head
+waiting 19,562 cycles on refused scratchpad reads against 2,476, nearly all of
+them refused because another sampler lane held the bank, while the waits on
+fills were 3,492 and 4,582 cycles. With the region at word 0, wholly in the
+feature banks, the eight-way tags take 402,467 busy cycles (0.977) and the
+two-way tags 403,261 (0.975), every byte equal to the model. The tags
+therefore cost nothing once the region keeps to the bank groups, and the case
+now places it there, with the reference words in the weight banks. These
+runs were taken at ``MX_DIM=8`` in the team simulator. The first of them gave
+the same 420,598 busy cycles as the full-size run of ``make perf-smp-top``.
 
 These misses come from the difference between the two timing models, not from
 the depth of the stages. Synthesis sizes each stage against its own layout

@@ -192,6 +192,12 @@ cycle. Line slot ``i`` of group ``g`` is the eight words from ``RB_BASE + 32 i
 + 8 g``. A hit returns exactly what a fill would return, so the cache changes
 timing only.
 
+The bank groups are those of the feature region, so a tap is read in one cycle
+only where its lines lie below word 0x1000. In the weight and tile regions the
+bank follows the word within the line, the four neighbours of a tap often
+share a bank, and their reads go one after another. A program keeps ``RB`` in
+the feature region to sample at full rate.
+
 Every line is invalidated at job start, when an operation declares a
 different cache region (``RB_BASE``, ``RB_LEN``) or a different map range
 (``MAP_BASE``, length, ``VSTR``), and when the write notice of an issued
@@ -336,8 +342,9 @@ ran at 0.776. The alternating direction alone cut the fills to 2,576 and gave
 stream is busy in about two thirds of the measured cycles, and the rest of
 the shortfall from 1.0 comes where a batch starts on a new footprint faster
 than 16 cycles a line can fill it. The margin is small. Hashed cases drawn
-with seeds 1 and 2 instead of 5 (``gen_smp.py --kind hashed``, otherwise as
-above) run at 0.892 and 0.870.
+with the other seeds from 1 to 10 (``gen_smp.py --kind hashed``, otherwise as
+above) run at 0.858 to 0.907, and only seeds 6 and 9 reach 0.9 (0.901 and
+0.907). Seed 3 runs at 0.877 and is also one of the cases of ``make test-smp``.
 
 When the testbench returns fills without the 16-cycle gap (``tb_smp`` with
 ``+fill_gap=0``), the 4-view hashed row runs at 0.953 and the sample row at

@@ -1266,12 +1266,13 @@ def smp_stream(setup, case):
     out_words = 64 * hyps // 16
     cache_base, cache_words = case.get("cache", [0xC00, 1024])
     out_base = case.get("out_base", 0x1000)
+    ref_base = case.get("ref_base", 0)
     for number, (x0, y0) in enumerate(blocks):
         block = np.ascontiguousarray(reference[y0:y0 + 8, x0:x0 + 8]).reshape(-1)
-        _load_words(setup, p, 0x100 * number, 64 * slices, DATA_BASE + 0x10_0000 * number,
+        _load_words(setup, p, ref_base + 0x100 * number, 64 * slices, DATA_BASE + 0x10_0000 * number,
                     f"reference block {number}", block)
     for number, (x0, y0) in enumerate(blocks):
-        p.op(isa.BILINEAR, slot=slot, ra_base=0x100 * number, ra_len=64 * slices, rb_base=cache_base,
+        p.op(isa.BILINEAR, slot=slot, ra_base=ref_base + 0x100 * number, ra_len=64 * slices, rb_base=cache_base,
              rb_len=cache_words, w_base=out_base + out_words * number, w_len=out_words, npix=64, mode=1, x0=x0,
              y0=y0, rw=7, note=f"BILINEAR block {number}")
     for number in range(len(blocks)):

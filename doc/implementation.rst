@@ -271,12 +271,12 @@ constraints as ``make synth``:
      - -78
      - +39
    * - ``bw_smp``
-     - 837,695
-     - 165,224
-     - 205,306
-     - +61
-     - -70
-     - +156
+     - 851,925
+     - 167,434
+     - 206,523
+     - -80
+     - +108
+     - +162
    * - ``bw_ggu_pipe`` (one of 32)
      - 381,217
      - 50,197
@@ -318,15 +318,22 @@ and ``bw_tile`` were taken last, on the RTL of this release, with synthesis
 aiming at 0.88 of the period (``SYN_AIM``). Their slacks are still measured
 against 2,604 ps. Without the aim the tool judged each path by its own layout
 estimate, which had room, and left chained adders and unbuffered fan-out
-that its report then failed. With it, ``bw_dcache``, ``bw_ggu_pipe`` and
-``bw_smp`` meet the clock register to register, for 1 to 3 percent more
-cells. ``bw_mx`` at ``DIM=8`` still misses by 172 ps with the aim (by 72 ps
+that its report then failed. With it, ``bw_dcache`` and ``bw_ggu_pipe`` meet
+the clock register to register, for 1 to 3 percent more cells, and so did
+``bw_smp`` (+61 ps) on the RTL before the eight-way tags. ``bw_mx`` at ``DIM=8`` still misses by 172 ps with the aim (by 72 ps
 in a run before the FP32 operator changes, with the same multiply-add), from the normalizing
 count of ``bw_fp16_mac`` to its result in the elements, on 43 endpoints. The
 other rows were taken at the full period, and the paragraphs below describe
-those runs, the ``bw_mx`` run at the full period included (-340 ps). ``bw_smp`` still misses from an input by 70 ps
-(``job_cfg`` into the write data of its output RAM), under the unit-alone
-port budget.
+those runs, the ``bw_mx`` run at the full period included (-340 ps).
+
+The ``bw_smp`` row was taken again with the eight-way tap-cache tags and the
+job fields registered at the unit's input. Before that register the unit
+missed by 70 ps from ``job_cfg`` through the sample address into the write
+data of its output queue, under the unit-alone port budget. Its worst input
+path now has +108 ps. Its only failing register-to-register paths (34
+endpoints, -80 ps) run from the normalizing count to the result in the third
+stage of the matching cost's ``bw_fp16_mac`` (``u_mac10.s2_zeros`` to
+``u_mac10.s3_y``), as in ``bw_mx``, and the eight-way lookup meets the clock.
 
 The ``bw_mx`` row at ``DIM=8`` is the layout size, from ``make
 synth-mx-dim8`` at medium effort and with the memory limit at the default
@@ -1257,8 +1264,8 @@ different sets. The regions of 64 and 128 words use two and four ways of one
 set. Together with the alternating hypothesis direction of consecutive
 operations, this took the hashed row of ``make perf-smp`` from 0.776 to 0.912
 slices per cycle. The other rows give 0.959, 0.958, 0.520 and 0.982.
-``make synth-smp`` has not been run on the eight-way tags, so the ``bw_smp``
-rows above predate them and the timing of the wider lookup is not measured.
+The ``bw_smp`` row of the units table was taken on the eight-way tags (see
+above).
 
 Through the top level (``make perf-smp-top``, four full sweeps of 8 by 8
 blocks, 200 cycles of latency) the case first placed its 4,096-word tap-cache

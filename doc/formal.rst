@@ -16,12 +16,12 @@ properties are written as concurrent SVA in bound checkers
 Abstractions
 ------------
 
-Two library blocks are replaced inside the harnesses, and both replacements
-over-approximate the real block, so a property proved on them holds on the
+Some library blocks are replaced inside the harnesses, and every replacement
+over-approximates the real block, so a property proved on them holds on the
 RTL.
 
-* ``bw_ram_1r1w`` is replaced by a model that stores only the word at one
-  arbitrary, fixed address and returns free data elsewhere
+* ``bw_ram_1r1w`` and ``bw_ram_sp`` are replaced by models that store only
+  the word at one arbitrary, fixed address and return free data elsewhere
   (``dv/unit/dcache/formal/ram_one_word.sv``). A property that depends on RAM
   data is asserted only when the read hit that word. Because the address is
   arbitrary, this covers every address.

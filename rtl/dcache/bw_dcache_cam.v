@@ -177,17 +177,17 @@ module bw_dcache_cam #(
   // verilator lint_off UNUSEDSIGNAL
   wire [16:0] commit_number = look_seq - {9'd0, lag};  // ring index uses the low bits
   // verilator lint_on UNUSEDSIGNAL
-  bw_ram_1r1w #(
+  wire ring_write = state == ST_LOOK;  // commits read in other states, so one port serves both
+  bw_ram_sp #(
       .DEPTH(1 << RING_AW),
       .WIDTH(33)
   ) u_ring (
-      .clk    (clk),
-      .wr_en  (state == ST_LOOK),
-      .wr_addr(look_seq[RING_AW-1:0]),
-      .wr_data({~look_null, look_sig}),
-      .rd_en  (queue_read),
-      .rd_addr(commit_number[RING_AW-1:0]),
-      .rd_data(ring_data)
+      .clk  (clk),
+      .ce   (ring_write | queue_read),
+      .we   (ring_write),
+      .addr (ring_write ? look_seq[RING_AW-1:0] : commit_number[RING_AW-1:0]),
+      .wdata({~look_null, look_sig}),
+      .rdata(ring_data)
   );
 
   // WINDOW QUEUE

@@ -271,12 +271,12 @@ constraints as ``make synth``:
      - -78
      - +39
    * - ``bw_smp``
-     - 837,695
-     - 165,224
-     - 205,306
-     - +61
-     - -70
-     - +156
+     - 851,925
+     - 167,434
+     - 206,523
+     - -80
+     - +108
+     - +162
    * - ``bw_ggu_pipe`` (one of 32)
      - 381,217
      - 50,197
@@ -318,15 +318,22 @@ and ``bw_tile`` were taken last, on the RTL of this release, with synthesis
 aiming at 0.88 of the period (``SYN_AIM``). Their slacks are still measured
 against 2,604 ps. Without the aim the tool judged each path by its own layout
 estimate, which had room, and left chained adders and unbuffered fan-out
-that its report then failed. With it, ``bw_dcache``, ``bw_ggu_pipe`` and
-``bw_smp`` meet the clock register to register, for 1 to 3 percent more
-cells. ``bw_mx`` at ``DIM=8`` still misses by 172 ps with the aim (by 72 ps
+that its report then failed. With it, ``bw_dcache`` and ``bw_ggu_pipe`` meet
+the clock register to register, for 1 to 3 percent more cells, and so did
+``bw_smp`` (+61 ps) on the RTL before the eight-way tags. ``bw_mx`` at ``DIM=8`` still misses by 172 ps with the aim (by 72 ps
 in a run before the FP32 operator changes, with the same multiply-add), from the normalizing
 count of ``bw_fp16_mac`` to its result in the elements, on 43 endpoints. The
 other rows were taken at the full period, and the paragraphs below describe
-those runs, the ``bw_mx`` run at the full period included (-340 ps). ``bw_smp`` still misses from an input by 70 ps
-(``job_cfg`` into the write data of its output RAM), under the unit-alone
-port budget.
+those runs, the ``bw_mx`` run at the full period included (-340 ps).
+
+The ``bw_smp`` row was taken again with the eight-way tap-cache tags and the
+job fields registered at the unit's input. Before that register the unit
+missed by 70 ps from ``job_cfg`` through the sample address into the write
+data of its output queue, under the unit-alone port budget. Its worst input
+path now has +108 ps. Its only failing register-to-register paths (34
+endpoints, -80 ps) run from the normalizing count to the result in the third
+stage of the matching cost's ``bw_fp16_mac`` (``u_mac10.s2_zeros`` to
+``u_mac10.s3_y``), as in ``bw_mx``, and the eight-way lookup meets the clock.
 
 The ``bw_mx`` row at ``DIM=8`` is the layout size, from ``make
 synth-mx-dim8`` at medium effort and with the memory limit at the default
@@ -1257,17 +1264,28 @@ different sets. The regions of 64 and 128 words use two and four ways of one
 set. Together with the alternating hypothesis direction of consecutive
 operations, this took the hashed row of ``make perf-smp`` from 0.776 to 0.912
 slices per cycle. The other rows give 0.959, 0.958, 0.520 and 0.982.
-``make synth-smp`` has not been run on the eight-way tags, so the ``bw_smp``
-rows above predate them and the timing of the wider lookup is not measured.
+The ``bw_smp`` row of the units table was taken on the eight-way tags (see
+above).
 
 Through the top level (``make perf-smp-top``, four full sweeps of 8 by 8
-blocks at full size, 200 cycles of latency) the final RTL gives 0.935 slices
-per cycle (393,216 slices in 420,598 busy cycles, 1,169 read bursts), with
-every byte equal to the model. The same run on the RTL before this change
-gave 0.967 (406,706 cycles, 1,550 bursts), and with the alternating direction
-alone 0.972 (404,600 cycles, 1,454 bursts). The eight-way tags therefore cut
-the fills of this stream by a fifth but cost it about 16,000 cycles. We have
-not yet found where those cycles go.
+blocks, 200 cycles of latency) the case first placed its 4,096-word tap-cache
+region at word 1,024, so slots 96 to 127 of every group lay in the weight
+banks. There the bank is the word within the line, and the four lanes of a
+tap often meet in one bank. The eight-way tags spread the lines evenly over
+the sets, so sets 12 to 15, a quarter of all lines, sat in the weight banks,
+where the two-way tags had put only the planes with view-slice 6 and 7 (two of
+twelve). That run took 420,598 busy cycles (0.935, 1,169 read bursts) against
+404,600 (0.972, 1,454 bursts) with the two-way tags. Counters bound into the
+sampler for these runs (not kept in the project) show the tap-queue head
+waiting 19,562 cycles on refused scratchpad reads against 2,476, nearly all of
+them refused because another sampler lane held the bank, while the waits on
+fills were 3,492 and 4,582 cycles. With the region at word 0, wholly in the
+feature banks, the eight-way tags take 402,467 busy cycles (0.977) and the
+two-way tags 403,261 (0.975), every byte equal to the model. The tags
+therefore cost nothing once the region keeps to the bank groups, and the case
+now places it there, with the reference words in the weight banks. These
+runs were taken at ``MX_DIM=8`` in the team simulator. The first of them gave
+the same 420,598 busy cycles as the full-size run of ``make perf-smp-top``.
 
 These misses come from the difference between the two timing models, not from
 the depth of the stages. Synthesis sizes each stage against its own layout

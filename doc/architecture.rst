@@ -221,7 +221,18 @@ the scratchpad and returns results in item order (``gout_valid/ready``,
 for a degenerate quaternion). Both streams of ``bw_ggu`` are two items wide,
 with lane 0 the older item: lane 1 is valid only with lane 0, and a lane is
 taken when its valid and ready are high and lane 0 is taken too. ``bw_tile``
-sends and takes one item a cycle, so the top level ties lane 1 off. ``bw_tile`` forwards records to ``bw_wr``
+sends and takes one item a cycle, so the top level ties lane 1 off.
+
+``bw_ggu`` registers the camera, threshold and degree fields of ``job_cfg``
+as they enter, and a change of ``job_cfg`` reaches its pipelines two cycles
+later. ``job_cfg`` must therefore hold from two cycles
+before the first item of a job reaches a pipeline, which the row read of
+that item already ensures (the request queue, the scratchpad and the word
+queue lie between ``gin_item`` and the dispatcher). A pair of items accepted
+by the dispatcher waits one enabled cycle in a dispatch register, one copy
+per group of eight pipelines, before its pipeline takes it.
+
+``bw_tile`` forwards records to ``bw_wr``
 (``wr_in_valid/ready``, ``wr_in_kind``, ``wr_in_rec``, ``wr_in_pix``,
 ``wr_in_aux`` of 32 bits). ``bw_wr`` answers each FLUSH with
 ``wr_flush_done`` and the OR of the write responses since the last flush

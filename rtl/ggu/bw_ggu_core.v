@@ -29,12 +29,29 @@ module bw_ggu_core #(
   localparam ITEM_W = 1091;
 
   // JOB CONSTANTS
-  wire [ 31:0] cfg_inv_fx = job_cfg[BW_JOB_REF_INV_FX+:32];
-  wire [ 31:0] cfg_inv_fy = job_cfg[BW_JOB_REF_INV_FY+:32];
-  wire [ 31:0] cfg_cx = job_cfg[BW_JOB_REF_CX+:32];
-  wire [ 31:0] cfg_cy = job_cfg[BW_JOB_REF_CY+:32];
-  wire [287:0] cfg_rot = job_cfg[BW_JOB_REF_ROT+:288];
-  wire [ 95:0] cfg_trans = job_cfg[BW_JOB_REF_TRANS+:96];
+  // job_cfg holds for the whole job. It is registered as it enters and the
+  // conversions work from those registers, so the pipelines see a new job two
+  // cycles after job_cfg changes.
+  reg [ 31:0] inv_fx;
+  reg [ 31:0] inv_fy;
+  reg [ 31:0] cam_cx;
+  reg [ 31:0] cam_cy;
+  reg [287:0] rot;
+  reg [ 95:0] cam_trans;
+  reg [ 31:0] thresh;
+  reg [  1:0] degree;
+
+  always @(posedge clk) begin
+    inv_fx    <= job_cfg[BW_JOB_REF_INV_FX+:32];
+    inv_fy    <= job_cfg[BW_JOB_REF_INV_FY+:32];
+    cam_cx    <= job_cfg[BW_JOB_REF_CX+:32];
+    cam_cy    <= job_cfg[BW_JOB_REF_CY+:32];
+    rot       <= job_cfg[BW_JOB_REF_ROT+:288];
+    cam_trans <= job_cfg[BW_JOB_REF_TRANS+:96];
+    thresh    <= job_cfg[BW_JOB_QUAT_THRESH+:32];
+    degree    <= job_cfg[BW_JOB_SH_DEG+:2];
+  end
+
   wire [ 64:0] cx_e;
   wire [ 64:0] cy_e;
   wire [194:0] trans_e;
@@ -42,23 +59,23 @@ module bw_ggu_core #(
   wire [ 15:0] camera_nonfinite;
 
   bw_ggu_to_e u_cx (
-      .sign   (~cfg_cx[31]),
-      .man    ({(cfg_cx[30:23] != 8'd0), cfg_cx[22:0]}),
-      .lsb_exp($signed({8'd0, (cfg_cx[30:23] == 8'd0) ? 8'd1 : cfg_cx[30:23]}) - 16'sd150),
+      .sign   (~cam_cx[31]),
+      .man    ({(cam_cx[30:23] != 8'd0), cam_cx[22:0]}),
+      .lsb_exp($signed({8'd0, (cam_cx[30:23] == 8'd0) ? 8'd1 : cam_cx[30:23]}) - 16'sd150),
       .y      (cx_e)
   );
 
   bw_ggu_to_e u_cy (
-      .sign   (~cfg_cy[31]),
-      .man    ({(cfg_cy[30:23] != 8'd0), cfg_cy[22:0]}),
-      .lsb_exp($signed({8'd0, (cfg_cy[30:23] == 8'd0) ? 8'd1 : cfg_cy[30:23]}) - 16'sd150),
+      .sign   (~cam_cy[31]),
+      .man    ({(cam_cy[30:23] != 8'd0), cam_cy[22:0]}),
+      .lsb_exp($signed({8'd0, (cam_cy[30:23] == 8'd0) ? 8'd1 : cam_cy[30:23]}) - 16'sd150),
       .y      (cy_e)
   );
 
   genvar k;
   generate
     for (k = 0; k < 3; k = k + 1) begin : g_trans
-      wire [31:0] t = cfg_trans[32*k+:32];
+      wire [31:0] t = cam_trans[32*k+:32];
 
       bw_ggu_to_e u_trans (
           .sign   (t[31]),
@@ -73,55 +90,86 @@ module bw_ggu_core #(
       bw_ggu_f32_fix #(
           .FRAC(39)
       ) u_view (
-          .a(cfg_rot[32*k+:32]),
+          .a(rot[32*k+:32]),
           .y(view_q[41*k+:41])
       );
 
-      assign camera_nonfinite[4+k] = (cfg_rot[32*k+30-:8] == 8'hFF);
+      assign camera_nonfinite[4+k] = (rot[32*k+30-:8] == 8'hFF);
     end
   endgenerate
 
-  assign camera_nonfinite[0] = (cfg_inv_fx[30:23] == 8'hFF);
-  assign camera_nonfinite[1] = (cfg_inv_fy[30:23] == 8'hFF);
-  assign camera_nonfinite[2] = (cfg_cx[30:23] == 8'hFF);
-  assign camera_nonfinite[3] = (cfg_cy[30:23] == 8'hFF);
+  assign camera_nonfinite[0] = (inv_fx[30:23] == 8'hFF);
+  assign camera_nonfinite[1] = (inv_fy[30:23] == 8'hFF);
+  assign camera_nonfinite[2] = (cam_cx[30:23] == 8'hFF);
+  assign camera_nonfinite[3] = (cam_cy[30:23] == 8'hFF);
 
-  reg [ 31:0] inv_fx;
-  reg [ 31:0] inv_fy;
   reg [ 64:0] neg_cx;
   reg [ 64:0] neg_cy;
-  reg [287:0] rot;
   reg [194:0] trans;
   reg         cam_nan;
   reg [368:0] view;
-  reg [ 31:0] thresh;
-  reg [  1:0] degree;
 
-  // job_cfg holds for the whole job, so one register stage is enough
   always @(posedge clk) begin
-    inv_fx  <= cfg_inv_fx;
-    inv_fy  <= cfg_inv_fy;
     neg_cx  <= cx_e;
     neg_cy  <= cy_e;
-    rot     <= cfg_rot;
     trans   <= trans_e;
     cam_nan <= |camera_nonfinite;
     view    <= view_q;
-    thresh  <= job_cfg[BW_JOB_QUAT_THRESH+:32];
-    degree  <= job_cfg[BW_JOB_SH_DEG+:2];
   end
 
   // PHASE AND STALL
+  // An item is accepted for the pair after the one the phase points at, and
+  // that pair takes it from the dispatch register one enabled cycle later.
+  // The collector reads the pair before the one the phase points at.
   reg  [3:0] phase;
+  reg  [3:0] collect;
   wire       en = !(|out_valid && !out_ready);
   wire [3:0] accept_pair = phase + 4'd1;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) phase <= 4'd0;
-    else if (en) phase <= phase + 4'd1;
+    if (!rst_n) begin
+      phase   <= 4'd0;
+      collect <= 4'd15;
+    end else if (en) begin
+      phase   <= phase + 4'd1;
+      collect <= collect + 4'd1;
+    end
   end
 
   assign in_ready = en && ({1'b0, accept_pair} < PAIRS);
+
+  // DISPATCH REGISTER
+  // Each group of pipelines reads its own copy of the accepted items, so
+  // that the read of the row queues ends in a register and no single
+  // register drives every pipeline.
+  localparam GROUP_PIPES = 8;
+  localparam integer GROUPS = (PIPES + GROUP_PIPES - 1) / GROUP_PIPES;
+
+  wire [GROUPS-1:0] group_busy;
+  wire [2*GROUPS-1:0] group_valid;
+  wire [2*ITEM_W*GROUPS-1:0] group_item;
+
+  genvar g;
+  generate
+    for (g = 0; g < GROUPS; g = g + 1) begin : g_group
+      (* keep *) reg [1:0] valid;
+      (* keep *) reg [2*ITEM_W-1:0] item;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) valid <= 2'b00;
+        else if (flush) valid <= 2'b00;
+        else if (en) valid <= in_valid & {2{in_ready}};
+      end
+
+      always @(posedge clk) begin
+        if (en) item <= in_item;
+      end
+
+      assign group_valid[2*g+:2] = valid;
+      assign group_item[2*ITEM_W*g+:2*ITEM_W] = item;
+      assign group_busy[g] = |valid;
+    end
+  endgenerate
 
   // PIPELINES
   wire [PIPES-1:0] pipe_valid;
@@ -137,7 +185,8 @@ module bw_ggu_core #(
       localparam integer PAIR_INDEX = p / 2;
       localparam [3:0] PAIR = PAIR_INDEX[3:0];
       localparam LANE = p % 2;
-      localparam [3:0] PHASE_RESET = 4'd0 - PAIR;
+      localparam GROUP = p / GROUP_PIPES;
+      localparam [3:0] PHASE_RESET = 4'd15 - PAIR;
       reg [3:0] local_phase;
 
       // Each pipeline keeps its own copy of the phase, because one counter
@@ -147,6 +196,8 @@ module bw_ggu_core #(
         else if (en) local_phase <= local_phase + 4'd1;
       end
 
+      // A pipeline samples the dispatch register only at its own stage shift,
+      // which is the enabled cycle after its pair's acceptance.
       bw_ggu_pipe #(
           .HAS_SH23(HAS_SH23)
       ) u_pipe (
@@ -155,8 +206,8 @@ module bw_ggu_core #(
           .en       (en),
           .flush    (flush),
           .phase    (local_phase),
-          .in_valid (in_valid[LANE] && in_ready && (accept_pair == PAIR)),
-          .in_item  (in_item[ITEM_W*LANE+:ITEM_W]),
+          .in_valid (group_valid[2*GROUP+LANE]),
+          .in_item  (group_item[2*ITEM_W*GROUP+ITEM_W*LANE+:ITEM_W]),
           .inv_fx   (inv_fx),
           .inv_fy   (inv_fy),
           .neg_cx   (neg_cx),
@@ -178,14 +229,14 @@ module bw_ggu_core #(
   endgenerate
 
   // COLLECTOR
-  wire present = ({1'b0, phase} < PAIRS);
-  wire [4:0] even = present ? {phase, 1'b0} : 5'd0;
+  wire present = ({1'b0, collect} < PAIRS);
+  wire [4:0] even = present ? {collect, 1'b0} : 5'd0;
 
   assign out_valid = present ? pipe_valid[even+:2] : 2'b00;
   assign out_rec   = pipe_rec[1088*even+:2176];
   assign out_sh    = pipe_sh[1440*even+:2880];
   assign out_pix   = pipe_pix[17*even+:34];
   assign out_fault = pipe_fault[even+:2];
-  assign busy      = |pipe_busy;
+  assign busy      = (|pipe_busy) || (|group_busy);
 
 endmodule

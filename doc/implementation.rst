@@ -229,19 +229,19 @@ constraints as ``make synth``:
      - -68
      - +8
    * - ``bw_ggu_backproj``
-     - 11,089
+     - 11,176
      - 1,363
-     - 1,447
-     - -83
-     - -127
-     - +2
+     - 1,458
+     - +125
+     - +134
+     - +243
    * - ``bw_ggu_extrinsic``
-     - 12,517
+     - 12,502
      - 1,435
-     - 1,623
-     - -30
-     - -5
-     - +72
+     - 1,628
+     - +212
+     - +220
+     - +290
    * - ``bw_vec``
      - 1,322,866
      - 220,642
@@ -313,14 +313,14 @@ constraints as ``make synth``:
      - -125
      - +14
 
-The rows of ``bw_dcache``, ``bw_smp``, ``bw_ggu_pipe``, ``bw_mx`` at ``DIM=8``
-and ``bw_tile`` were taken last, on the RTL of this release, with synthesis
-aiming at 0.88 of the period (``SYN_AIM``). Their slacks are still measured
+The rows of ``bw_dcache``, ``bw_smp``, ``bw_ggu_pipe``, ``bw_ggu_backproj``,
+``bw_ggu_extrinsic``, ``bw_mx`` at ``DIM=8`` and ``bw_tile`` were taken last,
+on the RTL of this release, with synthesis aiming at 0.88 of the period (``SYN_AIM``). Their slacks are still measured
 against 2,604 ps. Without the aim the tool judged each path by its own layout
 estimate, which had room, and left chained adders and unbuffered fan-out
-that its report then failed. With it, ``bw_dcache``, ``bw_ggu_pipe`` and
-``bw_smp`` meet the clock register to register, for 1 to 3 percent more
-cells. ``bw_mx`` at ``DIM=8`` still misses by 172 ps with the aim (by 72 ps
+that its report then failed. With it, ``bw_dcache``, ``bw_ggu_pipe``,
+``bw_ggu_backproj``, ``bw_ggu_extrinsic`` and ``bw_smp`` meet the clock
+register to register, for at most 3 percent more cells. ``bw_mx`` at ``DIM=8`` still misses by 172 ps with the aim (by 72 ps
 in a run before the FP32 operator changes, with the same multiply-add), from the normalizing
 count of ``bw_fp16_mac`` to its result in the elements, on 43 endpoints. The
 other rows were taken at the full period, and the paragraphs below describe
@@ -492,9 +492,11 @@ back-projection missed by 12 to 83 ps and the extrinsics by 30 to 79 ps
 between registers, the worst path lying in the 130-bit add of stage 3 or in
 the rounding of stage 5, and both halves met the layout estimate in every run
 (by 1 to 72 ps). The path from the signs of stage 2 is gone from the failing
-paths. The rows above are from the last run, on the final RTL, and were
-taken without the synthesis margin inside the clock. ``make synth-tile`` was
-not run on this multiply-add here.
+paths. The last of those runs, at the full period, gave -83 ps for the
+back-projection and -30 ps for the extrinsics. The rows above are from
+``make synth-ggu-chain`` on the same RTL with synthesis aiming at 0.88 of the
+period, and both halves now meet the clock between registers and from their
+inputs. ``make synth-tile`` was not run on this multiply-add here.
 
 ``bw_tile`` keeps the addresses of the current operation, the queue-row
 coordinates and the writer beats, and hands the rest to modules of their

@@ -224,8 +224,9 @@ taken when its valid and ready are high and lane 0 is taken too. ``bw_tile``
 sends and takes one item a cycle, so the top level ties lane 1 off.
 
 ``bw_ggu`` registers the camera, threshold and degree fields of ``job_cfg``
-as they enter, and a change of ``job_cfg`` reaches its pipelines two cycles
-later. ``job_cfg`` must therefore hold from two cycles
+as they enter, and a change of ``job_cfg`` reaches its pipelines three
+cycles later (the view rotation is converted to fixed point in two stages).
+``job_cfg`` must therefore hold from three cycles
 before the first item of a job reaches a pipeline, which the row read of
 that item already ensures (the request queue, the scratchpad and the word
 queue lie between ``gin_item`` and the dispatcher). A pair of items accepted

@@ -30,8 +30,8 @@ module bw_ggu_core #(
 
   // JOB CONSTANTS
   // job_cfg holds for the whole job. It is registered as it enters and the
-  // conversions work from those registers, so the pipelines see a new job two
-  // cycles after job_cfg changes.
+  // conversions work from those registers, so the pipelines see a new job
+  // three cycles after job_cfg changes.
   reg [ 31:0] inv_fx;
   reg [ 31:0] inv_fy;
   reg [ 31:0] cam_cx;
@@ -55,7 +55,7 @@ module bw_ggu_core #(
   wire [ 64:0] cx_e;
   wire [ 64:0] cy_e;
   wire [194:0] trans_e;
-  wire [368:0] view_q;
+  wire [368:0] view;
   wire [ 15:0] camera_nonfinite;
 
   bw_ggu_to_e u_cx (
@@ -90,8 +90,9 @@ module bw_ggu_core #(
       bw_ggu_f32_fix #(
           .FRAC(39)
       ) u_view (
-          .a(rot[32*k+:32]),
-          .y(view_q[41*k+:41])
+          .clk(clk),
+          .a  (rot[32*k+:32]),
+          .y  (view[41*k+:41])
       );
 
       assign camera_nonfinite[4+k] = (rot[32*k+30-:8] == 8'hFF);
@@ -107,14 +108,12 @@ module bw_ggu_core #(
   reg [ 64:0] neg_cy;
   reg [194:0] trans;
   reg         cam_nan;
-  reg [368:0] view;
 
   always @(posedge clk) begin
     neg_cx  <= cx_e;
     neg_cy  <= cy_e;
     trans   <= trans_e;
     cam_nan <= |camera_nonfinite;
-    view    <= view_q;
   end
 
   // PHASE AND STALL

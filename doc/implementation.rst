@@ -73,12 +73,12 @@ The table was taken on the RTL of this release, with synthesis aiming at
      - Worst from an input (ps)
      - Estimate (ps)
    * - ``bw_ggu`` (32 pipelines)
-     - 12,563,920
-     - 1,655,395
-     - 1,726,701
-     - -558
-     - -382
-     - +185
+     - 12,573,728
+     - 1,664,696
+     - 1,731,222
+     - -48
+     - +334
+     - +144
    * - ``bw_mx`` (1,024 elements)
      - 4,300,830
      - 734,467
@@ -164,13 +164,32 @@ The table was taken on the RTL of this release, with synthesis aiming at
      - -382
      - +33
 
-The worst register-to-register path of the block (-558 ps) runs from the
-dispatcher's record head (``u_core.meta_head``) of the Gaussian unit into the
-first stage of a pipeline (``u_core.g_pipe[1].u_pipe/s1_negated_logit``), so
-it is the broadcast of one dispatcher register to 32 pipelines, which the
-pipeline alone does not see (+165 ps in ``make synth-ggu-pipe``). Its 2,000
-listed endpoints are all in ``u_core``. The input paths of ``bw_ggu`` end in
-``u_core.view`` from ``job_cfg`` (-382 ps) under the top-level port budget.
+The ``bw_ggu`` row was taken again with ``make synth-part-ggu`` (the
+``bw_ggu`` part of ``make synth``) after two changes, and the total row is
+still the sum of the ``make synth`` run before them. In that run the worst
+path of the block (-558 ps) ran from the dispatcher's record head
+(``u_core.meta_head``) into the first stage of every pipeline
+(``s1_negated_logit``), a broadcast to 32 pipelines that the pipeline alone
+does not see, and the input paths ended in ``u_core.view`` from ``job_cfg``
+(-382 ps). We changed two things:
+
+* the dispatcher now hands an accepted pair of items to a dispatch register,
+  of which each group of eight pipelines reads its own copy, and the
+  pipelines take it one enabled cycle later (``make perf-ggu`` still gives
+  2.001 Gaussians per cycle at the unit's ports);
+* ``job_cfg`` is registered as it enters, and the conversion of the view
+  rotation to fixed point, which missed by 481 ps from those registers, is
+  split into an aligning shift and one add that rounds and applies the sign.
+
+The run then met the clock from the inputs (+334 ps) and to the outputs
+(+284 ps). Its worst register-to-register path (-48 ps, 20.9 ns of total
+negative slack) lies inside the pipelines, in the sum stage of a
+``bw_ggu_mul`` of band 2 (``u_mul.partials`` to ``u_mul.y``), which the same
+pipeline RTL meets alone (+165 ps in ``make synth-ggu-pipe``). That stage
+adds the six partial products and propagates the carry in one cycle. The
+run was stopped by the kernel for lack of memory while it wrote its last
+reports, so the input-to-output group and the endpoint listing are missing.
+
 ``bw_mx`` at full size misses by 294 ps in the third stage of the elements'
 ``bw_fp16_mac``, as at the layout size, and its drain by 274 ps. ``bw_smp``
 misses by 27 ps in the same stage of its matching-cost multiply-adds and by
@@ -182,7 +201,8 @@ The glue has no registers. With the units as black boxes none of its paths
 is timed, and its estimate only counts the nets between the units.
 
 ``make synth`` ran from start to end in one call, at ``-j2`` with two threads
-a part, in 24 minutes beside other work. ``bw_ggu`` peaks at 4.3 GB in synthesis. Its
+a part, in 24 minutes beside other work. ``bw_ggu`` peaks at 4.3 GB in
+synthesis and reached 7 GB in its timing reports after the changes above. Its
 listing of failing endpoints is cut to the worst 2,000 (``endpoints=2000``),
 because the full listing took it past 6 GB and the kernel stopped it on a
 shared machine. The columns of CPU time

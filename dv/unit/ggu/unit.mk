@@ -25,6 +25,8 @@ $(GGU_DIR)/minimal.txt: $(GGU_PY) | venv
 	mkdir -p $(GGU_DIR)
 	$(PY) dv/unit/ggu/gen_ggu_vectors.py --seed 2 --no-sh23 --out $@
 
+# The last core run has 32 pipelines, the only size with more than one
+# group behind the dispatch register.
 test-ggu: $(GGU_DIR)/vectors.txt $(GGU_DIR)/minimal.txt $(GGU_DIR)/core/tb $(GGU_DIR)/unit/tb
 	@set -o pipefail; status=0; rm -f $(GGU_DIR)/results.txt; \
 	for run in "core/tb +vectors=$(GGU_DIR)/vectors.txt +dump=$(GGU_DIR)/dump1.txt +seed=1" \
@@ -41,11 +43,13 @@ test-ggu: $(GGU_DIR)/vectors.txt $(GGU_DIR)/minimal.txt $(GGU_DIR)/core/tb $(GGU
 	  | tee -a $(GGU_DIR)/results.txt | grep -E "FAIL|passed|ERROR" || status=1; \
 	$(call sim_run,$(GGU_SRC) -Irtl/include dv/unit/ggu/tb_ggu.sv dv/sva/bw_ggu_chk.sv +vectors=$(GGU_DIR)/vectors.txt \
 	  +seed=8 +ready=60,tb_ggu,8) 2>&1 | tee -a $(GGU_DIR)/results.txt | grep -E "FAIL|passed|ERROR" || status=1; \
+	$(call sim_run,$(GGU_SRC) -Irtl/include dv/unit/ggu/tb_ggu_core.sv -GPIPES=32 +vectors=$(GGU_DIR)/vectors.txt \
+	  +seed=9 +ready=70 +gap=10,tb_ggu_core,9) 2>&1 | tee -a $(GGU_DIR)/results.txt | grep -E "FAIL|passed|ERROR" || status=1; \
 	$(PY) dv/unit/ggu/check_f64.py --vectors $(GGU_DIR)/vectors.txt --dump $(GGU_DIR)/dump1.txt \
 	  | tee -a $(GGU_DIR)/results.txt | grep -E "FAIL|worst|passed" || status=1; \
 	awk -v status=$$status '/: [0-9]+ passed, [0-9]+ failed/ {p += $$(NF-3); f += $$(NF-1); n++} \
 	  /^ERROR|Assertion failed/ {f++} \
-	  END {if (n != 9) f++; printf "test-ggu: %d passed, %d failed\n", p, f; exit (f > 0 || status != 0)}' \
+	  END {if (n != 10) f++; printf "test-ggu: %d passed, %d failed\n", p, f; exit (f > 0 || status != 0)}' \
 	  $(GGU_DIR)/results.txt
 
 # Extended multiply-add of the position chain against exactly rounded results,

@@ -73,12 +73,12 @@ The table was taken on the RTL of this release, with synthesis aiming at
      - Worst from an input (ps)
      - Estimate (ps)
    * - ``bw_ggu`` (32 pipelines)
-     - 12,563,920
-     - 1,655,395
-     - 1,726,701
-     - -558
-     - -382
-     - +185
+     - 12,573,728
+     - 1,664,696
+     - 1,731,222
+     - -48
+     - +334
+     - +144
    * - ``bw_mx`` (1,024 elements)
      - 4,300,830
      - 734,467
@@ -164,13 +164,32 @@ The table was taken on the RTL of this release, with synthesis aiming at
      - -382
      - +33
 
-The worst register-to-register path of the block (-558 ps) runs from the
-dispatcher's record head (``u_core.meta_head``) of the Gaussian unit into the
-first stage of a pipeline (``u_core.g_pipe[1].u_pipe/s1_negated_logit``), so
-it is the broadcast of one dispatcher register to 32 pipelines, which the
-pipeline alone does not see (+165 ps in ``make synth-ggu-pipe``). Its 2,000
-listed endpoints are all in ``u_core``. The input paths of ``bw_ggu`` end in
-``u_core.view`` from ``job_cfg`` (-382 ps) under the top-level port budget.
+The ``bw_ggu`` row was taken again with ``make synth-part-ggu`` (the
+``bw_ggu`` part of ``make synth``) after two changes, and the total row is
+still the sum of the ``make synth`` run before them. In that run the worst
+path of the block (-558 ps) ran from the dispatcher's record head
+(``u_core.meta_head``) into the first stage of every pipeline
+(``s1_negated_logit``), a broadcast to 32 pipelines that the pipeline alone
+does not see, and the input paths ended in ``u_core.view`` from ``job_cfg``
+(-382 ps). We changed two things:
+
+* the dispatcher now hands an accepted pair of items to a dispatch register,
+  of which each group of eight pipelines reads its own copy, and the
+  pipelines take it one enabled cycle later (``make perf-ggu`` still gives
+  2.001 Gaussians per cycle at the unit's ports);
+* ``job_cfg`` is registered as it enters, and the conversion of the view
+  rotation to fixed point, which missed by 481 ps from those registers, is
+  split into an aligning shift and one add that rounds and applies the sign.
+
+The run then met the clock from the inputs (+334 ps) and to the outputs
+(+284 ps). Its worst register-to-register path (-48 ps, 20.9 ns of total
+negative slack) lies inside the pipelines, in the sum stage of a
+``bw_ggu_mul`` of band 2 (``u_mul.partials`` to ``u_mul.y``), which the same
+pipeline RTL meets alone (+165 ps in ``make synth-ggu-pipe``). That stage
+adds the six partial products and propagates the carry in one cycle. The
+run was stopped by the kernel for lack of memory while it wrote its last
+reports, so the input-to-output group and the endpoint listing are missing.
+
 ``bw_mx`` at full size misses by 294 ps in the third stage of the elements'
 ``bw_fp16_mac``, as at the layout size, and its drain by 274 ps. ``bw_smp``
 misses by 27 ps in the same stage of its matching-cost multiply-adds and by
@@ -182,7 +201,8 @@ The glue has no registers. With the units as black boxes none of its paths
 is timed, and its estimate only counts the nets between the units.
 
 ``make synth`` ran from start to end in one call, at ``-j2`` with two threads
-a part, in 24 minutes beside other work. ``bw_ggu`` peaks at 4.3 GB in synthesis. Its
+a part, in 24 minutes beside other work. ``bw_ggu`` peaks at 4.3 GB in
+synthesis and reached 7 GB in its timing reports after the changes above. Its
 listing of failing endpoints is cut to the worst 2,000 (``endpoints=2000``),
 because the full listing took it past 6 GB and the kernel stopped it on a
 shared machine. The columns of CPU time
@@ -229,19 +249,19 @@ constraints as ``make synth``:
      - -68
      - +8
    * - ``bw_ggu_backproj``
-     - 11,089
+     - 11,176
      - 1,363
-     - 1,447
-     - -83
-     - -127
-     - +2
+     - 1,458
+     - +125
+     - +134
+     - +243
    * - ``bw_ggu_extrinsic``
-     - 12,517
+     - 12,502
      - 1,435
-     - 1,623
-     - -30
-     - -5
-     - +72
+     - 1,628
+     - +212
+     - +220
+     - +290
    * - ``bw_vec``
      - 1,322,866
      - 220,642
@@ -313,14 +333,15 @@ constraints as ``make synth``:
      - -125
      - +14
 
-The rows of ``bw_dcache``, ``bw_smp``, ``bw_ggu_pipe``, ``bw_mx`` at ``DIM=8``
-and ``bw_tile`` were taken last, on the RTL of this release, with synthesis
-aiming at 0.88 of the period (``SYN_AIM``). Their slacks are still measured
+The rows of ``bw_dcache``, ``bw_smp``, ``bw_ggu_pipe``, ``bw_ggu_backproj``,
+``bw_ggu_extrinsic``, ``bw_mx`` at ``DIM=8`` and ``bw_tile`` were taken last,
+on the RTL of this release, with synthesis aiming at 0.88 of the period (``SYN_AIM``). Their slacks are still measured
 against 2,604 ps. Without the aim the tool judged each path by its own layout
 estimate, which had room, and left chained adders and unbuffered fan-out
-that its report then failed. With it, ``bw_dcache`` and ``bw_ggu_pipe`` meet
-the clock register to register, for 1 to 3 percent more cells, and so did
-``bw_smp`` (+61 ps) on the RTL before the eight-way tags. ``bw_mx`` at ``DIM=8`` still misses by 172 ps with the aim (by 72 ps
+that its report then failed. With it, ``bw_dcache``, ``bw_ggu_pipe``,
+``bw_ggu_backproj`` and ``bw_ggu_extrinsic`` meet the clock register to
+register, for at most 3 percent more cells, and so did ``bw_smp`` (+61 ps) on
+the RTL before the eight-way tags. ``bw_mx`` at ``DIM=8`` still misses by 172 ps with the aim (by 72 ps
 in a run before the FP32 operator changes, with the same multiply-add), from the normalizing
 count of ``bw_fp16_mac`` to its result in the elements, on 43 endpoints. The
 other rows were taken at the full period, and the paragraphs below describe
@@ -499,9 +520,11 @@ back-projection missed by 12 to 83 ps and the extrinsics by 30 to 79 ps
 between registers, the worst path lying in the 130-bit add of stage 3 or in
 the rounding of stage 5, and both halves met the layout estimate in every run
 (by 1 to 72 ps). The path from the signs of stage 2 is gone from the failing
-paths. The rows above are from the last run, on the final RTL, and were
-taken without the synthesis margin inside the clock. ``make synth-tile`` was
-not run on this multiply-add here.
+paths. The last of those runs, at the full period, gave -83 ps for the
+back-projection and -30 ps for the extrinsics. The rows above are from
+``make synth-ggu-chain`` on the same RTL with synthesis aiming at 0.88 of the
+period, and both halves now meet the clock between registers and from their
+inputs. ``make synth-tile`` was not run on this multiply-add here.
 
 ``bw_tile`` keeps the addresses of the current operation, the queue-row
 coordinates and the writer beats, and hands the rest to modules of their

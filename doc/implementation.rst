@@ -1629,6 +1629,17 @@ synthesis aimed inside the clock (``SYN_AIM``). The rows of the units that were 
      - 0
      - 0
      - proved
+   * - ``bw_mx_pe``
+     - 3,988
+     - 521
+     - 43.4
+     - +640
+     - +35
+     - +1309
+     - +18
+     - 0
+     - 0
+     - proved
 
 ``bw_reg`` meets every target: every net routed, no DRC violation from the
 router, no negative setup slack at WC and no negative hold slack at BC, and
@@ -1644,6 +1655,13 @@ WC.
 ``bw_dma`` meets every target as well. Its layout had met timing before
 this release, but the equivalence check had ended undecided. It is now
 proved equal to the RTL in 7 minutes (below).
+
+The processing element of ``bw_mx`` (``make pnr-mx_pe``) was synthesized
+with the aim of ``SYN_AIM``, unlike the three rows above it. It meets every
+target, and its routed netlist is proved equal to the RTL. Its synthesis
+gives +219 ps between registers, and the worst path of its layout estimate
+(+30 ps) is the third stage of ``bw_fp16_mac``, from the normalizing count to
+the result. The whole run, from synthesis to the proof, took 78 seconds.
 
 ``bw_cmd`` was laid out on the RTL before this release (76,210 cells,
 10,503 um2, +557 ps setup at WC, +18 ps hold at BC, no unrouted net, no DRC
@@ -1765,8 +1783,8 @@ Not run
   test-spm`` and ``make formal-spm`` pass. The layout of the earlier RTL was
   stopped after 30 minutes in macro placement on a loaded machine, and no
   layout of the new RTL was started in the time left.
-* ``bw_dcache``, ``bw_smp``, ``bw_tile``, ``bw_vec``, ``bw_mx_pe`` and
-  ``bw_ggu_pipe`` were not laid out, because their timing fixes had not
+* ``bw_dcache``, ``bw_smp``, ``bw_tile``, ``bw_vec`` and ``bw_ggu_pipe``
+  were not laid out, because their timing fixes had not
   reached the main line during this work.
 * ``make pnr`` as a whole was not run, and ``make pnr-report`` fails on the
   missing reports of ``bw_cmd`` and the units above.

@@ -1,5 +1,7 @@
-// Signed 32-bit integer to FP32 in two stages, round to nearest even.
-module bw_int32_to_fp32 (
+// Signed 32-bit integer to FP32 in two stages, or three with SHIFT_STAGE, round to nearest even.
+module bw_int32_to_fp32 #(
+    parameter SHIFT_STAGE = 0  // 1 gives the normalizing shift a stage of its own
+) (
     input  wire        clk,
     input  wire        rst_n,
     input  wire        en,
@@ -12,14 +14,16 @@ module bw_int32_to_fp32 (
   // Each module uses only some of the shared FP constants.
   `include "bw_fp.vh"
 
-  reg [BW_INT32_TO_FP32_LAT-1:0] valid_pipe;
+  localparam LAT = BW_INT32_TO_FP32_LAT + SHIFT_STAGE;
+
+  reg [LAT-1:0] valid_pipe;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) valid_pipe <= {BW_INT32_TO_FP32_LAT{1'b0}};
-    else if (en) valid_pipe <= {valid_pipe[BW_INT32_TO_FP32_LAT-2:0], in_valid};
+    if (!rst_n) valid_pipe <= {LAT{1'b0}};
+    else if (en) valid_pipe <= {valid_pipe[LAT-2:0], in_valid};
   end
 
-  assign out_valid = valid_pipe[BW_INT32_TO_FP32_LAT-1];
+  assign out_valid = valid_pipe[LAT-1];
 
   // NORMALIZE
   // A negative operand is normalized as its complement ~a = -a - 1, and the
@@ -38,6 +42,43 @@ module bw_int32_to_fp32 (
       .count(lead_zeros)
   );
 
+  // COUNT REGISTERS
+  // Where the operand register drives many lanes, as in the MAC-array drain, the sign fan-out,
+  // the count and the count's fan-out into the shifter do not fit one cycle together, so the
+  // count is registered there and the shift follows in a stage of its own.
+  wire [31:0] norm_complement;
+  wire [ 4:0] norm_shift;
+  wire        norm_negative;
+  wire        norm_zero;
+
+  generate
+    if (SHIFT_STAGE != 0) begin : g_count_stage
+      reg [31:0] c0_complement;
+      reg [ 4:0] c0_shift;
+      reg        c0_negative;
+      reg        c0_zero;
+
+      always @(posedge clk) begin
+        if (en) begin
+          c0_complement <= complement;
+          c0_shift <= shift;
+          c0_negative <= negative;
+          c0_zero <= (a == 32'd0);
+        end
+      end
+
+      assign norm_complement = c0_complement;
+      assign norm_shift = c0_shift;
+      assign norm_negative = c0_negative;
+      assign norm_zero = c0_zero;
+    end else begin : g_count_direct
+      assign norm_complement = complement;
+      assign norm_shift = shift;
+      assign norm_negative = negative;
+      assign norm_zero = (a == 32'd0);
+    end
+  endgenerate
+
   // STAGE 1 REGISTERS
   reg [31:0] s1_shifted;
   reg [31:0] s1_negate_one;
@@ -48,12 +89,12 @@ module bw_int32_to_fp32 (
 
   always @(posedge clk) begin
     if (en) begin
-      s1_shifted <= complement << shift;
-      s1_negate_one <= {31'd0, negative} << shift;
-      s1_exp <= 8'd158 - {3'd0, shift};
-      s1_exp_up <= 8'd159 - {3'd0, shift};
-      s1_sign <= negative;
-      s1_zero <= (a == 32'd0);
+      s1_shifted <= norm_complement << norm_shift;
+      s1_negate_one <= {31'd0, norm_negative} << norm_shift;
+      s1_exp <= 8'd158 - {3'd0, norm_shift};
+      s1_exp_up <= 8'd159 - {3'd0, norm_shift};
+      s1_sign <= norm_negative;
+      s1_zero <= norm_zero;
     end
   end
 

@@ -233,7 +233,7 @@ module bw_mx_drain #(
   // The popped row is registered before the conversion, because it comes straight from the
   // far side of the array. From here to the write queue every stage moves on advance, so a
   // stalled lane holds the whole chain and the queue needs no room for what is in flight.
-  localparam CV_LAT = BW_INT32_TO_FP32_LAT;
+  localparam CV_LAT = BW_INT32_TO_FP32_LAT + 1;
   reg p1_valid;
   reg p1_write;
   reg [1:0] p1_h;
@@ -262,7 +262,9 @@ module bw_mx_drain #(
       /* verilator lint_off UNUSEDSIGNAL */
       wire lane_valid;  // every lane runs in step with the delay line
       /* verilator lint_on UNUSEDSIGNAL */
-      bw_int32_to_fp32 u_conv (
+      bw_int32_to_fp32 #(
+          .SHIFT_STAGE(1)
+      ) u_conv (
           .clk(clk),
           .rst_n(rst_n),
           .en(advance),

@@ -64,6 +64,35 @@ module tb_fp;
   bw_int32_to_fp32 u_i2f (
       .clk(clk), .rst_n(rst_n), .en(en), .in_valid(in_valid[OP_I2F]), .a(a),
       .out_valid(i2f_valid), .y(i2f_y));
+
+  // VARIANTS CHECKED AGAINST THE OPERATORS ABOVE
+  // The conversion with its shift in a stage of its own must give the same results one enabled
+  // cycle later.
+  wire i2f_split_valid;
+  wire [31:0] i2f_split_y;
+
+  bw_int32_to_fp32 #(.SHIFT_STAGE(1)) u_i2f_split (
+      .clk(clk), .rst_n(rst_n), .en(en), .in_valid(in_valid[OP_I2F]), .a(a),
+      .out_valid(i2f_split_valid), .y(i2f_split_y));
+
+  int variant_checked = 0;
+  int variant_failed = 0;
+  logic [31:0] i2f_results[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      i2f_results.delete();
+    end else if (en) begin
+      if (i2f_valid) i2f_results.push_back(i2f_y);
+      if (i2f_split_valid) begin
+        variant_checked++;
+        if (i2f_results.size() == 0 || i2f_results.pop_front() !== i2f_split_y) begin
+          variant_failed++;
+          if (variant_failed <= 5) $display("MISMATCH i2f split got %08h", i2f_split_y);
+        end
+      end
+    end
+  end
   bw_fp32_recip u_recip (
       .clk(clk), .rst_n(rst_n), .en(en), .in_valid(in_valid[OP_RECIP]), .a(a),
       .out_valid(recip_valid), .y(recip_y));
@@ -303,6 +332,9 @@ module tb_fp;
     run_reset(OP_MAC);
     run_reset(OP_EXP);
     run_reset(OP_GELU);
+    $display("variants: %0d results, %0d mismatches", variant_checked, variant_failed);
+    if (variant_checked == 0) failed++;
+    failed += variant_failed;
     $display("test-common fp: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "FP operator mismatches");
     $finish;

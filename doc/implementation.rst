@@ -292,12 +292,12 @@ constraints as ``make synth``:
      - +809
      - +334
    * - ``bw_mx`` at ``DIM=32``
-     - 3,300,683
-     - 602,369
-     - 485,463
-     - -364
-     - +677
-     - -310
+     - 4,304,095
+     - 736,729
+     - 610,951
+     - -213
+     - +796
+     - +166
    * - ``bw_mx_pe`` (one of 1,024)
      - 2,683
      - 480
@@ -370,14 +370,32 @@ the factor drove the partial products of every lane, and that path was the
 worst of the drain (-335 ps). It no longer fails, and the layout estimate
 (+6 ps) now ends in the first product stage of ``bw_fp32_mul``.
 
-The row at ``DIM=32`` is ``make synth-mx`` with ``SYN_KEEP=bw_mx_pe``, so that
-the element is built once for its 1,024 places. It was taken before the drain
-moved to the fused multiply-add. A run after the change was stopped
-unfinished, so the row is not current. Its worst paths are the first
-stage of ``bw_fp32_mul`` inside the scale and bias multiply-add of the drain
-(-364 ps) and the second stage of ``bw_fp16_mac`` in the elements (-286 ps).
-It needed 2 GB and about six minutes of processor time, where the flat runs
-did not finish (see below). The
+The row at ``DIM=32`` is ``make synth-part-mx``, the part of ``make synth``,
+with the element kept so that it is built once for its 1,024 places. Its
+worst path (-213 ps) runs in the elements, from ``first_q`` through the
+select of the accumulator into the alignment of c in the first stage of
+``bw_fp16_mac``. The run was stopped for lack of memory on the shared machine
+while it listed the failing endpoints, after it had written its netlist and
+its slack summary, so the failing endpoints were not counted by unit.
+
+The drain had missed by 274 ps in the whole-block run, in the first stage of
+the integer conversion (``bw_int32_to_fp32``) of 15 of its 32 lanes. The
+sign bit of a lane drove 33 loads and its inverse 48, and the count drove
+about 50 shifter inputs per bit, each unbuffered before repair. The drain
+alone at ``DIM=32`` met the clock (+63 ps), so the miss comes with the size of
+the whole unit. The drain's conversions now register their count ahead of
+the shift (``SHIFT_STAGE``, one cycle more in the drain), and the values are
+unchanged. We timed the netlist of the run above again with the synthesis
+tool, path by path into the drain, because the run's own listing was lost.
+The worst conversion path now has +39 ps. The worst path into the drain
+itself (-5 ps) is in the first stage of a lane's ``bw_fp32_fma``, from the
+scale operand through the exponent sum, which synthesis built as a chain of
+full adders, into the alignment of the addend. The same path had +63 ps in
+the drain alone. Nets that synthesis leaves to the layout to buffer (the
+stage enable ``advance`` of the drain and the factor select of its
+multipliers) are timed unbuffered in such a re-timing, and are left out of
+these figures. The run needed about 2.7 GB and five minutes of processor
+time. The
 ``bw_mx_pe`` row is the element alone, from ``make synth-mx-pe``.
 
 The FP32 fused multiply-add (``bw_fp32_fma``) rounds a * b + c once and

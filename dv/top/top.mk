@@ -162,9 +162,10 @@ TOP_LONG_RUN = EXPLAIN="$(TOP_EXPLAIN)" RUN_FLAGS="$(VL_RUN_FLAGS) +heartbeat=10
 
 .PHONY: test-top-long
 test-top-long: $(TOP_DEFAULT) $(TOP_MINIMAL) cases
-	@mkdir -p $(TOP_BUILD)/long; rm -f $(TOP_BUILD)/long/*.summary; \
+	@mkdir -p $(TOP_BUILD)/long; \
 	for run in $(TOP_LONG_RUNS); do \
 	  IFS=: read -r name latency seed budget <<< "$$run"; \
+	  rm -f $(TOP_BUILD)/long/$${name}_$$latency.summary; \
 	  while [ "$$(jobs -rp | wc -l)" -ge $(TOP_JOBS) ]; do wait -n; done; \
 	  JOB_TIMEOUT=$$budget $(TOP_LONG_RUN) test-top-long-$$name $(TOP_DEFAULT) $(TOP_MINIMAL) \
 	    $(BUILD)/cases $(TOP_BUILD)/long/$${name}_$$latency "$$latency:$$seed" $$name \

@@ -89,5 +89,6 @@ gate_sim = $(SIM_BIN) sim -nospecify --timescale 1ns/1ps $(ASAP7_SIM_MODELS) $(1
 
 # $(call sim_launcher,SOURCES,TOP,DUT,SCRIPT): write SCRIPT, which compiles SOURCES in the team
 # simulator from a random two-state start in DUT and runs TOP with the plusargs it is given.
-# SIM_START_SEED in the environment of a run draws another start state (3 when unset).
-sim_launcher = printf '%s\n' '\#!/usr/bin/env bash' 'seed=$${SIM_START_SEED:-3}' 'exec $(SIM_BIN) sim $(1) --timescale 1ns/1ps "$$@" --top $(2) --seed $$seed --two-state=random:$$seed --two-state-module $(3)' > $(4) && chmod +x $(4)
+# SIM_START_SEED in the environment of a run draws another start state (3 when unset), and
+# SIM_THREADS caps the simulator's threads (its own default when unset).
+sim_launcher = printf '%s\n' '\#!/usr/bin/env bash' 'seed=$${SIM_START_SEED:-3}' 'exec $(SIM_BIN) sim $(1) --timescale 1ns/1ps "$$@" $${SIM_THREADS:+--threads $$SIM_THREADS} --top $(2) --seed $$seed --two-state=random:$$seed --two-state-module $(3)' > $(4) && chmod +x $(4)

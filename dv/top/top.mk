@@ -154,8 +154,10 @@ test-top-full: $(TOP_FULL) cases
 # LONG CASES (outside CI)
 # Each run is CASE:LATENCY:SEED:BUDGET and gets a simulation of its own, because one case can take
 # hours. The budgets are far above the model's MAC-active counts (10.7 million cycles for
-# e2e_medium, 3.9 million for big_map), so a run that reaches one is stuck rather than slow.
-TOP_LONG_RUNS ?= e2e_medium:200:2:200000000 t32_c256_d256:200:2:200000000 \
+# e2e_medium, 3.9 million for big_map), so a run that reaches one is stuck rather than slow. A run
+# counts only when it passes, so a long case listed as a known issue still fails this target.
+TOP_LONG_RUNS ?= e2e_medium:200:2:200000000 e2e_medium:400:3:200000000 \
+  t32_c256_d256:200:2:200000000 t32_c256_d256:400:3:200000000 \
   big_map:200:1:40000000 big_map:400:3:40000000
 TOP_LONG_RUN = EXPLAIN="$(TOP_EXPLAIN)" RUN_FLAGS="$(VL_RUN_FLAGS) +heartbeat=1000000" \
   KNOWN=$(TOP_KNOWN) RUN_TIMEOUT=86400 JOBS=1 dv/tb/run_cases.sh
@@ -174,7 +176,7 @@ test-top-long: $(TOP_DEFAULT) $(TOP_MINIMAL) cases
 	status=0; for run in $(TOP_LONG_RUNS); do \
 	  IFS=: read -r name latency seed budget <<< "$$run"; \
 	  summary=$(TOP_BUILD)/long/$${name}_$$latency.summary; cat $$summary; \
-	  grep -q -E "^test-top-long-$$name: [0-9]+ passed, 0 failed" $$summary || status=1; \
+	  grep -q -E "^test-top-long-$$name: [1-9][0-9]* passed, 0 failed$$" $$summary || status=1; \
 	done; exit $$status
 
 # MEASUREMENTS THROUGH THE TOP LEVEL (outside CI)

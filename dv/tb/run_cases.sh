@@ -140,6 +140,8 @@ wait
 pass=0
 fail=0
 known=0
+compared_cases=0
+compared_runs=0
 for case_name in "${case_list[@]}"; do
   dir="$cases_dir/$case_name"
   case_pass=0
@@ -177,6 +179,25 @@ for case_name in "${case_list[@]}"; do
         fi
       fi
     done
+    # Passing runs of earlier calls on the same case files are compared too, so that a grid run
+    # in parts still checks every pair of runs.
+    if [ "$outcome" = "done" ] && [ "$same" -eq 1 ] && [ -n "$first_dump" ]; then
+      runs_equal=0
+      for other in "$out_dir/$case_name"/lat*_seed*.dump; do
+        [ -f "$other" ] && [ "$other" -nt "$dir/meta.txt" ] || continue
+        [ "$(cat "${other%.dump}.result" 2>/dev/null)" = pass ] || continue
+        if cmp -s "$first_dump" "$other"; then
+          runs_equal=$((runs_equal + 1))
+        else
+          messages+="$case_name: memory written in $other differs from $first_dump"$'\n'
+          same=0
+        fi
+      done
+      if [ "$same" -eq 1 ]; then
+        compared_cases=$((compared_cases + 1))
+        compared_runs=$((compared_runs + runs_equal))
+      fi
+    fi
     if [ "$outcome" = "done" ] && [ "$same" -eq 1 ]; then
       case_pass=$((case_pass + 1))
     elif [ "$outcome" = "done" ]; then
@@ -201,6 +222,7 @@ for case_name in "${case_list[@]}"; do
   fi
 done
 
+echo "$name: written memory of $compared_cases completed cases equal over $compared_runs passing runs"
 if [ "$known" -gt 0 ]; then
   echo "$name: $pass passed, $fail failed, $known known issues"
 else

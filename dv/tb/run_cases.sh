@@ -12,6 +12,9 @@ run_flags="${RUN_FLAGS:-}"
 run_timeout="${RUN_TIMEOUT:-3600}"
 job_timeout="${JOB_TIMEOUT:-5000000}"
 parallel="${JOBS:-$(nproc)}"
+# More lists than simulations at once let the free simulator take the next list when the
+# cases are of very different lengths, at the cost of one compile a list.
+lists="${LISTS:-$parallel}"
 known_file="${KNOWN:-dv/top/known_failures.txt}"
 cov_dir="${COV_DIR:-}"
 AFTER_CASE="${AFTER_CASE:-dma_roundtrip}"
@@ -119,7 +122,7 @@ for run in $runs; do
     # a faulted job is followed by a clean one without a reset
     after=-
     if grep -q "^outcome=fault" "$dir/meta.txt"; then after="$cases_dir/$AFTER_CASE"; fi
-    echo "$dir $stem $after" >>"$batch_dir/${kind}_lat${latency}_seed${seed}_$((chunk % parallel)).list"
+    echo "$dir $stem $after" >>"$batch_dir/${kind}_lat${latency}_seed${seed}_$((chunk % lists)).list"
     chunk=$((chunk + 1))
   done
 done

@@ -141,10 +141,12 @@ test-top-cases: $(TOP_DEFAULT) $(TOP_MINIMAL) cases
 # Every case at three latencies and three backpressure patterns, outside CI. The grid check
 # fails when a value of a run-time parameter has no encoder case. A progress line every million
 # cycles shows how far a run got when the wall-clock limit stops it.
+# Each run and build is split into TOP_SWEEP_LISTS simulations, taken in turn by TOP_JOBS at once.
+TOP_SWEEP_LISTS ?= 8
 test-top-sweep: TOP_RUN_FLAGS += +heartbeat=1000000
 test-top-sweep: $(TOP_DEFAULT) $(TOP_MINIMAL) cases
 	@python3 dv/tb/grid_check.py dv/tests/cases
-	@JOB_TIMEOUT=100000000 RUN_TIMEOUT=86400 $(TOP_CASE_RUN) test-top-sweep $(TOP_DEFAULT) $(TOP_MINIMAL) $(BUILD)/cases \
+	@JOB_TIMEOUT=100000000 RUN_TIMEOUT=86400 LISTS=$(TOP_SWEEP_LISTS) $(TOP_CASE_RUN) test-top-sweep $(TOP_DEFAULT) $(TOP_MINIMAL) $(BUILD)/cases \
 	  $(TOP_BUILD)/sweep "$(TOP_SWEEP_RUNS)" $(or $(TOP_CASES),$(TOP_SWEEP_CASES))
 
 test-top-full: $(TOP_FULL) cases

@@ -103,7 +103,8 @@ if [ ${#case_list[@]} -eq 0 ]; then
 fi
 
 # RUNS
-batch_dir="$out_dir/batches"
+# one folder per set of runs, so that calls on other latencies and seeds can run beside this one
+batch_dir="$out_dir/batches/$(echo $runs | tr ' :' '_-')"
 rm -rf "$batch_dir"
 mkdir -p "$batch_dir"
 for run in $runs; do

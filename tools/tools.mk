@@ -7,7 +7,10 @@ SYN_BIN ?= gatesyn
 sim_run = $(SIM_BIN) sim $(1) --top $(2) --seed $(3)
 
 # $(call sim_run_rand,SOURCES,TOP,SEED,DUT): the same from a random two-state start in DUT
-sim_run_rand = $(SIM_BIN) sim $(1) --top $(2) --seed $(3) --two-state=random:$(3) --two-state-module $(4)
+# The fast forms of the two-state part ran the top-level cases about three times faster, with
+# the same cycle counts and memory dumps, and failed the same planted faults.
+SIM_TWO_STATE := --two-state-fast
+sim_run_rand = $(SIM_BIN) sim $(1) --top $(2) --seed $(3) --two-state=random:$(3) --two-state-module $(4) $(SIM_TWO_STATE)
 
 # $(call elab_run,FILELIST,TOP): design read with latch, loop and driver checks
 elab_run = $(SYN_BIN) lint --top $(2) --rules chip --no-latches -f $(1)
@@ -89,4 +92,4 @@ gate_sim = $(SIM_BIN) sim -nospecify --timescale 1ns/1ps $(ASAP7_SIM_MODELS) $(1
 
 # $(call sim_launcher,SOURCES,TOP,DUT,SCRIPT): write SCRIPT, which compiles SOURCES in the team
 # simulator from a random two-state start in DUT and runs TOP with the plusargs it is given
-sim_launcher = printf '%s\n' '\#!/usr/bin/env bash' 'exec $(SIM_BIN) sim $(1) --timescale 1ns/1ps "$$@" --top $(2) --seed 3 --two-state=random:3 --two-state-module $(3)' > $(4) && chmod +x $(4)
+sim_launcher = printf '%s\n' '\#!/usr/bin/env bash' 'exec $(SIM_BIN) sim $(1) --timescale 1ns/1ps "$$@" --top $(2) --seed 3 --two-state=random:3 --two-state-module $(3) $(SIM_TWO_STATE)' > $(4) && chmod +x $(4)

@@ -13,6 +13,7 @@ include $(wildcard dv/unit/*/unit.mk)
 include $(wildcard dv/top/*.mk)
 include $(wildcard dv/unit/*/formal.mk)
 include dv/cov/cov.mk
+include dv/mutants/quick.mk
 
 .PHONY: all venv test lint elab formal
 all: lint test elab

@@ -144,8 +144,10 @@ def run_one(row, work, timeout, base, stop_early, waived):
     lists = ["-f", "rtl/common/common.f"]
     if row["unit"] != "common":
         lists += ["-f", f"rtl/{row['unit']}/{row['unit']}.f"]
+    # A mutated copy that does not build is no kill. Slang reads the unit in about a second, where a
+    # Verilator lint of it elaborates every default instance (32 Gaussian pipelines) for minutes.
     lint = subprocess.run(
-        ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-MULTITOP", "-Irtl/include"] + lists,
+        ["slang", "-q", "--std", "1364-2005", "-Irtl/include"] + lists,
         cwd=dest, capture_output=True, text=True,
     )
     if lint.returncode != 0:

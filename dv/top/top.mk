@@ -49,6 +49,9 @@ TOP_RECORD_CASE := gaussian_directed
 TOP_SHADOW_CASE := decide_paths
 TOP_FULL_CASE := e2e_small
 TOP_EXPLAIN := env PYTHONPATH=dv/model $(abspath $(PY)) -m bwmodel.explain
+# The case folders that a target reads, so that CI makes only the cases it runs. A faulted case
+# is followed by dma_roundtrip.
+top_case_meta = $(foreach case,$(sort $(1)),$(BUILD)/cases/$(case)/meta.txt)
 
 TOP_TESTS += test-top-regs test-top-jobs test-top-reset test-top-cases
 
@@ -105,7 +108,7 @@ test-top-regs: $(TOP_DEFAULT) $(TOP_MINIMAL)
 	run regs_sim $(call sim_run_rand,-Irtl/include -Idv/tb $(TOP_SIZE) dv/tb/bw_tb_timescale.sv -f rtl/bw_default.f $(TOP_SVA) $(TOP_TB) +test=regs +seed=3,bw_tb,3,bw_top); \
 	summary test-top-regs
 
-test-top-jobs: $(TOP_DEFAULT) $(TOP_MINIMAL) cases
+test-top-jobs: $(TOP_DEFAULT) $(TOP_MINIMAL) $(call top_case_meta,$(TOP_SHADOW_CASE))
 	@$(top_run_def); \
 	run jobs_default $(TOP_DEFAULT) $(VL_RUN_FLAGS) +verilator+seed+1 +test=jobs +seed=1 +latency=60; \
 	run jobs_slow $(TOP_DEFAULT) $(VL_RUN_FLAGS) +verilator+seed+2 +test=jobs +seed=2 +latency=400; \
@@ -114,7 +117,7 @@ test-top-jobs: $(TOP_DEFAULT) $(TOP_MINIMAL) cases
 	  +case=$(BUILD)/cases/$(TOP_SHADOW_CASE) +scribble=1; \
 	summary test-top-jobs
 
-test-top-reset: $(TOP_DEFAULT) cases
+test-top-reset: $(TOP_DEFAULT) $(call top_case_meta,$(TOP_RESET_CASE) $(TOP_RECORD_CASE))
 	@$(top_run_def); \
 	run reset_fetch $(TOP_DEFAULT) $(VL_RUN_FLAGS) +verilator+seed+1 +test=reset +seed=1 +latency=400; \
 	run reset_writes $(TOP_DEFAULT) $(VL_RUN_FLAGS) +verilator+seed+2 +test=reset +seed=2 \
@@ -134,7 +137,7 @@ TOP_JOBS ?= 2
 TOP_CASE_RUN = EXPLAIN="$(TOP_EXPLAIN)" RUN_FLAGS="$(VL_RUN_FLAGS) $(TOP_RUN_FLAGS)" KNOWN=$(TOP_KNOWN) \
   COV_DIR="$(TOP_COV_DIR)" JOBS=$(TOP_JOBS) dv/tb/run_cases.sh
 
-test-top-cases: $(TOP_DEFAULT) $(TOP_MINIMAL) cases
+test-top-cases: $(TOP_DEFAULT) $(TOP_MINIMAL) $(call top_case_meta,$(or $(TOP_CASES),$(TOP_SHORT_CASES)) dma_roundtrip)
 	@$(TOP_CASE_RUN) test-top-cases $(TOP_DEFAULT) $(TOP_MINIMAL) $(BUILD)/cases \
 	  $(TOP_BUILD)/cases "$(TOP_SHORT_RUNS)" $(or $(TOP_CASES),$(TOP_SHORT_CASES))
 

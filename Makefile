@@ -30,9 +30,12 @@ test: $(UNIT_TESTS) $(TOP_TESTS)
 formal: $(FORMAL_TESTS)
 
 # LINT: Verilator and slang on each shipped build
+# Verilator takes about 7 CPU minutes and 8 GB for each build at full size, most of it in the
+# 1,024 processing elements and the 32 Gaussian pipelines. Slang takes about a second.
 lint: lint-default lint-minimal
 lint-%:
-	verilator --lint-only -Wall -Irtl/include rtl/lint.vlt -f rtl/bw_$*.f --top-module bw_top
+	@TIMEFORMAT="lint-$*: Verilator took %0R s, CPU %0U s user and %0S s system"; \
+	  time verilator --lint-only -Wall -Irtl/include rtl/lint.vlt -f rtl/bw_$*.f --top-module bw_top
 	slang -q --std 1364-2005 -f rtl/bw_$*.f --top bw_top
 	@echo "lint-$*: 2 passed, 0 failed"
 
@@ -62,6 +65,36 @@ mutants-ci: venv $(MUTANT_PROVED)
 	  --base $(MUTANT_BASE) --jobs $(MUTANT_JOBS)
 mutants: venv $(MUTANT_PROVED)
 	python3 dv/mutants/run.py --all --proved $(MUTANT_PROVED) --base $(BUILD)
+
+# CONTINUOUS INTEGRATION
+# One make call runs every check of CI, the longest first, so that the cores stay busy to its end.
+# The two lints and the top-level coverage build are the whole-design Verilator runs of several
+# gigabytes each, so they run one after the other in one job while the other jobs take the
+# remaining cores. The unit tests run once, with coverage, as the unit tests of CI and as the start
+# of the mutant copies. Each part prints its wall and CPU time.
+CI_TIMED := $(COV_OTHER_TESTS) formal mutants-proof elab
+CI_CASE_META = $(call top_case_meta,$(TOP_SHORT_CASES) $(TOP_SHADOW_CASE) $(TOP_RESET_CASE) $(TOP_RECORD_CASE) \
+  $(COV_TOP_CASES) $(COV_TOP_SLOW_CASES) dma_roundtrip)
+.PHONY: ci-checks ci-lint ci-coverage-top ci-mutants $(addprefix ci-time-,$(CI_TIMED))
+ci-checks: ci-lint ci-coverage-top ci-time-test-top-cases $(addprefix coverage-run-,ggu mx smp common tile) \
+  $(addprefix ci-time-,$(filter-out test-top-cases,$(CI_TIMED))) coverage-units ci-mutants
+ci-lint:
+	@$(MAKE) --no-print-directory lint-default
+	@$(MAKE) --no-print-directory lint-minimal
+
+# This make call makes the cases and the simulator launchers, so that no two calls below it write
+# the same file at once.
+ci-coverage-top: $(PY) $(CI_CASE_META) | ci-lint
+	@$(MAKE) --no-print-directory coverage-run-top
+$(addprefix ci-time-,$(CI_TIMED)): ci-time-%: $(PY) $(CI_CASE_META) $(TOP_DEFAULT) $(TOP_MINIMAL)
+	@TIMEFORMAT="ci: $* took %0R s, CPU %0U s user and %0S s system"; time $(MAKE) --no-print-directory $*
+
+# The mutant copies start from the unit folders of the unit tests with coverage. Their own make
+# calls do not take this call's job slots.
+ci-mutants: coverage-units ci-time-mutants-proof | $(PY)
+	@TIMEFORMAT="ci: mutants-ci took %0R s, CPU %0U s user and %0S s system"; \
+	  time env -u MAKEFLAGS -u MFLAGS $(MAKE) --no-print-directory mutants-ci MUTANT_BASE=$(COV_BUILD) \
+	  MUTANT_JOBS=$(MUTANT_JOBS)
 
 # SYNTHESIS AND LAYOUT (outside CI)
 .PHONY: synth pnr

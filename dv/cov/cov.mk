@@ -1,14 +1,12 @@
 COV_BUILD := $(BUILD)/cov
 COV_UNITS := $(patsubst dv/unit/%/unit.mk,%,$(wildcard dv/unit/*/unit.mk))
 COV_TOP ?= top
-COV_TOP_TESTS = $(filter test-top-%,$(TOP_TESTS))
 COV_VL_FLAGS := $(VL_FLAGS) --coverage-line --coverage-user
 COV_REPORT := python3 dv/cov/report.py
 COV_REPORT_FLAGS := --exclusions dv/cov/exclusions.txt
-# The tests of make test that the coverage runs do not repeat. The top-level tests other than
-# the cases run whole in the Verilator build of coverage-top, and only a part of the cases does.
-COV_TOP_WHOLE := test-top-regs test-top-jobs test-top-reset
-COV_OTHER_TESTS = $(filter-out $(addprefix test-,$(COV_UNITS)) $(COV_TOP_WHOLE),$(UNIT_TESTS) $(TOP_TESTS))
+# The tests of make test that the coverage runs do not repeat: the model's self-tests, the
+# multiply-add vectors of the Gaussian unit and every top-level test in the team simulator.
+COV_OTHER_TESTS = $(filter-out $(addprefix test-,$(COV_UNITS)),$(UNIT_TESTS) $(TOP_TESTS))
 
 # Every run names its own data file when it starts. Verilator writes coverage.dat in the working
 # directory by default, so runs of one test target would overwrite each other.
@@ -36,41 +34,46 @@ coverage-run-%: $(PY)
 	@$(call cov_merge,$(COV_BUILD)/$*.dat,$(COV_BUILD)/dat/$*/*.dat)
 
 # TOP-LEVEL TESTS WITH COVERAGE
-# Only the top-level build folder moves, so the generated cases under build/cases are shared.
-# The top level is built with Verilator here, because the team simulator counts no coverage.
-# Verilator runs the layout size at a few hundred cycles a second, so the cases run once each
-# at 60 cycles, and a few fault cases run again at 400 cycles for the cover points of faults
-# by latency. The encoder jobs stay out of the list, because e2e_small alone takes over half an
-# hour there.
-COV_TOP_CASES ?= $(TOP_ERROR_CASES) fence_only ring_wrap dma_roundtrip store_then_load illegal_opcode \
-  bad_params bad_params_lag lag_violation fetch_error_decoded fetch_error_after_end dma_read_decerr \
-  dma_write_slverr dma_range_fault bilinear_range quat_zero quat_nan emit_write_error hazard_mix_1 \
-  compute_mix decide_paths decide_paths_minimal gaussian_directed minimal_rejects_sh2 sh_near_zero \
-  sparse_l0 sparse_l1 mx_deconv_k3 mx_scores_h3 mx_weight_ring
+# The top level is built with Verilator here, because the team simulator counts no coverage. Only
+# the default build is built, and it runs a short fixed list of fault and control cases at 60 cycles
+# of latency, a few fault cases again at 400 cycles for the cover points of faults by latency, and
+# the register test. Verilator runs the layout size at a few hundred cycles a second, so the encoder
+# jobs and the minimal build stay out of the list. Every top-level test still runs whole in the
+# team simulator through test-other.
+COV_TOP_BIN := $(COV_BUILD)/top/vl_default/bw_tb
+COV_TOP_CASES ?= fence_only ring_wrap dma_roundtrip store_then_load illegal_opcode bad_params \
+  bad_params_lag lag_violation fetch_error_decoded fetch_error_after_end dma_read_decerr dma_write_slverr \
+  dma_range_fault bilinear_range quat_zero quat_nan gaussian_directed decide_paths illegal_conv \
+  illegal_path_emit gemm_range emit_range two_faults_one_op faults_adjacent_ops fill_slverr \
+  emit_quat_slverr
 COV_TOP_RUNS ?= 60:2
-COV_TOP_SLOW_CASES ?= illegal_conv gemm_range quat_zero dma_read_decerr fetch_slverr_decoded
+COV_TOP_SLOW_CASES ?= illegal_conv dma_read_decerr fetch_slverr_decoded
 COV_TOP_SLOW_RUNS ?= 400:3
-cov_top_make = TIMEFORMAT="coverage: top level, $(4), took %0R s, CPU %0U s user and %0S s system"; \
-	time ($(MAKE) --no-print-directory $(1) TOP_ENGINE=vl TOP_BUILD=$(COV_BUILD)/top PY=$(PY) \
-	'TOP_CASES=$(2)' 'TOP_SHORT_RUNS=$(3)' 'VL_FLAGS=$(COV_VL_FLAGS)' \
-	'VL_RUN_FLAGS=$(call cov_run_flags,top)' TOP_COV_DIR=$(COV_BUILD)/dat/top > $(COV_BUILD)/log/top_$(4).log 2>&1)
-cov_top_status = line=$$(grep -E "^$(1): [0-9]+ passed, [0-9]+ failed" $(COV_BUILD)/log/top_$(2).log | tail -1); \
-	status="$$status$${status:+; }$${line:-$(1) did not finish}"
-# The cases are made here, so that the top-level runs of test-other do not make them at the same time.
-# The two top-level builds run one after the other, because each takes several gigabytes.
-coverage-run-top: $(PY) cases
+COV_TOP_META = $(foreach case,$(sort $(COV_TOP_CASES) $(COV_TOP_SLOW_CASES) dma_roundtrip),$(BUILD)/cases/$(case)/meta.txt)
+
+# $(call cov_top_cases,PART,RUNS,CASES): one list of cases on the coverage build
+cov_top_cases = EXPLAIN="$(TOP_EXPLAIN)" RUN_FLAGS="$(VL_RUN_FLAGS)" KNOWN=$(TOP_KNOWN) \
+	COV_DIR=$(COV_BUILD)/dat/top JOBS=$(TOP_JOBS) dv/tb/run_cases.sh coverage-top-$(1) $(COV_TOP_BIN) $(COV_TOP_BIN) \
+	$(BUILD)/cases $(COV_BUILD)/top/$(1) "$(2)" $(3) > $(COV_BUILD)/log/top_$(1).log 2>&1; \
+	line=$$(grep -E "^coverage-top-$(1): [0-9]+ passed, [0-9]+ failed" $(COV_BUILD)/log/top_$(1).log | tail -1); \
+	status="$$status$${status:+; }$${line:-coverage-top-$(1) did not finish}"
+
+coverage-run-top: $(PY) $(COV_TOP_META)
 	@rm -rf $(COV_BUILD)/dat/top && mkdir -p $(COV_BUILD)/dat/top $(COV_BUILD)/log
-	@rm -f $(COV_BUILD)/log/top_*.log
-	@echo "coverage: running $(COV_TOP_TESTS) with coverage, logs in $(COV_BUILD)/log/top_*.log"
-	@$(call cov_top_make,-j1 $(COV_BUILD)/top/vl_default/bw_tb $(COV_BUILD)/top/vl_minimal/bw_tb,,,build) \
+	@echo "coverage: building the top level with coverage, log in $(COV_BUILD)/log/top_build.log"
+	@TIMEFORMAT="coverage: top-level build took %0R s, CPU %0U s user and %0S s system"; \
+	  time $(MAKE) --no-print-directory $(COV_TOP_BIN) TOP_ENGINE=vl TOP_BUILD=$(COV_BUILD)/top \
+	  'VL_FLAGS=$(COV_VL_FLAGS)' > $(COV_BUILD)/log/top_build.log 2>&1 \
 	  || { grep -m20 -A3 "%Error" $(COV_BUILD)/log/top_build.log; echo "top-level build failed" > $(COV_BUILD)/dat/top/status.txt; exit 1; }
-	@status=""; for t in $(COV_TOP_TESTS); do \
-	  $(call cov_top_make,$$t,$(COV_TOP_CASES),$(COV_TOP_RUNS),$$t); \
-	  $(call cov_top_status,$$t,$$t); \
-	done; \
-	$(call cov_top_make,test-top-cases,$(COV_TOP_SLOW_CASES),$(COV_TOP_SLOW_RUNS),slow); \
-	$(call cov_top_status,test-top-cases,slow); \
-	echo "$$status" > $(COV_BUILD)/dat/top/status.txt
+	@echo "coverage: running the top-level cases with coverage, logs in $(COV_BUILD)/log/top_*.log"
+	@TIMEFORMAT="coverage: top-level runs took %0R s, CPU %0U s user and %0S s system"; time { \
+	  status=""; log=$(COV_BUILD)/log/top_regs.log; \
+	  if $(COV_TOP_BIN) $(VL_RUN_FLAGS) +verilator+coverage+file+$$(mktemp -p $(COV_BUILD)/dat/top --suffix=.dat regs.XXXXXX) \
+	    +verilator+seed+1 +test=regs +seed=1 > $$log 2>&1 && grep -q "checks, 0 failed" $$log; \
+	  then status="coverage-top-regs: 1 passed, 0 failed"; else status="coverage-top-regs: 0 passed, 1 failed"; fi; \
+	  $(call cov_top_cases,cases,$(COV_TOP_RUNS),$(COV_TOP_CASES)); \
+	  $(call cov_top_cases,slow,$(COV_TOP_SLOW_RUNS),$(COV_TOP_SLOW_CASES)); \
+	  echo "$$status" | tee $(COV_BUILD)/dat/top/status.txt; }
 	@$(call cov_merge,$(COV_BUILD)/top.dat,$(COV_BUILD)/dat/top/*.dat)
 
 # $(call cov_merge,OUT,INPUTS): merged data file, left out when no run wrote data

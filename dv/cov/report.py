@@ -63,9 +63,19 @@ def read_exclusions(path):
                 continue
             if len(words) < 3:
                 sys.exit(f"{path}:{number}: an exclusion needs a file, a line range and a reason")
+            # "all" takes the whole file, for a file that holds no point by construction
+            if words[1] == "all":
+                ranges[os.path.normpath(words[0])].append((1, sys.maxsize))
+                continue
             first, _, last = words[1].partition("-")
+            if not first.isdigit() or not (last or first).isdigit():
+                sys.exit(f"{path}:{number}: cannot parse the line range '{words[1]}'")
             ranges[os.path.normpath(words[0])].append((int(first), int(last or first)))
     return ranges
+
+
+def whole_files(ranges):
+    return {name for name, spans in ranges.items() if (1, sys.maxsize) in spans}
 
 
 def excluded(ranges, name, line):
@@ -203,6 +213,7 @@ def main():
     print(header)
     print("-" * len(header))
 
+    whole = whole_files(ranges)
     passed = failed = 0
     below = []
     overall = [0, 0, 0, 0]
@@ -210,6 +221,11 @@ def main():
         row = figures.totals(unit) if figures else (0, 0, 0, 0)
         overall = [a + b for a, b in zip(overall, row)]
         line_hit, line_total, branch_hit, branch_total = row
+        sources = [os.path.normpath(os.path.join(folder, name))
+                   for folder, _, files in os.walk(os.path.join(RTL_ROOT, unit)) for name in files if name.endswith(".v")]
+        if not line_total and not branch_total and sources and all(name in whole for name in sources):
+            print(f"{unit:8} {'-':>20} {'-':>20}  excluded (every file listed in {args.exclusions})")
+            continue
         if not line_total:
             result = "not measured"
         elif percent(line_hit, line_total) >= TARGET and (not branch_total or percent(branch_hit, branch_total) >= TARGET):

@@ -41,6 +41,10 @@ coverage-run-%: $(PY)
 # jobs and the minimal build stay out of the list. Every top-level test still runs whole in the
 # team simulator through test-other.
 COV_TOP_BIN := $(COV_BUILD)/top/vl_default/bw_tb
+# Verilator makes as many C++ groups as build jobs by default. At the layout size two groups took
+# about 3.5 GB each to compile beside the 3.6 GB of Verilator itself, which the shared machine could
+# not hold, so the coverage build is cut into smaller groups.
+COV_TOP_GROUPS ?= 12
 COV_TOP_CASES ?= fence_only ring_wrap dma_roundtrip store_then_load illegal_opcode bad_params \
   bad_params_lag lag_violation fetch_error_decoded fetch_error_after_end dma_read_decerr dma_write_slverr \
   dma_range_fault bilinear_range quat_zero quat_nan gaussian_directed decide_paths illegal_conv \
@@ -63,7 +67,7 @@ coverage-run-top: $(PY) $(COV_TOP_META)
 	@echo "coverage: building the top level with coverage, log in $(COV_BUILD)/log/top_build.log"
 	@TIMEFORMAT="coverage: top-level build took %0R s, CPU %0U s user and %0S s system"; \
 	  time $(MAKE) --no-print-directory $(COV_TOP_BIN) TOP_ENGINE=vl TOP_BUILD=$(COV_BUILD)/top \
-	  'VL_FLAGS=$(COV_VL_FLAGS)' > $(COV_BUILD)/log/top_build.log 2>&1 \
+	  'VL_FLAGS=$(COV_VL_FLAGS) --output-groups $(COV_TOP_GROUPS)' > $(COV_BUILD)/log/top_build.log 2>&1 \
 	  || { grep -m20 -A3 "%Error" $(COV_BUILD)/log/top_build.log; echo "top-level build failed" > $(COV_BUILD)/dat/top/status.txt; exit 1; }
 	@echo "coverage: running the top-level cases with coverage, logs in $(COV_BUILD)/log/top_*.log"
 	@TIMEFORMAT="coverage: top-level runs took %0R s, CPU %0U s user and %0S s system"; time { \

@@ -71,11 +71,11 @@ def equivalence(path):
         raise ReportError(f"{path}: unparsed exit code")
     code = int(lines[0])
     if code == 0:
-        return "proved"
+        return "proved", None
     if code == 1:
-        raise ReportError(f"{path}: not equivalent")
+        return "not equivalent", "not equivalent"
     if code == 2:
-        raise ReportError(f"{path}: undecided")
+        return "undecided", "proof undecided"
     raise ReportError(f"{path}: proof did not run (exit code {code})")
 
 
@@ -83,8 +83,8 @@ def unit_row(root, unit, top):
     base = root / unit / "flow" / "reports" / "asap7" / top / "base"
     figures = layout_figures(base / "6_layout.rpt")
     drc = drc_count(base / "5_route_drc.rpt")
-    result = equivalence(root / unit / "equiv.rc")
-    failures = []
+    result, proof_failure = equivalence(root / unit / "equiv.rc")
+    failures = [proof_failure] if proof_failure else []
     for corner in CORNERS:
         for check in ("setup", "hold"):
             if figures[(corner, check)] < 0:

@@ -1577,10 +1577,13 @@ do not move.
 Results
 ~~~~~~~
 
-Taken with ``make pnr-<unit>`` and ``make pnr-report``, two threads each,
-on this RTL, with the netlists synthesized at the full period, before
-synthesis aimed inside the clock (``SYN_AIM``). The rows of the units that were not laid out on it read
-"not run" and are left out here:
+Taken with ``make pnr-<unit>`` and ``make pnr-report`` on this RTL. The
+rows of ``bw_cmd`` and ``bw_dcache`` were synthesized with the aim inside
+the clock (``SYN_AIM``), as ``make synth-<unit>`` does, and laid out on three
+threads (``PNR_THREADS=3``). The rows of ``bw_reg``, ``bw_wr`` and ``bw_dma``
+come from earlier runs on two threads, with the netlists synthesized at the
+full period. The rows of the units that were not laid out read "not run" in
+the table and are left out here:
 
 .. list-table::
    :header-rows: 1
@@ -1607,6 +1610,17 @@ synthesis aimed inside the clock (``SYN_AIM``). The rows of the units that were 
      - 0
      - 0
      - proved
+   * - ``bw_cmd``
+     - 77,016
+     - 10,543
+     - 46.7
+     - +594
+     - +61
+     - +1076
+     - +20
+     - 0
+     - 0
+     - proved
    * - ``bw_wr``
      - 144,731
      - 20,758
@@ -1629,6 +1643,17 @@ synthesis aimed inside the clock (``SYN_AIM``). The rows of the units that were 
      - 0
      - 0
      - proved
+   * - ``bw_dcache``
+     - 165,878
+     - 40,647
+     - 42.9
+     - +15
+     - +41
+     - +326
+     - +16
+     - 0
+     - 0
+     - undecided
 
 ``bw_reg`` meets every target: every net routed, no DRC violation from the
 router, no negative setup slack at WC and no negative hold slack at BC, and
@@ -1645,10 +1670,43 @@ WC.
 this release, but the equivalence check had ended undecided. It is now
 proved equal to the RTL in 7 minutes (below).
 
-``bw_cmd`` was laid out on the RTL before this release (76,210 cells,
-10,503 um2, +557 ps setup at WC, +18 ps hold at BC, no unrouted net, no DRC
-violation, proved equal to the RTL in 18 minutes). Its layout was not
-repeated on this RTL, so its row reads "not run".
+``bw_cmd`` meets every target on this RTL, and ``make gate-reset-cmd`` with the routed netlist as
+``GATE_NETLIST`` passes.
+
+``bw_dcache`` meets the timing and routing targets, with 15 ps of setup slack
+at WC on a path from the input ``job_cfg[154]`` into the first stage of the
+position datapath (``g_cache.u_cam.u_position.s1_top_exp``). Its proof ends
+undecided, because the netlist lacks a macro of the reference. The
+signature ring (``g_cache.u_cam.u_ring``) is a ``bw_ram_1r1w``, which keeps
+two copies of a one-port macro and writes the copy that the read of the same
+cycle does not use. The ring is written only in the state ``ST_LOOK`` and
+read only in ``ST_WAIT_COMMIT``, so every write goes to copy 0, the unreset
+live table can only load 0, and synthesis removes copy 1. The equivalence
+tool compares macros at their pins and stops at a macro of the reference
+with no partner. A one-port RAM for the ring would remove the unused macro
+and the live table from the RTL as well.
+
+The wall time of each step was read from the time stamps of its files, and
+the peak memory from the flow's logs, on a machine shared with other jobs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Synthesis (min)
+     - Layout (min)
+     - Layout peak memory (GB)
+     - Proof (min)
+   * - ``bw_cmd``
+     - 0.4
+     - 4.6
+     - 1.2
+     - 0.7
+   * - ``bw_dcache``
+     - 0.9
+     - 9.0
+     - 2.3
+     - 0.1
 
 The hold slacks include the removal checks of the reset, and the setup
 slacks its recovery checks. Hold repair adds many buffers, because a short
@@ -1722,7 +1780,7 @@ registers are not checked, except the register contents of ``bw_reg``.
        ``abort``, ``frame_start``, ``wnote_valid``, ``wring_full``,
        ``wring_open``, ``perf_retired``, ``perf_stall``
      - passed (``make synth-part-cmd``)
-     - not run
+     - passed
    * - ``bw_wr``
      - ``idle``, ``wr_in_ready``, ``wr_flush_done``, ``wr_flush_resp``,
        ``wr_aw_valid``, ``wr_w_valid``, ``perf_record``
@@ -1765,11 +1823,11 @@ Not run
   test-spm`` and ``make formal-spm`` pass. The layout of the earlier RTL was
   stopped after 30 minutes in macro placement on a loaded machine, and no
   layout of the new RTL was started in the time left.
-* ``bw_dcache``, ``bw_smp``, ``bw_tile``, ``bw_vec``, ``bw_mx_pe`` and
-  ``bw_ggu_pipe`` were not laid out, because their timing fixes had not
-  reached the main line during this work.
-* ``make pnr`` as a whole was not run, and ``make pnr-report`` fails on the
-  missing reports of ``bw_cmd`` and the units above.
+* ``bw_smp``, ``bw_tile``, ``bw_vec``, ``bw_mx_pe`` and ``bw_ggu_pipe``
+  were not laid out on this RTL.
+* ``make pnr`` as a whole was not run. ``make pnr-report`` fails on the
+  undecided proof of ``bw_dcache`` and on the missing reports of the units
+  above.
 * The parts of ``bw_mx`` and ``bw_ggu`` around the repeated element have no
   layout target.
 * No stitched netlist of the layout build exists, because most units have

@@ -12,6 +12,12 @@ export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
+# The automatic macro placer took 6 minutes on the 56 macros of bw_spm and foresaw 4,575 wires too
+# many in the passages between them, so that unit places them in fixed columns with a channel on the
+# pin side of each.
+MACRO_PLACEMENT_bw_spm = $(abspath $(SYN_DIR))/macro_columns.tcl
+export MACRO_PLACEMENT_TCL = $(MACRO_PLACEMENT_$(DESIGN_NAME))
+
 # CORNERS
 export CORNER = WC
 export CORNERS = WC BC

@@ -1574,6 +1574,32 @@ The maximum delays of the data ports stay at 40 percent of the cycle from
 the clock root, and the setup uncertainty is unchanged, so synthesis figures
 do not move.
 
+Macro placement
+~~~~~~~~~~~~~~~
+
+The automatic macro placer handles the few macros of ``bw_dcache`` in
+seconds. On the 56 macros of ``bw_spm`` it took 6 minutes and foresaw 4,575
+wires too many in the passages between macros. ``bw_spm`` therefore places
+its macros with ``syn/macro_columns.tcl`` (``MACRO_PLACEMENT_TCL``), and the
+placer leaves them where they are:
+
+* The macros stand in columns along the left and right edges of the core,
+  eight to a column. The pins of a macro lie on one vertical edge, so the
+  left columns are mirrored and every column has its pins towards the middle.
+* Every column has a 12 um channel on its pin side, and the outermost keeps
+  one from the core edge, so that the ports on those edges can climb past the
+  macros to M5.
+* The low half of every bank word (``g_col[0]``) goes to the left and the
+  high half (``g_col[1]``) to the right. The data bits of the two halves never
+  meet, so each half of the crossbar stays on its own side.
+
+With the halves split, global placement reached a lower weighted wire
+length than under the automatic placer (1.38e7 against 1.58e7 um at its
+60th step). With both macros of a bank word in one column it reached
+2.00e7 um. None of
+these layouts got past global placement (below), so the arrangement has no
+routed result yet.
+
 Results
 ~~~~~~~
 
@@ -1811,18 +1837,18 @@ Not run
   with the element kept as a module. ``bw_ggu``
   as a whole was not synthesized alone, and ``bw_reg`` and the top-level
   glue have no figure at low effort.
-* ``bw_spm`` was not laid out on this RTL. Its synthesis at the layout build
-  (15 lanes) met the clock between registers (+625 ps) but missed from its
-  inputs under the unit-alone port budget: -174 ps from ``lane_req_addr``
-  through the arbitration into a bank's command register, and -76 ps from
-  ``lane_req_addr`` to ``lane_req_ready``, with a layout estimate of -66 ps.
-  The arbiter now compares a bank key and looks up the busy bank straight
-  from the address bits, not from the decoded bank index. After the change
-  ``make synth-part-spm`` gives -68 ps and -52 ps on those two paths before
-  repair, and a layout estimate that meets the clock by 8 ps. ``make
-  test-spm`` and ``make formal-spm`` pass. The layout of the earlier RTL was
-  stopped after 30 minutes in macro placement on a loaded machine, and no
-  layout of the new RTL was started in the time left.
+* ``bw_spm`` has no layout on this RTL. Its synthesis in ``make pnr-spm``
+  (15 lanes, with the aim) gave 353,234 cells, +791 ps between registers and
+  -7 ps from ``lane_req_addr`` to ``lane_req_ready`` under the unit-alone
+  port budget, with a layout estimate of +33 ps. Three layouts of that
+  netlist were started on three threads, and the kernel's out-of-memory
+  killer stopped each of them in global placement, on a machine whose other
+  jobs left 0 to 8 GB free. The first, with the automatic macro placer, was
+  stopped 8 minutes into global placement at 4.4 GB. The second, with the
+  macros in fixed columns, was stopped after 10 minutes at 4.3 GB, and the
+  third, with the low and high halves of each bank word in columns on either
+  side, after 19 minutes at 5.2 GB. No layout was started after that,
+  because another one could not have ended in the time left.
 * ``bw_smp``, ``bw_tile``, ``bw_vec``, ``bw_mx_pe`` and ``bw_ggu_pipe``
   were not laid out on this RTL.
 * ``make pnr`` as a whole was not run. ``make pnr-report`` fails on the

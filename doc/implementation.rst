@@ -1604,11 +1604,11 @@ Results
 ~~~~~~~
 
 Taken with ``make pnr-<unit>`` and ``make pnr-report`` on this RTL. The
-rows of ``bw_cmd`` and ``bw_dcache`` were synthesized with the aim inside
-the clock (``SYN_AIM``), as ``make synth-<unit>`` does, and laid out on three
-threads (``PNR_THREADS=3``). The rows of ``bw_reg``, ``bw_wr`` and ``bw_dma``
-come from earlier runs on two threads, with the netlists synthesized at the
-full period. The rows of the units that were not laid out read "not run" in
+rows of ``bw_reg``, ``bw_cmd`` and ``bw_dcache`` were synthesized with the
+aim inside the clock (``SYN_AIM``), as ``make synth-<unit>`` does, and laid
+out on three threads (``PNR_THREADS=3``). The rows of ``bw_wr`` and
+``bw_dma`` come from earlier runs on two threads, with the netlists
+synthesized at the full period. The rows of the units that were not laid out read "not run" in
 the table and are left out here:
 
 .. list-table::
@@ -1626,13 +1626,13 @@ the table and are left out here:
      - DRC violations
      - Equivalence
    * - ``bw_reg``
-     - 26,748
-     - 3,941
-     - 45.4
-     - +148
-     - +57
-     - +425
-     - +22
+     - 27,122
+     - 3,982
+     - 45.8
+     - +178
+     - +74
+     - +424
+     - +23
      - 0
      - 0
      - proved
@@ -1723,6 +1723,11 @@ the peak memory from the flow's logs, on a machine shared with other jobs:
      - Layout (min)
      - Layout peak memory (GB)
      - Proof (min)
+   * - ``bw_reg``
+     - 0.1
+     - 2.4
+     - 0.6
+     - 0.4
    * - ``bw_cmd``
      - 0.4
      - 4.6
@@ -1737,8 +1742,9 @@ the peak memory from the flow's logs, on a machine shared with other jobs:
 The hold slacks include the removal checks of the reset, and the setup
 slacks its recovery checks. Hold repair adds many buffers, because a short
 path between registers needs 40 ps beyond the register's hold time. The
-routed ``bw_reg`` holds 4,460 repair buffers (346 um2) after the hold
-uncertainty came down to 20 ps, against 14,206 at 50 ps. The cells in the
+routed ``bw_reg`` of the table holds 1,683 hold buffers (133 um2). An
+earlier layout at the full period held 4,460 (346 um2) with 20 ps of hold
+uncertainty, against 14,206 at 50 ps. The cells in the
 table exclude fill and taps, and include tie cells and the clock tree.
 
 Equivalence

@@ -1633,13 +1633,42 @@ The maximum delays of the data ports stay at 40 percent of the cycle from
 the clock root, and the setup uncertainty is unchanged, so synthesis figures
 do not move.
 
+Macro placement
+~~~~~~~~~~~~~~~
+
+The automatic macro placer handles the few macros of ``bw_dcache`` in
+seconds. On the 56 macros of ``bw_spm`` it took 6 minutes and foresaw 4,575
+wires too many in the passages between macros. ``bw_spm`` therefore places
+its macros with ``syn/macro_columns.tcl`` (``MACRO_PLACEMENT_TCL``), and the
+placer leaves them where they are:
+
+* The macros stand in columns along the left and right edges of the core,
+  eight to a column. The pins of a macro lie on one vertical edge, so the
+  left columns are mirrored and every column has its pins towards the middle.
+* Every column has a 12 um channel on its pin side, and the outermost keeps
+  one from the core edge, so that the ports on those edges can climb past the
+  macros to M5.
+* The low half of every bank word (``g_col[0]``) goes to the left and the
+  high half (``g_col[1]``) to the right. The data bits of the two halves never
+  meet, so each half of the crossbar stays on its own side.
+
+With the halves split, global placement reached a lower weighted wire
+length than under the automatic placer (1.38e7 against 1.58e7 um at its
+60th step). With both macros of a bank word in one column it reached
+2.00e7 um. None of
+these layouts got past global placement (below), so the arrangement has no
+routed result yet.
+
 Results
 ~~~~~~~
 
-Taken with ``make pnr-<unit>`` and ``make pnr-report``, two threads each,
-on this RTL, with the netlists synthesized at the full period, before
-synthesis aimed inside the clock (``SYN_AIM``). The rows of the units that were not laid out on it read
-"not run" and are left out here:
+Taken with ``make pnr-<unit>`` and ``make pnr-report`` on this RTL. The
+rows of ``bw_reg``, ``bw_cmd`` and ``bw_dcache`` were synthesized with the
+aim inside the clock (``SYN_AIM``), as ``make synth-<unit>`` does, and laid
+out on three threads (``PNR_THREADS=3``). The rows of ``bw_wr`` and
+``bw_dma`` come from earlier runs on two threads, with the netlists
+synthesized at the full period. The rows of the units that were not laid out read "not run" in
+the table and are left out here:
 
 .. list-table::
    :header-rows: 1
@@ -1656,13 +1685,24 @@ synthesis aimed inside the clock (``SYN_AIM``). The rows of the units that were 
      - DRC violations
      - Equivalence
    * - ``bw_reg``
-     - 26,748
-     - 3,941
-     - 45.4
-     - +148
-     - +57
-     - +425
-     - +22
+     - 27,122
+     - 3,982
+     - 45.8
+     - +178
+     - +74
+     - +424
+     - +23
+     - 0
+     - 0
+     - proved
+   * - ``bw_cmd``
+     - 77,016
+     - 10,543
+     - 46.7
+     - +594
+     - +61
+     - +1076
+     - +20
      - 0
      - 0
      - proved
@@ -1688,6 +1728,7 @@ synthesis aimed inside the clock (``SYN_AIM``). The rows of the units that were 
      - 0
      - 0
      - proved
+<<<<<<< HEAD
    * - ``bw_mx_pe``
      - 3,988
      - 521
@@ -1699,6 +1740,19 @@ synthesis aimed inside the clock (``SYN_AIM``). The rows of the units that were 
      - 0
      - 0
      - proved
+=======
+   * - ``bw_dcache``
+     - 165,878
+     - 40,647
+     - 42.9
+     - +15
+     - +41
+     - +326
+     - +16
+     - 0
+     - 0
+     - undecided
+>>>>>>> pnr
 
 ``bw_reg`` meets every target: every net routed, no DRC violation from the
 router, no negative setup slack at WC and no negative hold slack at BC, and
@@ -1715,6 +1769,7 @@ WC.
 this release, but the equivalence check had ended undecided. It is now
 proved equal to the RTL in 7 minutes (below).
 
+<<<<<<< HEAD
 The processing element of ``bw_mx`` (``make pnr-mx_pe``) was synthesized
 with the aim of ``SYN_AIM``, unlike the three rows above it. It meets every
 target, and its routed netlist is proved equal to the RTL. Its synthesis
@@ -1726,12 +1781,57 @@ the result. The whole run, from synthesis to the proof, took 78 seconds.
 10,503 um2, +557 ps setup at WC, +18 ps hold at BC, no unrouted net, no DRC
 violation, proved equal to the RTL in 18 minutes). Its layout was not
 repeated on this RTL, so its row reads "not run".
+=======
+``bw_cmd`` meets every target on this RTL, and ``make gate-reset-cmd`` with the routed netlist as
+``GATE_NETLIST`` passes.
+
+``bw_dcache`` meets the timing and routing targets, with 15 ps of setup slack
+at WC on a path from the input ``job_cfg[154]`` into the first stage of the
+position datapath (``g_cache.u_cam.u_position.s1_top_exp``). Its proof ends
+undecided, because the netlist lacks a macro of the reference. The
+signature ring (``g_cache.u_cam.u_ring``) is a ``bw_ram_1r1w``, which keeps
+two copies of a one-port macro and writes the copy that the read of the same
+cycle does not use. The ring is written only in the state ``ST_LOOK`` and
+read only in ``ST_WAIT_COMMIT``, so every write goes to copy 0, the unreset
+live table can only load 0, and synthesis removes copy 1. The equivalence
+tool compares macros at their pins and stops at a macro of the reference
+with no partner. A one-port RAM for the ring would remove the unused macro
+and the live table from the RTL as well.
+
+The wall time of each step was read from the time stamps of its files, and
+the peak memory from the flow's logs, on a machine shared with other jobs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Synthesis (min)
+     - Layout (min)
+     - Layout peak memory (GB)
+     - Proof (min)
+   * - ``bw_reg``
+     - 0.1
+     - 2.4
+     - 0.6
+     - 0.4
+   * - ``bw_cmd``
+     - 0.4
+     - 4.6
+     - 1.2
+     - 0.7
+   * - ``bw_dcache``
+     - 0.9
+     - 9.0
+     - 2.3
+     - 0.1
+>>>>>>> pnr
 
 The hold slacks include the removal checks of the reset, and the setup
 slacks its recovery checks. Hold repair adds many buffers, because a short
 path between registers needs 40 ps beyond the register's hold time. The
-routed ``bw_reg`` holds 4,460 repair buffers (346 um2) after the hold
-uncertainty came down to 20 ps, against 14,206 at 50 ps. The cells in the
+routed ``bw_reg`` of the table holds 1,683 hold buffers (133 um2). An
+earlier layout at the full period held 4,460 (346 um2) with 20 ps of hold
+uncertainty, against 14,206 at 50 ps. The cells in the
 table exclude fill and taps, and include tie cells and the clock tree.
 
 Equivalence
@@ -1799,7 +1899,7 @@ registers are not checked, except the register contents of ``bw_reg``.
        ``abort``, ``frame_start``, ``wnote_valid``, ``wring_full``,
        ``wring_open``, ``perf_retired``, ``perf_stall``
      - passed (``make synth-part-cmd``)
-     - not run
+     - passed
    * - ``bw_wr``
      - ``idle``, ``wr_in_ready``, ``wr_flush_done``, ``wr_flush_resp``,
        ``wr_aw_valid``, ``wr_w_valid``, ``perf_record``
@@ -1830,6 +1930,7 @@ Not run
   with the element kept as a module. ``bw_ggu``
   as a whole was not synthesized alone, and ``bw_reg`` and the top-level
   glue have no figure at low effort.
+<<<<<<< HEAD
 * ``bw_spm`` was not laid out on this RTL. Its synthesis at the layout build
   (15 lanes) met the clock between registers (+625 ps) but missed from its
   inputs under the unit-alone port budget: -174 ps from ``lane_req_addr``
@@ -1847,6 +1948,25 @@ Not run
   reached the main line during this work.
 * ``make pnr`` as a whole was not run, and ``make pnr-report`` fails on the
   missing reports of ``bw_cmd`` and the units above.
+=======
+* ``bw_spm`` has no layout on this RTL. Its synthesis in ``make pnr-spm``
+  (15 lanes, with the aim) gave 353,234 cells, +791 ps between registers and
+  -7 ps from ``lane_req_addr`` to ``lane_req_ready`` under the unit-alone
+  port budget, with a layout estimate of +33 ps. Three layouts of that
+  netlist were started on three threads, and the kernel's out-of-memory
+  killer stopped each of them in global placement, on a machine whose other
+  jobs left 0 to 8 GB free. The first, with the automatic macro placer, was
+  stopped 8 minutes into global placement at 4.4 GB. The second, with the
+  macros in fixed columns, was stopped after 10 minutes at 4.3 GB, and the
+  third, with the low and high halves of each bank word in columns on either
+  side, after 19 minutes at 5.2 GB. No layout was started after that,
+  because another one could not have ended in the time left.
+* ``bw_smp``, ``bw_tile``, ``bw_vec``, ``bw_mx_pe`` and ``bw_ggu_pipe``
+  were not laid out on this RTL.
+* ``make pnr`` as a whole was not run. ``make pnr-report`` fails on the
+  undecided proof of ``bw_dcache`` and on the missing reports of the units
+  above.
+>>>>>>> pnr
 * The parts of ``bw_mx`` and ``bw_ggu`` around the repeated element have no
   layout target.
 * No stitched netlist of the layout build exists, because most units have

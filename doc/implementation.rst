@@ -1728,7 +1728,6 @@ the table and are left out here:
      - 0
      - 0
      - proved
-<<<<<<< HEAD
    * - ``bw_mx_pe``
      - 3,988
      - 521
@@ -1740,7 +1739,6 @@ the table and are left out here:
      - 0
      - 0
      - proved
-=======
    * - ``bw_dcache``
      - 165,878
      - 40,647
@@ -1752,7 +1750,6 @@ the table and are left out here:
      - 0
      - 0
      - undecided
->>>>>>> pnr
 
 ``bw_reg`` meets every target: every net routed, no DRC violation from the
 router, no negative setup slack at WC and no negative hold slack at BC, and
@@ -1769,7 +1766,6 @@ WC.
 this release, but the equivalence check had ended undecided. It is now
 proved equal to the RTL in 7 minutes (below).
 
-<<<<<<< HEAD
 The processing element of ``bw_mx`` (``make pnr-mx_pe``) was synthesized
 with the aim of ``SYN_AIM``, unlike the three rows above it. It meets every
 target, and its routed netlist is proved equal to the RTL. Its synthesis
@@ -1777,11 +1773,6 @@ gives +219 ps between registers, and the worst path of its layout estimate
 (+30 ps) is the third stage of ``bw_fp16_mac``, from the normalizing count to
 the result. The whole run, from synthesis to the proof, took 78 seconds.
 
-``bw_cmd`` was laid out on the RTL before this release (76,210 cells,
-10,503 um2, +557 ps setup at WC, +18 ps hold at BC, no unrouted net, no DRC
-violation, proved equal to the RTL in 18 minutes). Its layout was not
-repeated on this RTL, so its row reads "not run".
-=======
 ``bw_cmd`` meets every target on this RTL, and ``make gate-reset-cmd`` with the routed netlist as
 ``GATE_NETLIST`` passes.
 
@@ -1824,7 +1815,6 @@ the peak memory from the flow's logs, on a machine shared with other jobs:
      - 9.0
      - 2.3
      - 0.1
->>>>>>> pnr
 
 The hold slacks include the removal checks of the reset, and the setup
 slacks its recovery checks. Hold repair adds many buffers, because a short
@@ -1930,25 +1920,6 @@ Not run
   with the element kept as a module. ``bw_ggu``
   as a whole was not synthesized alone, and ``bw_reg`` and the top-level
   glue have no figure at low effort.
-<<<<<<< HEAD
-* ``bw_spm`` was not laid out on this RTL. Its synthesis at the layout build
-  (15 lanes) met the clock between registers (+625 ps) but missed from its
-  inputs under the unit-alone port budget: -174 ps from ``lane_req_addr``
-  through the arbitration into a bank's command register, and -76 ps from
-  ``lane_req_addr`` to ``lane_req_ready``, with a layout estimate of -66 ps.
-  The arbiter now compares a bank key and looks up the busy bank straight
-  from the address bits, not from the decoded bank index. After the change
-  ``make synth-part-spm`` gives -68 ps and -52 ps on those two paths before
-  repair, and a layout estimate that meets the clock by 8 ps. ``make
-  test-spm`` and ``make formal-spm`` pass. The layout of the earlier RTL was
-  stopped after 30 minutes in macro placement on a loaded machine, and no
-  layout of the new RTL was started in the time left.
-* ``bw_dcache``, ``bw_smp``, ``bw_tile``, ``bw_vec`` and ``bw_ggu_pipe``
-  were not laid out, because their timing fixes had not
-  reached the main line during this work.
-* ``make pnr`` as a whole was not run, and ``make pnr-report`` fails on the
-  missing reports of ``bw_cmd`` and the units above.
-=======
 * ``bw_spm`` has no layout on this RTL. Its synthesis in ``make pnr-spm``
   (15 lanes, with the aim) gave 353,234 cells, +791 ps between registers and
   -7 ps from ``lane_req_addr`` to ``lane_req_ready`` under the unit-alone
@@ -1961,12 +1932,11 @@ Not run
   third, with the low and high halves of each bank word in columns on either
   side, after 19 minutes at 5.2 GB. No layout was started after that,
   because another one could not have ended in the time left.
-* ``bw_smp``, ``bw_tile``, ``bw_vec``, ``bw_mx_pe`` and ``bw_ggu_pipe``
+* ``bw_smp``, ``bw_tile``, ``bw_vec`` and ``bw_ggu_pipe``
   were not laid out on this RTL.
 * ``make pnr`` as a whole was not run. ``make pnr-report`` fails on the
   undecided proof of ``bw_dcache`` and on the missing reports of the units
   above.
->>>>>>> pnr
 * The parts of ``bw_mx`` and ``bw_ggu`` around the repeated element have no
   layout target.
 * No stitched netlist of the layout build exists, because most units have

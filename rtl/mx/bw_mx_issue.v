@@ -203,7 +203,6 @@ module bw_mx_issue #(
   reg [1:0] slot_read;
   reg [DIM*16-1:0] a_edge;
   reg [DIM*16-1:0] b_edge;
-  reg first_edge;
   reg last_edge;
   reg [1:0] slot_edge;
   reg [3:0] cap_line;
@@ -221,7 +220,6 @@ module bw_mx_issue #(
     else a_edge <= a_rd_data;
     if (!step_read || kill_read) b_edge <= {DIM{BW_MX_WGT_BUBBLE}};
     else if (b_read_q) b_edge <= b_rd_data;
-    first_edge <= first_read;
     slot_edge <= slot_read;
     slot_line[0] <= slot_edge;
     slot_line[1] <= slot_line[0];
@@ -259,7 +257,7 @@ module bw_mx_issue #(
       .int8(cfg[BW_MX_F_INT8]),
       .a_vec(a_edge),
       .b_vec(b_edge),
-      .first(first_edge),
+      .first(first_read),
       .cap_valid(cap_line[3]),
       .cap_slot(slot_line[3]),
       .shift(shift),

@@ -6,7 +6,7 @@ module bw_mx_pe (
     input  wire        int8,
     input  wire [15:0] a,
     input  wire [15:0] b,
-    input  wire        first,      // start this slot's sum from zero
+    input  wire        first,      // the next operands start this slot's sum from zero
     input  wire        cap_valid,
     input  wire [ 1:0] cap_slot,
     input  wire        shift,
@@ -29,8 +29,10 @@ module bw_mx_pe (
   end
 
   // ACCUMULATION LOOP
+  // The loop register is cleared a cycle ahead of a slot's first operands, so no select stands
+  // in front of the multiply-add's first stage.
   reg  [31:0] loop_sum;
-  wire [31:0] c_in = first_q ? 32'd0 : loop_sum;
+  wire [31:0] c_in = loop_sum;
   wire [31:0] fp_sum;
 
   bw_fp16_mac u_mac (
@@ -64,7 +66,7 @@ module bw_mx_pe (
 
   wire [31:0] sum = int8 ? int_sum_s3 : fp_sum;
 
-  always @(posedge clk) loop_sum <= sum;
+  always @(posedge clk) loop_sum <= first_q ? 32'd0 : sum;
 
   // DRAIN COPY
   reg [31:0] shadow[0:3];

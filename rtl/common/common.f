@@ -6,6 +6,7 @@ rtl/common/bw_mul_csa.v
 rtl/common/bw_fp32_add.v
 rtl/common/bw_fp32_mul.v
 rtl/common/bw_fp32_fma.v
+rtl/common/bw_fp16_mac_core.v
 rtl/common/bw_fp16_mac.v
 rtl/common/bw_fp32_recip_rom.v
 rtl/common/bw_fp32_recip.v

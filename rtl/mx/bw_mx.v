@@ -452,7 +452,7 @@ module bw_mx #(
   wire [11:0] iw_b;
   wire cap_valid;
   wire [1:0] cap_slot;
-  wire [DIM*32-1:0] head;
+  wire [DIM*33-1:0] head;
   wire shift;
 
   bw_mx_issue #(

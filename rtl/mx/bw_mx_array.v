@@ -11,16 +11,16 @@ module bw_mx_array #(
     input  wire              cap_valid,
     input  wire [       1:0] cap_slot,
     input  wire              shift,
-    output wire [DIM*32-1:0] head
+    output wire [DIM*33-1:0] head        // per column, a sum and its rounding increment
 );
 
-  wire [31:0] chain[0:DIM][0:DIM-1];
+  wire [32:0] chain[0:DIM][0:DIM-1];
 
   genvar i, j;
   generate
     for (j = 0; j < DIM; j = j + 1) begin : g_col
-      assign chain[DIM][j]  = 32'd0;
-      assign head[j*32+:32] = chain[0][j];
+      assign chain[DIM][j]  = 33'd0;
+      assign head[j*33+:33] = chain[0][j];
       for (i = 0; i < DIM; i = i + 1) begin : g_row
         bw_mx_pe u_pe (
             .clk(clk),

@@ -62,7 +62,7 @@ module bw_mx_drain #(
   input wire [11:0] pass_b;
   input wire cap_valid;
   input wire [1:0] cap_slot;
-  input wire [DIM*32-1:0] head;
+  input wire [DIM*33-1:0] head;  // per lane, a sum and its rounding increment
   output wire shift;
   output reg sb_start;
   output wire [3:0] sb_g;
@@ -240,6 +240,7 @@ module bw_mx_drain #(
   reg [DIM-1:0] p1_lanes;
   reg [BW_SPM_AW-1:0] p1_addr;
   reg [DIM*32-1:0] p1_head;
+  reg [DIM-1:0] p1_up;
   reg [CV_LAT-1:0] cv_valid;
   reg cv_write[0:CV_LAT-1];
   reg [1:0] cv_h[0:CV_LAT-1];
@@ -255,7 +256,22 @@ module bw_mx_drain #(
   reg [DIM*32-1:0] s0_scale;
   reg [DIM*32-1:0] s0_bias;
   wire [DIM*32-1:0] converted;
+  wire [DIM*32-1:0] head_sum;
+  wire [DIM-1:0] head_up;
+  wire [DIM*32-1:0] p1_rounded;
   integer k;
+
+  // ROUNDING OF THE SUMS
+  // The elements leave the last rounding increment of an FP16 sum to the drain. Added to the
+  // magnitude bits it carries into the exponent, and from the largest finite value to infinity.
+  // An INT8 sum never has one.
+  generate
+    for (j = 0; j < DIM; j = j + 1) begin : g_round
+      assign head_sum[j*32+:32] = head[j*33+:32];
+      assign head_up[j] = head[j*33+32];
+      assign p1_rounded[j*32+:32] = {p1_head[j*32+31], p1_head[j*32+:31] + {30'd0, p1_up[j]}};
+    end
+  endgenerate
 
   generate
     for (j = 0; j < DIM; j = j + 1) begin : g_conv
@@ -299,12 +315,13 @@ module bw_mx_drain #(
     if (advance) begin
       p1_write <= pop_exists && pop_inside;
       p1_addr <= w_base + pop_offset[BW_SPM_AW-1:0];
-      p1_head <= head;
+      p1_head <= head_sum;
+      p1_up <= head_up;
       p1_h <= drain_h;
       p1_lanes <= pop_lanes;
       cv_write[0] <= p1_write;
       cv_addr[0] <= p1_addr;
-      cv_head[0] <= p1_head;
+      cv_head[0] <= p1_rounded;
       cv_h[0] <= p1_h;
       cv_lanes[0] <= p1_lanes;
       for (k = 1; k < CV_LAT; k = k + 1) begin

@@ -65,7 +65,7 @@ module bw_mx_issue #(
   output wire [11:0] iw_b;
   output wire cap_valid;
   output wire [1:0] cap_slot;
-  output wire [DIM*32-1:0] head;
+  output wire [DIM*33-1:0] head;
   output wire perf_active;
 
   wire [4:0] cfg_cw = cfg[BW_MX_F_CW+:5];

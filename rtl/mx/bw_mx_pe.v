@@ -10,8 +10,8 @@ module bw_mx_pe (
     input  wire        cap_valid,
     input  wire [ 1:0] cap_slot,
     input  wire        shift,
-    input  wire [31:0] shift_in,
-    output wire [31:0] shift_out
+    input  wire [32:0] shift_in,   // sum and its pending rounding increment
+    output wire [32:0] shift_out
 );
 
   // OPERAND REGISTERS
@@ -29,13 +29,20 @@ module bw_mx_pe (
   end
 
   // ACCUMULATION LOOP
-  // The loop register is cleared a cycle ahead of a slot's first operands, so no select stands
-  // in front of the multiply-add's first stage.
+  // The FP16 sum goes round the loop truncated, with its rounding increment beside it. The next
+  // multiply-add takes the increment in, and the drain makes it on the way out, so the values
+  // are those of a sum rounded at every step. The loop register is cleared a cycle ahead of a
+  // slot's first operands, so no select stands in front of the multiply-add's first stage.
   reg  [31:0] loop_sum;
+  reg         loop_up;
   wire [31:0] c_in = loop_sum;
+  wire        c_up = loop_up;
   wire [31:0] fp_sum;
+  wire        fp_up;
 
-  bw_fp16_mac u_mac (
+  bw_fp16_mac_core #(
+      .DEFER_ROUND(1)
+  ) u_mac (
       .clk(clk),
       .rst_n(rst_n),
       .en(1'b1),
@@ -43,8 +50,10 @@ module bw_mx_pe (
       .a(a_q),
       .b(b_q),
       .c(c_in),
+      .c_up(c_up),
       .out_valid(),
-      .y(fp_sum)
+      .y(fp_sum),
+      .y_up(fp_up)
   );
 
   // INT8 PAIR PATH, SAME LATENCY AS THE FP16 MAC
@@ -65,14 +74,18 @@ module bw_mx_pe (
   end
 
   wire [31:0] sum = int8 ? int_sum_s3 : fp_sum;
-
-  always @(posedge clk) loop_sum <= first_q ? 32'd0 : sum;
-
-  // DRAIN COPY
-  reg [31:0] shadow[0:3];
+  wire sum_up = !int8 && fp_up;
 
   always @(posedge clk) begin
-    if (cap_valid) shadow[cap_slot] <= sum;
+    loop_sum <= first_q ? 32'd0 : sum;
+    loop_up  <= !first_q && sum_up;
+  end
+
+  // DRAIN COPY
+  reg [32:0] shadow[0:3];
+
+  always @(posedge clk) begin
+    if (cap_valid) shadow[cap_slot] <= {sum_up, sum};
     else if (shift) begin
       shadow[0] <= shadow[1];
       shadow[1] <= shadow[2];

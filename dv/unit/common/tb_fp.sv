@@ -66,10 +66,19 @@ module tb_fp;
       .out_valid(i2f_valid), .y(i2f_y));
 
   // VARIANTS CHECKED AGAINST THE OPERATORS ABOVE
-  // The conversion with its shift in a stage of its own must give the same results one enabled
-  // cycle later.
-  wire i2f_split_valid;
-  wire [31:0] i2f_split_y;
+  // The multiply-add with deferred rounding takes c, wherever it can, as its predecessor with a
+  // pending increment (on about half of the operands), and must give the same value once its own
+  // increment is made. The conversion with its shift in a stage of its own must give the same
+  // results one enabled cycle later.
+  wire c_pred = (c[30:0] != 31'd0) && !((c[30:23] == 8'hFF) && (c[22:0] != 23'd0)) &&
+                (a[1] ^ b[1] ^ c[1]);
+  wire [31:0] c_defer = c_pred ? {c[31], c[30:0] - 31'd1} : c;
+  wire defer_valid, defer_up, i2f_split_valid;
+  wire [31:0] defer_y, i2f_split_y;
+
+  bw_fp16_mac_core #(.DEFER_ROUND(1)) u_mac_defer (
+      .clk(clk), .rst_n(rst_n), .en(en), .in_valid(in_valid[OP_MAC]), .a(a[15:0]), .b(b[15:0]),
+      .c(c_defer), .c_up(c_pred), .out_valid(defer_valid), .y(defer_y), .y_up(defer_up));
 
   bw_int32_to_fp32 #(.SHIFT_STAGE(1)) u_i2f_split (
       .clk(clk), .rst_n(rst_n), .en(en), .in_valid(in_valid[OP_I2F]), .a(a),
@@ -83,6 +92,17 @@ module tb_fp;
     if (!rst_n) begin
       i2f_results.delete();
     end else if (en) begin
+      if (defer_valid !== mac_valid) begin
+        variant_failed++;
+        $display("MISMATCH mac deferred valid %b against %b", defer_valid, mac_valid);
+      end else if (mac_valid) begin
+        variant_checked++;
+        if ({defer_y[31], defer_y[30:0] + {30'd0, defer_up}} !== mac_y) begin
+          variant_failed++;
+          if (variant_failed <= 5)
+            $display("MISMATCH mac deferred got %08h up %b expected %08h", defer_y, defer_up, mac_y);
+        end
+      end
       if (i2f_valid) i2f_results.push_back(i2f_y);
       if (i2f_split_valid) begin
         variant_checked++;

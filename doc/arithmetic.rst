@@ -681,9 +681,26 @@ A nonzero product lies in [2\ :sup:`-48`, 2\ :sup:`32`), so no nonzero result
 is subnormal and the shift needs no limit. A zero product returns c, or a zero
 with the sign of the sum.
 
+The MAC-array elements use the same datapath (``bw_fp16_mac_core``) with
+``DEFER_ROUND`` set, which leaves the rounding increment of stage 3 to the
+next operation. The result leaves truncated, with the increment as one more
+bit (``y_up``), and comes back round the loop as c with that bit (``c_up``).
+Stage 1 adds the pending increment to the significand of c ahead of its
+alignment. A carry out of the significand moves c into the next binade, so
+the exponent difference drops by one, and from the largest finite value it
+gives infinity. A subnormal c that reaches 2\ :sup:`-126` keeps its exponent,
+because the datapath already counts a subnormal exponent as 1. The trailing
+zeros of the incremented c, which set the sticky bit of the alignment, are the
+trailing ones of c. Each value round the loop is therefore exactly the FP32
+sum rounded at that step, and the drain makes the last increment on the
+31 magnitude bits, where a carry moves into the exponent and from the largest
+finite value to infinity. An INT8 sum never has an increment. The unit test
+checks the deferred datapath against ``bw_fp16_mac`` on every vector, with c
+given on about half of them as its predecessor and a pending increment.
+
 Synthesized alone (``synth_run`` on ``common.f``, slow corner, RVT cells,
-2,604 ps), the worst register-to-register slack is +109 ps for
-``bw_fp16_mac`` (``make synth-fp-mac``), +201 ps for ``bw_fp32_add``, +843 ps for ``bw_fp32_mul``,
+2,604 ps), the worst register-to-register slack is +282 ps for
+``bw_fp16_mac`` with the synthesis aim (``make synth-fp-mac``), +201 ps for ``bw_fp32_add``, +843 ps for ``bw_fp32_mul``,
 +842 ps for ``bw_int32_to_fp32`` and -91 ps for ``bw_fp32_recip`` (the T × Q
 product and its add). The first stage of each operator starts at its ports
 there, so the 24 by 24 product is timed only inside the units. Inside the

@@ -285,12 +285,12 @@ constraints as ``make synth``:
      - +143
      - +382
    * - ``bw_mx`` at ``DIM=8``
-     - 433,929
-     - 79,537
-     - 65,514
-     - -172
-     - +809
-     - +334
+     - 453,050
+     - 83,078
+     - 67,776
+     - +26
+     - +728
+     - +293
    * - ``bw_mx`` at ``DIM=32``
      - 4,304,095
      - 736,729
@@ -299,12 +299,12 @@ constraints as ``make synth``:
      - +796
      - +166
    * - ``bw_mx_pe`` (one of 1,024)
-     - 2,683
-     - 480
-     - 376
-     - +36
-     - +766
-     - +104
+     - 3,806
+     - 645
+     - 513
+     - +257
+     - +670
+     - +370
    * - ``bw_fp32_fma``
      - 4,946
      - 375
@@ -320,9 +320,10 @@ against 2,604 ps. Without the aim the tool judged each path by its own layout
 estimate, which had room, and left chained adders and unbuffered fan-out
 that its report then failed. With it, ``bw_dcache``, ``bw_ggu_pipe`` and
 ``bw_smp`` meet the clock register to register, for 1 to 3 percent more
-cells. ``bw_mx`` at ``DIM=8`` still misses by 172 ps with the aim (by 72 ps
-in a run before the FP32 operator changes, with the same multiply-add), from the normalizing
-count of ``bw_fp16_mac`` to its result in the elements, on 43 endpoints. The
+cells. ``bw_mx`` at ``DIM=8`` had missed by 172 ps with the aim, from the
+normalizing count of ``bw_fp16_mac`` to its result in the elements, and now
+meets the clock (+26 ps, in the add of the elements' second stage) after the
+changes described below. The
 other rows were taken at the full period, and the paragraphs below describe
 those runs, the ``bw_mx`` run at the full period included (-340 ps). ``bw_smp`` still misses from an input by 70 ps
 (``job_cfg`` into the write data of its output RAM), under the unit-alone
@@ -330,7 +331,27 @@ port budget.
 
 The ``bw_mx`` row at ``DIM=8`` is the layout size, from ``make
 synth-mx-dim8`` at medium effort and with the memory limit at the default
-4,096 bits, which it passes. It was taken again after ``bw_fp16_mac`` stopped
+4,096 bits, which it passes. Three changes to the elements took it from
+-172 ps to +26 ps with values unchanged (``make test-mx`` and the top-level
+MAC-array cases):
+
+* The rounding increment of the FP16 sum is left to the next multiply-add of
+  the same sum and made by the drain at the end (see the arithmetic notes).
+  Stage 3 then holds the shift and the window select only. A run with this
+  change alone gave -40 ps on 63 endpoints, from the normalizing count through
+  the shifter and a chain of full adders that synthesis built for the
+  exponent after the window select.
+* The exponent of each of the three windows and its overflow flag are now
+  formed from registered copies of the top exponent beside the shifter, so
+  only a select follows the shift, and each half of the kept shifter bits has
+  its own copy of the count.
+* The accumulator register is cleared a cycle ahead of a slot's first
+  operands, from the issue's read stage, in place of a select in front of
+  stage 1. In the ``DIM=32`` run below that select was the worst path.
+
+The element grew from 3,605 to 3,806 cells and from 599 to 645 registers
+alone (``make synth-mx-pe``), and the whole unit at ``DIM=8`` by 4 percent
+in cells. The earlier history of this row follows. It was taken again after ``bw_fp16_mac`` stopped
 shifting its multiplier operand. Before that change the worst path (-535 ps)
 ran from an element's operand register (``u_pe.a_q``) into the first stage of
 the multiply-add, where each operand bit drove 50 partial-product gates
@@ -371,7 +392,9 @@ worst of the drain (-335 ps). It no longer fails, and the layout estimate
 (+6 ps) now ends in the first product stage of ``bw_fp32_mul``.
 
 The row at ``DIM=32`` is ``make synth-part-mx``, the part of ``make synth``,
-with the element kept so that it is built once for its 1,024 places. Its
+with the element kept so that it is built once for its 1,024 places. It was
+taken before the changes to the elements described above for ``DIM=8``, and
+was not repeated after them. Its
 worst path (-213 ps) runs in the elements, from ``first_q`` through the
 select of the accumulator into the alignment of c in the first stage of
 ``bw_fp16_mac``. The run was stopped for lack of memory on the shared machine
@@ -1520,11 +1543,14 @@ Stage contents that go beyond the rule of one reduction, one add or one shift:
 
 * the first stage of the reciprocal and the root holds the leading-zero count,
   the normalizing shift and the seed table;
-* the last stage of the FP16 multiply-add shifts by the anticipated count and
-  then rounds with a 23-bit increment. Three stages leave no room for a
-  rounding stage of its own, and the four interleaved sums of a MAC-array
-  element need exactly three. Rounding during the add would need the leading
-  bit before the add, which the anticipation gives only to one bit;
+* the last stage of ``bw_fp16_mac`` in the sampler and the depth cache shifts
+  by the anticipated count and then rounds with a 23-bit increment. Three
+  stages leave no room for a rounding stage of its own. In the MAC-array
+  elements the increment is left to the first stage of the next multiply-add
+  of the same sum, and the drain makes the last one (see the arithmetic
+  notes). Their last stage then holds the shift and the window select only,
+  and their first stage the increment of c (24 bits) ahead of its alignment
+  shift, beside the product reduction;
 * the last stage of the reciprocal adds the refinement pair and selects the
   rounded bits, and the second stage of the integer conversion does the same
   with its magnitude.

@@ -1674,13 +1674,13 @@ synthesis aimed inside the clock (``SYN_AIM``). The rows of the units that were 
      - 0
      - proved
    * - ``bw_mx_pe``
-     - 3,988
-     - 521
+     - 4,245
+     - 552
      - 43.4
-     - +640
-     - +35
-     - +1309
-     - +18
+     - +456
+     - +30
+     - +1300
+     - +19
      - 0
      - 0
      - proved
@@ -1701,11 +1701,16 @@ this release, but the equivalence check had ended undecided. It is now
 proved equal to the RTL in 7 minutes (below).
 
 The processing element of ``bw_mx`` (``make pnr-mx_pe``) was synthesized
-with the aim of ``SYN_AIM``, unlike the three rows above it. It meets every
+with the aim of ``SYN_AIM``, unlike the three rows above it, and laid out on
+the RTL with the deferred rounding of its multiply-add. It meets every
 target, and its routed netlist is proved equal to the RTL. Its synthesis
-gives +219 ps between registers, and the worst path of its layout estimate
-(+30 ps) is the third stage of ``bw_fp16_mac``, from the normalizing count to
-the result. The whole run, from synthesis to the proof, took 78 seconds.
+gives +257 ps between registers, and the worst path of its layout estimate
+(+57 ps) runs from the accumulator through the increment and alignment of c
+into stage 1 of the multiply-add. After routing, the worst setup path at WC
+is the 32-bit add of the INT8 sum. The whole run, from synthesis to the
+proof, took under two minutes. The element had met every target on the RTL
+before as well (3,988 cells, +640 ps setup at WC, +18 ps hold at BC, proved
+equal).
 
 ``bw_cmd`` was laid out on the RTL before this release (76,210 cells,
 10,503 um2, +557 ps setup at WC, +18 ps hold at BC, no unrouted net, no DRC

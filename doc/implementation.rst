@@ -292,12 +292,12 @@ constraints as ``make synth``:
      - +728
      - +293
    * - ``bw_mx`` at ``DIM=32``
-     - 4,304,095
-     - 736,729
-     - 610,951
-     - -213
-     - +796
-     - +166
+     - 4,476,639
+     - 783,864
+     - 634,263
+     - -5
+     - +758
+     - +231
    * - ``bw_mx_pe`` (one of 1,024)
      - 3,806
      - 645
@@ -314,7 +314,7 @@ constraints as ``make synth``:
      - +14
 
 The rows of ``bw_dcache``, ``bw_smp``, ``bw_ggu_pipe``, ``bw_mx`` at ``DIM=8``
-and ``bw_tile`` were taken last, on the RTL of this release, with synthesis
+and ``DIM=32``, ``bw_mx_pe`` and ``bw_tile`` were taken last, with synthesis
 aiming at 0.88 of the period (``SYN_AIM``). Their slacks are still measured
 against 2,604 ps. Without the aim the tool judged each path by its own layout
 estimate, which had room, and left chained adders and unbuffered fan-out
@@ -347,7 +347,8 @@ MAC-array cases):
   its own copy of the count.
 * The accumulator register is cleared a cycle ahead of a slot's first
   operands, from the issue's read stage, in place of a select in front of
-  stage 1. In the ``DIM=32`` run below that select was the worst path.
+  stage 1. In a ``DIM=32`` run before this change that select was the worst
+  path (-213 ps).
 
 The element grew from 3,605 to 3,806 cells and from 599 to 645 registers
 alone (``make synth-mx-pe``), and the whole unit at ``DIM=8`` by 4 percent
@@ -392,14 +393,16 @@ worst of the drain (-335 ps). It no longer fails, and the layout estimate
 (+6 ps) now ends in the first product stage of ``bw_fp32_mul``.
 
 The row at ``DIM=32`` is ``make synth-part-mx``, the part of ``make synth``,
-with the element kept so that it is built once for its 1,024 places. It was
-taken before the changes to the elements described above for ``DIM=8``, and
-was not repeated after them. Its
-worst path (-213 ps) runs in the elements, from ``first_q`` through the
-select of the accumulator into the alignment of c in the first stage of
-``bw_fp16_mac``. The run was stopped for lack of memory on the shared machine
-while it listed the failing endpoints, after it had written its netlist and
-its slack summary, so the failing endpoints were not counted by unit.
+with the element kept so that it is built once for its 1,024 places, on the
+RTL with the changes above. It was run with ``SYN_EXTRA_mx=endpoints=2000``,
+because a listing of every failing endpoint had taken an earlier run past
+the memory of the shared machine. Every element path meets the clock. Three
+endpoints of the drain miss: the count register of the integer conversion in
+two lanes (-5 ps and -4 ps, from the lane's sign bit through its complement
+and the leading-zero count) and the first stage of one lane's
+``bw_fp32_fma`` (-1 ps, from the scale operand through the exponent sum,
+which synthesis built as a chain of full adders, into the alignment of the
+addend). The run peaked at 2.3 GB, with 159 s of processor time in synthesis.
 
 The drain had missed by 274 ps in the whole-block run, in the first stage of
 the integer conversion (``bw_int32_to_fp32``) of 15 of its 32 lanes. The
@@ -408,17 +411,16 @@ about 50 shifter inputs per bit, each unbuffered before repair. The drain
 alone at ``DIM=32`` met the clock (+63 ps), so the miss comes with the size of
 the whole unit. The drain's conversions now register their count ahead of
 the shift (``SHIFT_STAGE``, one cycle more in the drain), and the values are
-unchanged. We timed the netlist of the run above again with the synthesis
-tool, path by path into the drain, because the run's own listing was lost.
-The worst conversion path now has +39 ps. The worst path into the drain
-itself (-5 ps) is in the first stage of a lane's ``bw_fp32_fma``, from the
-scale operand through the exponent sum, which synthesis built as a chain of
-full adders, into the alignment of the addend. The same path had +63 ps in
-the drain alone. Nets that synthesis leaves to the layout to buffer (the
+unchanged. In the run of ``make synth-part-mx`` that followed this change
+alone, the elements still missed (-213 ps, from ``first_q`` through the select
+of the accumulator into the alignment of c), and that run was stopped for
+lack of memory while it listed the failing endpoints. We timed its netlist
+again with the synthesis tool, path by path into the drain: the worst
+conversion path had +39 ps and the worst drain path -5 ps, in the first stage
+of ``bw_fp32_fma``. Nets that synthesis leaves to the layout to buffer (the
 stage enable ``advance`` of the drain and the factor select of its
-multipliers) are timed unbuffered in such a re-timing, and are left out of
-these figures. The run needed about 2.7 GB and five minutes of processor
-time. The
+multipliers) are timed unbuffered in such a re-timing, so they were left out
+of those figures. The
 ``bw_mx_pe`` row is the element alone, from ``make synth-mx-pe``.
 
 The FP32 fused multiply-add (``bw_fp32_fma``) rounds a * b + c once and

@@ -22,12 +22,14 @@ test-other: $(COV_OTHER_TESTS)
 
 # UNIT TESTS WITH COVERAGE
 # The unit's own test target runs unchanged with the build folder moved under build/cov. A failing
-# test does not stop the flow, and its closing line goes into the report.
+# test does not stop the flow, and its closing line goes into the report. It runs as one job (-j1),
+# because a sub-make that shares the job slots took the slots that the longer top-level tests
+# waited for.
 coverage-run-%: $(PY)
 	@rm -rf $(COV_BUILD)/dat/$* && mkdir -p $(COV_BUILD)/dat/$* $(COV_BUILD)/log
 	@echo "coverage: running test-$* with coverage, log in $(COV_BUILD)/log/$*.log"
 	@TIMEFORMAT="coverage: test-$* took %0R s, CPU %0U s user and %0S s system"; \
-	  time ($(MAKE) --no-print-directory test-$* BUILD=$(COV_BUILD) PY=$(PY) \
+	  time ($(MAKE) --no-print-directory -j1 test-$* BUILD=$(COV_BUILD) PY=$(PY) \
 	  'VL_FLAGS=$(COV_VL_FLAGS)' 'VL_RUN_FLAGS=$(call cov_run_flags,$*)' > $(COV_BUILD)/log/$*.log 2>&1 || true)
 	@grep -E "^(test-)?$*: [0-9]+ passed, [0-9]+ failed" $(COV_BUILD)/log/$*.log | tail -1 > $(COV_BUILD)/dat/$*/status.txt; \
 	  [ -s $(COV_BUILD)/dat/$*/status.txt ] || echo "test-$* did not finish" > $(COV_BUILD)/dat/$*/status.txt

@@ -1,15 +1,17 @@
 Coverage
 ========
 
-We measure line and branch coverage of the RTL with Verilator. Each unit
-test target is built with ``--coverage-line --coverage-user`` under
-``build/cov/`` and runs unchanged, with the same sources and arguments, and
-every run writes its own data file. The top level is built the same way at
-the layout size (``MX_DIM=8``, ``GGU_PIPES=8``) and runs the top-level tests
-in Verilator. The data files are merged with ``verilator_coverage --write``,
-and ``dv/cov/report.py`` counts the points that lie in files under ``rtl/``.
-Files outside ``rtl/`` (testbenches, bound checkers and models) are left out
-of the figures, apart from the cover points of the top-level testbench.
+We measure line and branch coverage of the RTL with Verilator, and CI runs
+it. Each unit test target is built with ``--coverage-line --coverage-user``
+under ``build/cov/`` and runs unchanged, with the same sources and
+arguments, and every run writes its own data file. These runs are the unit
+tests of CI, so the unit tests are built and run once. The top level is
+built the same way at the layout size (``MX_DIM=8``, ``GGU_PIPES=8``) and
+runs a short fixed list of top-level cases in Verilator. The data files are
+merged with ``verilator_coverage --write``, and ``dv/cov/report.py`` counts
+the points that lie in files under ``rtl/``. Files outside ``rtl/``
+(testbenches, bound checkers and models) are left out of the figures, apart
+from the cover points of the top-level testbench.
 
 How the figures are counted
 ---------------------------
@@ -27,9 +29,12 @@ How the figures are counted
   as well.
 
 Exclusions are listed in ``dv/cov/exclusions.txt``, one per line, as the
-file, the line range and the reason. A range may only be excluded for a
-reason that holds for the code itself, such as a simulation model of a
-macro. The list is empty at present.
+file, the line range (or ``all`` for the whole file) and the reason. A range
+may only be excluded for a reason that holds for the code itself, such as a
+simulation model of a macro. The only entry is ``rtl/top/bw_top.v``, which
+holds instances and continuous assignments only, so Verilator gives it no
+point. A unit whose files are all excluded is reported as excluded instead
+of failing as unmeasured.
 
 Cover points
 ------------
@@ -63,54 +68,68 @@ Running it
    * - Target
      - Runs
    * - ``make coverage``
-     - Every unit test and the top-level tests with coverage, then the
+     - Every unit test and the top-level list with coverage, then the
        merged report.
    * - ``make coverage-units``
      - Every unit test with coverage.
    * - ``make coverage-top``
-     - The top-level tests in Verilator with coverage.
+     - The top-level build with coverage and its list of cases.
    * - ``make test-other``
-     - The tests of ``make test`` that the two targets above do not run
-       whole: the model's self-tests, ``test-top-cases`` in the team
-       simulator and the multiply-add vectors of the Gaussian unit.
-       Together the three targets run every test of ``make test`` once.
-       CI runs ``make test`` instead, because the top-level runs in
-       Verilator would take it past its time limit.
+     - The tests of ``make test`` that the two targets above do not run:
+       the model's self-tests, the multiply-add vectors of the Gaussian
+       unit and every top-level test in the team simulator. Together the
+       three targets run every test of ``make test`` once.
    * - ``make coverage-report``
      - The merged report over the data already in ``build/cov/``.
    * - ``make coverage-<unit>``
      - The unit's own tests, with figures for ``rtl/<unit>/`` only.
 
-The team simulator's runs inside the unit test targets run there as well
-but write no coverage data. Each test target prints its wall time and its
-CPU time.
+CI runs the three targets inside ``make ci-checks`` and then ``make
+coverage-report``, which fails CI as listed above. The team simulator's
+runs inside the unit test targets run there as well but write no coverage
+data. Each test target prints its wall time and its CPU time.
 
-The top level runs ``test-top-regs``, ``test-top-jobs``, ``test-top-reset``
-and ``test-top-cases`` in Verilator. The default and the minimal build are
-built one after the other, because each takes several gigabytes. At the
-layout size Verilator simulates a
-few hundred cycles a second, so ``test-top-cases`` runs the cases of
-``COV_TOP_CASES`` (``dv/cov/cov.mk``) once each, at 60 cycles of latency and
-backpressure pattern 2, and the fault cases of ``COV_TOP_SLOW_CASES`` once
-more at 400 cycles with pattern 3. The encoder jobs are left out, because
-``e2e_small`` alone runs for 601,232 cycles at 60 cycles of latency, which is
-over half an hour in Verilator. Their RTL is covered by the unit tests.
+Top-level runs in Verilator
+---------------------------
+
+Only the default build is built, because the two builds of the top level
+take several gigabytes each and the minimal build differs only in generate
+branches and constant selects. The unit tests of ``bw_dcache`` and
+``bw_tile`` build their minimal branches in Verilator, while the
+``bw_ggu`` core without SH bands 2 and 3 runs only in the team simulator.
+At the layout size Verilator simulates a few hundred cycles a second, so
+the list is kept short:
+
+* the register test (``+test=regs``),
+* the 26 fault and control cases of ``COV_TOP_CASES`` (``dv/cov/cov.mk``)
+  once each, at 60 cycles of latency and backpressure pattern 2, each fault
+  case followed by ``dma_roundtrip`` without a reset,
+* the fault cases of ``COV_TOP_SLOW_CASES`` once more at 400 cycles with
+  pattern 3, for the cover points of faults by latency.
+
+Left out of the Verilator runs are the encoder jobs (``e2e_small`` alone runs
+for 601,232 cycles at 60 cycles of latency, over half an hour there), the
+cases of the minimal build, ``test-top-jobs`` and ``test-top-reset``. All of
+them run whole in the team simulator in the same CI run, and their RTL is
+covered by the unit tests.
 
 Note that a run writes its data file only when the simulation ends without a
 failed check. A run stopped by a time-out, by a failure or by hand leaves no
-coverage behind.
+coverage behind, and its failed case fails the report.
 
 Results
 -------
 
-On the RTL of this release every unit has figures of its own tests, and
-each is above 90 percent of its lines and branches. They come from ``make
-coverage-units`` in a run of the CI flow with coverage in a clean clone, on
-the RTL before the tile checker took its fault register from the PATH
-sequencer (a change of the checker only), read per unit with
-``dv/cov/report.py``. That run was stopped during the top-level runs in
-Verilator, so the top level, the merged figure and the cover points were not
-measured on this RTL.
+Every unit has figures of its own tests, and each is above 90 percent of
+its lines and branches. The table comes from ``make coverage-units`` in an
+earlier run of the flow in a clean clone, on the RTL before the tile checker
+took its fault register from the PATH sequencer (a change of the checker
+only), read per unit with ``dv/cov/report.py``. In the two-core CI run of
+this release the units that finished under coverage (bw_ggu, bw_mx, bw_smp
+and common) gave the same figures. The top level, the merged figure and the
+cover points were not measured on this RTL, because the top-level build
+with coverage was stopped twice by a lack of memory on the shared machine
+(see "Cost in CI").
 
 .. list-table::
    :header-rows: 1
@@ -168,82 +187,92 @@ measured on this RTL.
      - 98.8% (79/80)
      - 22 passed, 0 failed
 
-The figures that follow are from an intermediate RTL of this release.
+Cost in CI
+----------
 
-The figures below come from ``make coverage-units``, stopped during
-``test-smp`` because the machine was overloaded, and read with ``make
-coverage-report``. Each unit's figure merges its own tests with those of the
-other units that ran, and the last two columns count its own tests only. The
-report failed, as it must, because five units and the top level have no
-finished run.
+CI must finish within 90 minutes on two cores. We ran ``.ci/run`` under
+``taskset -c 0,1`` in a clean clone with an empty HOME, on the shared
+machine at a load average of 25 to 33 on its eight cores, so wall times are
+far above those of an idle machine and CPU times (user plus system) are the
+figures that count. CPU time also grows under such a load, so each figure is
+an upper bound.
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit
-     - Lines
-     - Branches
-     - Own lines
-     - Own branches
-     - Tests under coverage
-   * - bw_cmd
-     - 100.0% (252/252)
-     - 99.4% (160/161)
-     - 99.2%
-     - 98.8%
-     - 10 passed, 0 failed
-   * - common
-     - 100.0% (1062/1062)
-     - 100.0% (1180/1180)
-     - 100.0%
-     - 100.0%
-     - 10 passed, 0 failed
-   * - bw_dcache
-     - 99.3% (140/141)
-     - 95.8% (92/96)
-     - 99.3%
-     - 94.8%
-     - 5 passed, 0 failed
-   * - bw_dma
-     - 100.0% (273/273)
-     - 99.6% (223/224)
-     - 100.0%
-     - 99.6%
-     - 40 passed, 0 failed, 2 known issues
-   * - bw_ggu
-     - 99.7% (764/766)
-     - 97.9% (423/432)
-     - 99.7%
-     - 96.7%
-     - 17,641 passed, 0 failed
-   * - bw_mx
-     - 93.4% (382/409)
-     - 92.4% (306/331)
-     - 92.9%
-     - 91.5%
-     - 25 passed, 0 failed
-   * - bw_reg
-     - 100.0% (92/92)
-     - 98.7% (75/76)
-     - 100.0%
-     - 98.7%
-     - 4 passed, 0 failed
+   * - Part
+     - Make target
+     - CPU time
+     - Wall time
+   * - Verilator lint of one build at full size
+     - ``make lint-default``
+     - 138 s when the kernel stopped it for lack of memory (8 GB); a whole
+       run of ``make lint-minimal`` took 445 s in an earlier measurement
+     - 220 s until stopped
+   * - ``bw_mx`` alone at ``DIM=32``, Verilator ``-Wall``
+     - ``verilator --lint-only -Wall`` of ``rtl/common/common.f`` and
+       ``rtl/mx/mx.f`` with ``--top-module bw_mx -GDIM=32``
+     - 238 s and 5.0 GB, against 16 s at ``DIM=8``
+     - 270 s
+   * - ``test-ggu`` with coverage
+     - ``make coverage-run-ggu``
+     - 361 s
+     - 429 s
+   * - ``test-mx`` with coverage
+     - ``make coverage-run-mx``
+     - 495 s
+     - 919 s
+   * - ``test-smp`` with coverage
+     - ``make coverage-run-smp``
+     - 670 s
+     - 1,015 s
+   * - ``test-common`` with coverage
+     - ``make coverage-run-common``
+     - 263 s
+     - 535 s
+   * - The Gaussian unit's multiply-add vectors
+     - ``make test-ggu-efma``
+     - 19 s
+     - 44 s
+   * - All 125 cases from the model
+     - ``make cases``
+     - 373 s, of which CI makes only the cases it runs
+     - 413 s at ``-j2``
+   * - Top-level build with coverage, Verilator front end
+     - ``make coverage-run-top``
+     - 341 s and 3.6 GB for Verilator itself. With the default grouping its
+       C++ came in two groups of about 3.5 GB each, which had taken 264 s
+       each when the build was stopped by a lack of memory. A second try in
+       twelve groups was stopped by hand when the machine had no memory
+       left.
+     - 674 s until stopped
+   * - One fifteen-row set of mutant short tests
+     - ``python3 dv/mutants/run.py`` on the rows of ``dv/mutants/quick.mk``
+     - 0 to 30 s a row, 110 s for the fifteen rows
+     - 1 to 33 s a row
 
-Not measured in this release:
+The levers taken in CI are these:
 
-* bw_smp, bw_spm, bw_tile, bw_vec and bw_wr, whose coverage runs did not
-  start or were stopped. Their figures in the report (for example 61.3% of
-  the lines of bw_tile) come from other units' tests only and do not count.
-* The top level. ``test-top-regs`` passed in Verilator with coverage (3
-  passed, 0 failed), and ``test-top-jobs`` was stopped. ``rtl/top`` holds no
-  line point, because ``bw_top`` is instances and continuous assignments.
-* The cover points. The partial data hit 28 of 74 bins. That build told a
-  fetch apart only inside the ``ring`` region of a case, so the ring reads
-  of ``test-top-regs`` and ``test-top-jobs`` counted as other reads. The
-  testbench now takes the ring from the ring registers as last written.
+* The unit tests run once, with coverage, as the unit tests of CI and as the
+  start of the mutant copies.
+* Every check runs in one make call (``make ci-checks``), so the cores stay
+  busy to the end. The two lints and the top-level coverage build run one
+  after the other in one job, because each takes several gigabytes.
+* The team simulator runs its two-state part in its fast forms, which took
+  ``compute_mix`` from 54 to 31 CPU seconds at the same cycle count.
+* Each top-level target makes only the cases it runs.
+* Fifteen mutant rows run the simulator runs of their unit's test alone,
+  each seen to kill its row, and every mutated copy is read by slang
+  (about a second) in place of a Verilator lint of the unit, which had
+  taken over 50 s of CPU time for ``bw_ggu`` with its 32 default pipelines
+  and was still running.
 
-Top-level runs in Verilator
----------------------------
+The two-core run did not finish before the end of this release, so its
+length is not known. The run was stopped after its parts above had
+finished.
+
+Testbench faults found in Verilator
+-----------------------------------
 
 Two faults of the testbench kept the top level from running in Verilator.
 The case runner aborted with ``free(): invalid pointer`` when a task that

@@ -117,14 +117,21 @@ a 256-bit AXI4 master and one interrupt.
 | `make gate-reset`, `make gate-reset-<unit>` | the synthesized (and, where laid out, routed) netlists of `bw_reg`, `bw_cmd`, `bw_wr`, `bw_dma` and `bw_spm` leaving reset from unknown values |
 | `make test-top-long` | the long top-level cases (`e2e_medium`, `t32_c256_d256`, `big_map`), one simulation and one cycle budget a run |
 
-CI runs `.ci/run`, which installs what is missing and calls `make lint`,
-`make test`, `make formal`, `make mutants-proof`, `make elab` and
-`make mutants-ci`, each with as many jobs as the cores the run may use, and
-prints the wall and CPU time of each step. CI leaves out `make coverage`,
-`make accuracy`, the top-level throughput targets, `make test-top-sweep`,
-`make test-top-long`, `make synth`, `make pnr` and the gate-level tests. The commands that name the team's
-simulator, synthesis, layout and equivalence tools are kept in `tools/` (see
-`tools/README.rst`).
+CI runs `.ci/run`, which installs what is missing and calls `make ci-checks`
+and then `make coverage-report`, with as many jobs as the cores the run may
+use. `make ci-checks` runs `make lint`, `make elab`, `make formal`, `make
+mutants-proof`, every unit test once with coverage (`make coverage-units`),
+the rest of `make test` (`make test-other`: the model's self-tests and every
+top-level test in the team simulator), the top level in Verilator with
+coverage on a short list of fault and control cases (`make coverage-top`) and
+`make mutants-ci`, and prints the wall and CPU time of each part. The
+top-level cases of CI are the short list of `dv/top/top.mk` at two latencies
+and two backpressure seeds. CI leaves out `make accuracy`, the top-level
+throughput targets, `make test-top-sweep` (every case at three latencies and
+three seeds, including the sweep-only cases), `make test-top-full`, `make
+test-top-long`, `make synth`, `make pnr` and the gate-level tests. The
+commands that name the team's simulator, synthesis, layout and equivalence
+tools are kept in `tools/` (see `tools/README.rst`).
 
 ## Layout
 
@@ -169,7 +176,7 @@ aim say so.
 | Units at 384 MHz | no negative register-to-register slack | met with the synthesis aim by `bw_tile` +95 ps, `bw_ggu_pipe` +165, `bw_smp` +61 and `bw_dcache` +139, and by `bw_vec` at the full period (+54); missed by `bw_mx` at `MX_DIM=8` (-172 ps, and -72 ps in a run before the FP32 operator changes with the same multiply-add, see known issues) | `make synth-<unit>` and the rows of `doc/implementation.rst` |
 | One Gaussian pipeline | at most 300,000 cells | 381,217 | `make synth-ggu-pipe` |
 | Layout at `MX_DIM=8`, `GGU_PIPES=8`, unit by unit | routed, no DRC violation, no negative slack at WC and BC, proved equal to the RTL | `bw_reg` (+148 ps setup at WC, +22 ps hold at BC), `bw_wr` (+77, +20) and `bw_dma` (+28, +13) routed with no DRC violation and proved equal; the other units not laid out on this RTL | `make pnr-<unit>` |
-| RTL line and branch coverage | 90% | every unit on its own tests, lowest `bw_mx` with 92.9% of lines and 91.6% of branches; the top level, the merged figure and the cover points not measured on this RTL (see known issues) | `make coverage-units`, `make coverage` |
+| RTL line and branch coverage | 90% | every unit on its own tests, lowest `bw_mx` with 92.9% of lines and 91.6% of branches (the same figures for `bw_ggu`, `bw_mx`, `bw_smp` and `common` in the two-core CI run); the top level, the merged figure and the cover points not measured on this RTL (see known issues) | `make coverage-units`, `make coverage` |
 | Whole block at full size | no negative register-to-register slack at 384 MHz | 21.0 million cells; missed by -558 ps in `bw_ggu` (one dispatcher register broadcast to 32 pipelines), -294 ps in `bw_mx` and -27 ps in `bw_smp` (both in the third stage of `bw_fp16_mac`); the other units met | `make synth` |
 
 The accuracy figures are taken on the reference model's records. The RTL
@@ -295,13 +302,12 @@ with its reason. Failing top-level cases stay in the suite and are listed in
   pass. The other eight latency and seed pairs and five sweep-only cases
   (`e2e_t16_predicated`, `e2e_t32`, `e2e_medium_part`, `grid_t4_c256`,
   `grid_v3_c128_d128`) were not run.
-- Coverage is not part of CI. Run once with coverage in place of `make
-  test`, every unit's own tests reach at least 92.9 percent of its lines and
-  91.6 percent of its branches (`bw_mx`, `make coverage-units`), but the two
-  top-level Verilator builds took 28 minutes one after the other and the
-  top-level runs in Verilator go one at a time, so that run was stopped
-  after 53 minutes, and the top level, the merged figure and the cover
-  points were not measured on this RTL.
+- Coverage runs in CI (`make ci-checks`, then `make coverage-report`), but
+  no complete report exists on this RTL. In the two-core run every unit
+  test ran once with coverage, while the top-level Verilator build with
+  coverage and the lints were stopped by a lack of memory on the shared
+  machine, so the top level, the merged figure and the cover points were
+  not measured (see `doc/coverage.rst`).
 - No clean Verilator run of `e2e_small` exists on this RTL, because its
   build was stopped by a lack of memory on the shared machine. The `bw_mx`
   checker `a_idle_quiet`, which fired once in an earlier Verilator run of
@@ -316,15 +322,18 @@ with its reason. Failing top-level cases stay in the suite and are listed in
   formal-tile` instead and is the only waived row. The `bw_tile` rows run
   the two simulator runs of the tile testbench (`make test-tile-quick`),
   which kill each of them, and were not run against the whole `make
-  test-tile` after the sequencer split. M03 left the table because its line
+  test-tile` after the sequencer split. Fifteen rows of `bw_cmd`, `bw_reg`,
+  `bw_dcache`, `bw_smp`, `bw_ggu`, `common` and `bw_wr` run only the
+  simulator runs of their unit's test (`dv/mutants/quick.mk`), each seen to
+  kill its row, and were not run again against the whole unit test. M03 left the table because its line
   is gone. Rows of code rewritten in earlier releases that left the table
   were not replaced by new draws.
 - `.ci/run` restricted to two cores has not been shown to finish within 90
-  minutes. In a clean clone with an empty HOME on eight cores it passed in
-  40.7 minutes (lint 9.2, tests with the proofs and the mutant equivalence
-  jobs 18.9, elaboration 0.3, mutants 12.1) and used 189 minutes of CPU
-  time, so two cores need at least 95. The top-level cases and the lint of
-  the whole design take most of it. The two-core run itself was not made.
+  minutes. The run of this release (`taskset -c 0,1`, clean clone, empty
+  HOME) shared the machine at a load average of 25 to 33 on eight cores, and
+  its whole-design Verilator lint was killed by the kernel for lack of
+  memory, so only the CPU time of its parts is known (`doc/coverage.rst`,
+  section "Cost in CI").
 - Layout (`make pnr`) covers three units on this RTL. `bw_reg`, `bw_wr` and
   `bw_dma` meet every target and are proved equal to their RTL. `bw_cmd` was
   laid out and proved only on the previous RTL. `bw_spm`, `bw_dcache`,

@@ -75,7 +75,11 @@ mutants: venv $(MUTANT_PROVED)
 CI_TIMED := $(COV_OTHER_TESTS) formal mutants-proof elab
 CI_CASE_META = $(call top_case_meta,$(TOP_SHORT_CASES) $(TOP_SHADOW_CASE) $(TOP_RESET_CASE) $(TOP_RECORD_CASE) \
   $(COV_TOP_CASES) $(COV_TOP_SLOW_CASES) dma_roundtrip)
-.PHONY: ci-checks ci-lint ci-coverage-top ci-mutants $(addprefix ci-time-,$(CI_TIMED))
+.PHONY: ci-cases ci-checks ci-lint ci-coverage-top ci-mutants $(addprefix ci-time-,$(CI_TIMED))
+# The cases and the simulator launchers come first, in a make call of their own. Inside ci-checks
+# make puts a target whose prerequisites are still being made behind every later one, so the
+# top-level cases would start last.
+ci-cases: $(PY) $(CI_CASE_META) $(TOP_DEFAULT) $(TOP_MINIMAL)
 ci-checks: ci-lint ci-coverage-top ci-time-test-top-cases $(addprefix coverage-run-,ggu mx smp common tile) \
   $(addprefix ci-time-,$(filter-out test-top-cases,$(CI_TIMED))) coverage-units ci-mutants
 ci-lint:

@@ -75,22 +75,20 @@ mutants: venv $(MUTANT_PROVED)
 CI_TIMED := $(COV_OTHER_TESTS) formal mutants-proof elab
 CI_CASE_META = $(call top_case_meta,$(TOP_SHORT_CASES) $(TOP_SHADOW_CASE) $(TOP_RESET_CASE) $(TOP_RECORD_CASE) \
   $(COV_TOP_CASES) $(COV_TOP_SLOW_CASES) dma_roundtrip)
-.PHONY: ci-cases ci-checks ci-lint ci-coverage-top ci-mutants $(addprefix ci-time-,$(CI_TIMED))
+.PHONY: ci-cases ci-checks ci-heavy ci-mutants $(addprefix ci-time-,$(CI_TIMED))
 # The cases and the simulator launchers come first, in a make call of their own. Inside ci-checks
 # make puts a target whose prerequisites are still being made behind every later one, so the
 # top-level cases would start last.
 ci-cases: $(PY) $(CI_CASE_META) $(TOP_DEFAULT) $(TOP_MINIMAL)
-ci-checks: ci-lint ci-coverage-top ci-time-test-top-cases $(addprefix coverage-run-,ggu mx smp common tile) \
+ci-checks: ci-heavy ci-time-test-top-cases $(addprefix coverage-run-,ggu mx smp common tile) \
   $(addprefix ci-time-,$(filter-out test-top-cases,$(CI_TIMED))) coverage-units ci-mutants
-ci-lint:
-	@$(MAKE) --no-print-directory lint-default
-	@$(MAKE) --no-print-directory lint-minimal
-
-# This make call makes the cases and the simulator launchers, so that no two calls below it write
-# the same file at once.
-ci-coverage-top: $(PY) $(CI_CASE_META) | ci-lint
-	@$(MAKE) --no-print-directory coverage-run-top
-$(addprefix ci-time-,$(CI_TIMED)): ci-time-%: $(PY) $(CI_CASE_META) $(TOP_DEFAULT) $(TOP_MINIMAL)
+# One recipe, so that no order-only prerequisite holds the coverage build back, and a failed lint
+# does not stop it.
+ci-heavy: ci-cases
+	@status=0; $(MAKE) --no-print-directory lint-default || status=1; \
+	  $(MAKE) --no-print-directory lint-minimal || status=1; \
+	  $(MAKE) --no-print-directory coverage-run-top || status=1; exit $$status
+$(addprefix ci-time-,$(CI_TIMED)): ci-time-%: ci-cases
 	@TIMEFORMAT="ci: $* took %0R s, CPU %0U s user and %0S s system"; time $(MAKE) --no-print-directory $*
 
 # The mutant copies start from the unit folders of the unit tests with coverage. Their own make

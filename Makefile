@@ -91,12 +91,10 @@ ci-heavy: ci-cases
 $(addprefix ci-time-,$(CI_TIMED)): ci-time-%: ci-cases
 	@TIMEFORMAT="ci: $* took %0R s, CPU %0U s user and %0S s system"; time $(MAKE) --no-print-directory $*
 
-# The mutant copies start from the unit folders of the unit tests with coverage. Their own make
-# calls do not take this call's job slots.
+# The mutant copies start from the unit folders of the unit tests with coverage.
 ci-mutants: coverage-units ci-time-mutants-proof | $(PY)
 	@TIMEFORMAT="ci: mutants-ci took %0R s, CPU %0U s user and %0S s system"; \
-	  time env -u MAKEFLAGS -u MFLAGS $(MAKE) --no-print-directory mutants-ci MUTANT_BASE=$(COV_BUILD) \
-	  MUTANT_JOBS=$(MUTANT_JOBS)
+	  time $(MAKE) --no-print-directory mutants-ci MUTANT_BASE=$(COV_BUILD) MUTANT_JOBS=$(MUTANT_JOBS)
 
 # SYNTHESIS AND LAYOUT (outside CI)
 .PHONY: synth pnr

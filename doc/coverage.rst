@@ -230,10 +230,30 @@ an upper bound.
      - ``make coverage-run-common``
      - 263 s
      - 535 s
+   * - ``test-tile`` with coverage
+     - ``make coverage-run-tile``
+     - 938 s
+     - 1,826 s
    * - The Gaussian unit's multiply-add vectors
      - ``make test-ggu-efma``
      - 19 s
      - 44 s
+   * - The model's self-tests
+     - ``make test-model``
+     - 125 s
+     - 284 s
+   * - Top-level register, job and reset tests in the team simulator
+     - ``make test-top-regs``, ``test-top-jobs``, ``test-top-reset``
+     - 79, 85 and 97 s
+     - 146, 162 and 177 s
+   * - Proofs
+     - ``make formal``
+     - 219 s
+     - 424 s
+   * - Design read of both builds
+     - ``make elab``
+     - 16 s
+     - 46 s
    * - All 125 cases from the model
      - ``make cases``
      - 373 s, of which CI makes only the cases it runs
@@ -268,8 +288,23 @@ The levers taken in CI are these:
   and was still running.
 
 The two-core run did not finish before the end of this release, so its
-length is not known. The run was stopped after its parts above had
-finished.
+length is not known. It was stopped after the parts above, with the unit
+tests of bw_cmd, bw_dcache, bw_dma, bw_reg, bw_spm, bw_vec and bw_wr, the
+mutant proofs, the top-level cases in the team simulator and the mutants
+still to run. The parts above add up to 60 CPU minutes. From the
+measurements above and earlier ones, a whole run needs about 145 CPU minutes
+on this machine under this load, so two cores need at least 73 minutes. The
+longest chain is the lints and the top-level coverage build, which run one
+after the other (about 15 minutes of lint and at least 15 of build), and
+the longest single unit test is ``test-tile`` with coverage (16 CPU
+minutes).
+
+Note that make puts a target whose prerequisites are still being made
+behind every later target of the same call. In this run the top-level cases
+waited for the cases that the stopped lint chain had also asked for, and had
+not started after an hour. CI now makes the cases in a step of its own
+(``make ci-cases``) and runs the lints and the coverage build in one recipe
+(``ci-heavy``), which this run did not have.
 
 Testbench faults found in Verilator
 -----------------------------------

@@ -117,9 +117,9 @@ a 256-bit AXI4 master and one interrupt.
 | `make gate-reset`, `make gate-reset-<unit>` | the synthesized (and, where laid out, routed) netlists of `bw_reg`, `bw_cmd`, `bw_wr`, `bw_dma` and `bw_spm` leaving reset from unknown values |
 | `make test-top-long` | the long top-level cases (`e2e_medium`, `t32_c256_d256`, `big_map`), one simulation and one cycle budget a run |
 
-CI runs `.ci/run`, which installs what is missing and calls `make ci-checks`
-and then `make coverage-report`, with as many jobs as the cores the run may
-use. `make ci-checks` runs `make lint`, `make elab`, `make formal`, `make
+CI runs `.ci/run`, which installs what is missing and calls `make ci-cases`
+(the cases that the top-level tests read), `make ci-checks` and then `make
+coverage-report`, with as many jobs as the cores the run may use. `make ci-checks` runs `make lint`, `make elab`, `make formal`, `make
 mutants-proof`, every unit test once with coverage (`make coverage-units`),
 the rest of `make test` (`make test-other`: the model's self-tests and every
 top-level test in the team simulator), the top level in Verilator with

@@ -84,8 +84,9 @@ Running it
    * - ``make coverage-<unit>``
      - The unit's own tests, with figures for ``rtl/<unit>/`` only.
 
-CI runs the three targets inside ``make ci-checks`` and then ``make
-coverage-report``, which fails CI as listed above. The team simulator's
+CI makes the cases first (``make ci-cases``), runs the three targets
+inside ``make ci-checks`` and then ``make coverage-report``, which fails CI
+as listed above. The team simulator's
 runs inside the unit test targets run there as well but write no coverage
 data. Each test target prints its wall time and its CPU time.
 
@@ -291,7 +292,7 @@ The two-core run did not finish before the end of this release, so its
 length is not known. It was stopped after the parts above, with the unit
 tests of bw_cmd, bw_dcache, bw_dma, bw_reg, bw_spm, bw_vec and bw_wr, the
 mutant proofs, the top-level cases in the team simulator and the mutants
-still to run. The parts above add up to 60 CPU minutes. From the
+still to run. The parts above add up to 58 CPU minutes. From the
 measurements above and earlier ones, a whole run needs about 145 CPU minutes
 on this machine under this load, so two cores need at least 73 minutes. The
 longest chain is the lints and the top-level coverage build, which run one

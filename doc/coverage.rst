@@ -231,6 +231,10 @@ an upper bound.
      - ``make coverage-run-common``
      - 263 s
      - 535 s
+   * - ``test-cmd`` with coverage
+     - ``make coverage-run-cmd``
+     - 97 s
+     - 276 s
    * - ``test-tile`` with coverage
      - ``make coverage-run-tile``
      - 938 s
@@ -290,9 +294,9 @@ The levers taken in CI are these:
 
 The two-core run did not finish before the end of this release, so its
 length is not known. It was stopped after the parts above, with the unit
-tests of bw_cmd, bw_dcache, bw_dma, bw_reg, bw_spm, bw_vec and bw_wr, the
-mutant proofs, the top-level cases in the team simulator and the mutants
-still to run. The parts above add up to 58 CPU minutes. From the
+tests of bw_dcache, bw_dma, bw_reg, bw_spm, bw_vec and bw_wr, the mutant
+proofs, the top-level cases in the team simulator and the mutants still to
+run. The parts above add up to 60 CPU minutes. From the
 measurements above and earlier ones, a whole run needs about 145 CPU minutes
 on this machine under this load, so two cores need at least 73 minutes. The
 longest chain is the lints and the top-level coverage build, which run one

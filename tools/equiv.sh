@@ -27,19 +27,27 @@ done
 gatesyn ref "${ref_args[@]}"
 
 # JOB
-# An x constant ("x Const") is what the reference writes as the unused default of every if-else
-# chain that it turns into a parallel mux, and it passes under golden_x: free unless it can reach a
-# compare point. An index that can pass the end of an array also reads as x, and the netlist gives
-# any value there. With golden_x: free the check must first prove every such read unreachable,
-# which left bw_dma undecided at its budget when it had one, so only a reference with x findings
-# of another kind is checked with dont_care.
+# An index that can pass the end of an array reads as x in the reference, and the netlist gives any
+# value there. The reference also writes an x constant ("x Const") as the unused default of each
+# if-else chain that it turns into a parallel mux. With golden_x: free the check must prove every
+# such x unreachable, which left bw_dma undecided at its budget even with reads past the end gone,
+# so a reference with x findings is checked with dont_care unless EQ_GOLDEN_X names the setting.
 golden_x=free
-if grep '^x ' "$work/ref.found" | grep -v -q '^x Const in '; then
+if grep -q '^x ' "$work/ref.found"; then
   golden_x=dont_care
-  echo "equiv.sh: the reference has x findings other than if-else defaults, golden_x: dont_care:"
+  echo "equiv.sh: the reference has x findings:"
   grep '^x ' "$work/ref.found"
-else
-  echo "equiv.sh: golden_x: free"
+fi
+golden_x=${EQ_GOLDEN_X:-$golden_x}
+echo "equiv.sh: golden_x: $golden_x"
+
+# EQ_RESET (such as "rst_n: 0") compares both designs from the end of that reset, held for
+# EQ_RESET_CYCLES ticks, rather than from any power-up state of the netlist.
+reset_line=""
+if [ -n "${EQ_RESET:-}" ]; then
+  reset_line="reset: {${EQ_RESET}}
+reset_cycles: ${EQ_RESET_CYCLES:-2}"
+  echo "equiv.sh: $reset_line"
 fi
 lib_list=$(printf "'%s', " "${libs[@]}")
 cat > "$work/job.yaml" <<EOF
@@ -51,6 +59,7 @@ verilog_design2_top: '$top'
 liberty_files: [${lib_list%, }]
 mode: replace
 golden_x: $golden_x
+${reset_line}
 coarse_cells: true
 clock: ['clk']
 hints: ['in/stages']

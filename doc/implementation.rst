@@ -1579,7 +1579,8 @@ Results
 
 Taken with ``make pnr-<unit>`` and ``make pnr-report``, two threads each,
 on this RTL, with the netlists synthesized at the full period, before
-synthesis aimed inside the clock (``SYN_AIM``). The rows of the units that were not laid out on it read
+synthesis aimed inside the clock (``SYN_AIM``), except ``bw_dma``, which was
+synthesized with the aim. The rows of the units that were not laid out on it read
 "not run" and are left out here:
 
 .. list-table::
@@ -1619,16 +1620,16 @@ synthesis aimed inside the clock (``SYN_AIM``). The rows of the units that were 
      - 0
      - proved
    * - ``bw_dma``
-     - 205,777
-     - 49,140
-     - 43.7
-     - +28
-     - +65
-     - +268
-     - +13
+     - 208,888
+     - 49,465
+     - 44.0
+     - +74
+     - +63
+     - +290
+     - +16
      - 0
      - 0
-     - proved
+     - undecided
 
 ``bw_reg`` meets every target: every net routed, no DRC violation from the
 router, no negative setup slack at WC and no negative hold slack at BC, and
@@ -1641,9 +1642,12 @@ behind it, on the way into the combining store, so no add follows that port.
 ``make test-wr`` passes (22 runs), and the layout has 77 ps of setup slack at
 WC.
 
-``bw_dma`` meets every target as well. Its layout had met timing before
-this release, but the equivalence check had ended undecided. It is now
-proved equal to the RTL in 7 minutes (below).
+``bw_dma`` was laid out again after its arbiters stopped reading past the
+end of their arrays (below), with synthesis aiming at 0.88 of the period.
+It routes with no DRC violation and no unrouted net, and meets setup and
+hold at both corners (+74 ps setup at WC, +16 ps hold at BC, 208,888 cells,
+49,465 um2, 44.0 percent). Its routed netlist was not proved equal to the
+RTL on this machine (below), so the row reads "undecided".
 
 ``bw_cmd`` was laid out on the RTL before this release (76,210 cells,
 10,503 um2, +557 ps setup at WC, +18 ps hold at BC, no unrouted net, no DRC
@@ -1669,24 +1673,63 @@ each side reads only its part), and the merged ones are copies such as the
 533 registers whose outputs drive nothing (``u_st.prev_word``, 512 bits, 20
 high bits of the load engines' word index and one bit of the store walk).
 The synthesis stages record the fate of each register that synthesis
-dropped, and the check takes them as hints. The proof below passed with all
-4,654 unpaired, so none of them kept the check open.
+dropped, and the check takes them as hints. The counts are the same on the
+netlist of this release.
 
-A check of the synthesized ``bw_dma`` netlist, with every unknown value of
-the reference left free, ended undecided at its 30-minute budget (10
-minutes of CPU time on a loaded machine), like the check of the routed
-netlist before this release. It left 11 compare points open, and those it
-listed are bits of the read address of the reorder buffer's beat array
-(``u_rob.ram_rd_addr``). That address comes from
-``head_slot[rd_pick]`` and ``beat_index[rd_pick]``, and ``rd_pick`` is three
-bits wide for six clients. The reference reads an unknown value past the end
-of those arrays, so the check had to prove that ``rd_pick`` never exceeds 5
-before it could compare the address. Synthesis may give any value there, so
-the check now takes an unknown value of the reference as a don't-care
-wherever the reference has one, and the claim of a pass says so
-(``tools/README.rst``). The references of ``bw_reg`` and ``bw_wr`` have
-such values too, and both were proved in the same way. With that, the routed
-``bw_dma`` was proved equal to its RTL in 7 minutes on two threads.
+Before this release the reorder buffer read ``head_slot``, ``head_beats``
+and ``beat_index`` through the three-bit ``rd_pick`` for six clients, and
+the request fields and order pointers through ``ar_pick``. The retire order
+and the scratchpad lane read past the end in the same way. The reference
+gives an unknown value there, so a check with every unknown value left free
+had to prove first that no pick passes the last client. It ended undecided
+at its 30-minute budget with 11 compare points open, among them the read
+address of the beat array (``u_rob.ram_rd_addr``), and the routed netlist
+was then proved in 7 minutes with unknown values taken as don't-care. The
+arbiters now take the first request at or after the turn from constant
+indices, and the picked head is selected by comparison with each client,
+so a pick past the last client selects zeros. Behaviour on every legal pick
+is unchanged: ``make test-dma`` (40 runs passed, 2 known issues),
+``make formal-dma`` and the seven DMA top-level cases (``make
+test-top-cases``, 18 passed) pass. The reference of ``bw_dma`` now has no
+read past the end. Its only unknown values are the x constants that the
+reference writes as the unused defaults of its parallel muxes, as for
+``bw_reg`` and ``bw_cmd``.
+
+The routed netlist of this release was checked three times on two threads,
+on a machine at a load of about 20 on eight cores:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unknown values of the reference
+     - Reset
+     - Budget
+     - CPU time
+     - Result
+   * - free
+     - none
+     - 30 minutes
+     - 811 s
+     - undecided, no relation between the registers found
+   * - don't-care
+     - none
+     - 30 minutes
+     - 1,494 s
+     - undecided, no relation between the registers found
+   * - free
+     - ``rst_n`` low for two ticks
+     - 40 minutes
+     - 1,314 s
+     - undecided, the budget ran out
+
+With the reset named, the check no longer reported that it found no
+relation between the registers, but it still decided no compare point. The
+7-minute proof of the netlist before this release was taken with
+don't-care on a less loaded machine, and the same setting did not decide
+the new netlist here, so the routed ``bw_dma`` of this release has no proof
+and its row reads "undecided". The check stays with don't-care wherever the
+reference has an unknown value, and ``EQ_GOLDEN_X`` and ``EQ_RESET`` select
+the stricter settings (Tool flow, section "Layout and equivalence").
 
 Gate level
 ~~~~~~~~~~
@@ -1741,6 +1784,96 @@ With the reset pin of the ``chunk_valid`` register of ``bw_wr`` tied off in a
 copy of the netlist, ``make gate-reset-wr`` failed on ``idle`` in reset, as
 it should. The same had been done for ``job_start`` of ``bw_reg``.
 
+Stitched layout build
+~~~~~~~~~~~~~~~~~~~~~
+
+``make gate-top`` runs top-level cases on the layout build (``MX_DIM=8``,
+``GGU_PIPES=8``) as netlists. Each unit takes its routed netlist where a
+layout of it exists under ``build/pnr``, else the netlist synthesized for its
+layout, else one that ``make gate-synth-<unit>`` synthesizes at the layout
+size. These runs use low effort, because the netlists serve simulation only
+and the whole set has to fit beside other work, so their timing is not
+quoted. ``make gate-glue`` synthesizes ``bw_top`` with every unit a black box.
+Its module is renamed ``bw_top_glue`` and the parameters of the boxes are
+dropped, because each unit netlist is built at one size. The shell
+``dv/gate/bw_top_gates.sv`` gives the glue the name and parameters of
+``bw_top`` and stops a testbench built at another size. The top-level
+testbench then runs unchanged, without its bound checkers, which name RTL
+signals. The simulator uses the kit's functional cell models, our macro
+models and no timing, and every register starts unknown, so the case also
+shows that the block leaves reset from X. ``GATE_CASES`` (``fence_only`` by
+default) and ``GATE_RUNS`` (``60:1``) choose the cases and runs, and
+``netlists.txt`` beside the logs lists the netlist of each unit.
+``make gate-reset-top`` holds the inputs idle, asserts reset and checks that
+``apb_pready``, ``apb_pslverr``, every AXI valid and ready and ``irq`` are
+known in reset and for 16 cycles after it, that no valid or ready and no
+interrupt is high in reset, and that no interrupt follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Netlist
+     - Cells
+   * - ``bw_ggu`` (8 pipelines)
+     - synthesized, low effort, ``bw_ggu_pipe`` kept
+     - 3,325,013
+   * - ``bw_vec``
+     - synthesized, medium effort
+     - 1,330,621
+   * - ``bw_tile``
+     - synthesized, low effort
+     - 1,134,989
+   * - ``bw_smp``
+     - synthesized, low effort
+     - 877,615
+   * - ``bw_mx`` (8 by 8)
+     - synthesized, low effort, ``bw_mx_pe`` kept
+     - 445,280
+   * - ``bw_spm``
+     - synthesized, low effort
+     - 357,644
+   * - ``bw_dma``
+     - routed (``make pnr-dma``)
+     - 208,888
+   * - ``bw_dcache``
+     - synthesized, low effort
+     - 141,197
+   * - ``bw_wr``
+     - synthesized, low effort
+     - 129,053
+   * - ``bw_cmd``
+     - synthesized, low effort
+     - 59,654
+   * - ``bw_reg``
+     - synthesized, low effort
+     - 20,841
+
+The stitched netlist has about 8.0 million cells. It compiles in the
+simulator with a peak of about 9 GB and runs in about 7.9 GB, and the
+machine, shared with other work, rarely had that much free. ``make
+gate-top`` with ``fence_only`` at 60 cycles of latency was started three
+times (two attempts each) and every attempt was stopped for lack of memory,
+five of them by our own guard and one by the kernel. In the first attempt
+the case reached the end of its job and its memory check (0 expected bytes,
+0 differ) before it was stopped, so its register and counter checks did not
+run, and no attempt printed a result. The rate in cycles per second was not
+measured, and ``make gate-reset-top`` was not run on the whole stitched
+netlist.
+
+Two trials ran by hand, not through a make target, with the same glue,
+shell and testbench, but with ``bw_mx``, ``bw_vec``, ``bw_smp``, ``bw_tile``
+and ``bw_ggu`` as RTL at the layout size and the other six units as the
+netlists of the table (about one million cells):
+
+* ``fence_only`` at 60 cycles of latency and backpressure seed 1 passed,
+  with 92 checks and none failed, in 186 cycles and 48 seconds of wall time
+  with the compile, at a peak of 2.4 GB.
+* The reset testbench of ``make gate-reset-top`` passed in the same build.
+  With the reset pin of the ``ready_q`` register of ``bw_reg`` tied off in a
+  copy of its netlist, it failed on ``apb_pready`` unknown in reset, as it
+  should.
+
 Not run
 -------
 
@@ -1772,5 +1905,5 @@ Not run
   missing reports of ``bw_cmd`` and the units above.
 * The parts of ``bw_mx`` and ``bw_ggu`` around the repeated element have no
   layout target.
-* No stitched netlist of the layout build exists, because most units have
-  no layout on this RTL, so no top-level test was run at gate level.
+* No top-level case has completed on the whole stitched netlist of the
+  layout build, for lack of memory on a shared machine (above).

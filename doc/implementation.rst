@@ -1662,13 +1662,14 @@ routed result yet.
 Results
 ~~~~~~~
 
-Taken with ``make pnr-<unit>`` and ``make pnr-report`` on this RTL. The
-rows of ``bw_reg``, ``bw_cmd`` and ``bw_dcache`` were synthesized with the
-aim inside the clock (``SYN_AIM``), as ``make synth-<unit>`` does, and laid
-out on three threads (``PNR_THREADS=3``). The rows of ``bw_wr`` and
-``bw_dma`` come from earlier runs on two threads, with the netlists
-synthesized at the full period. The rows of the units that were not laid out read "not run" in
-the table and are left out here:
+Taken with ``make pnr-<unit>`` and ``make pnr-report`` on this RTL. Every
+row but that of ``bw_dma`` was synthesized with the aim inside the clock
+(``SYN_AIM``), as ``make synth-<unit>`` does. ``bw_reg``, ``bw_cmd``,
+``bw_wr`` and ``bw_dcache`` were laid out on three threads
+(``PNR_THREADS=3``). The row of ``bw_dma`` comes from an earlier run on two
+threads, with the netlist synthesized at the full period. The rows of the
+units that were not laid out read "not run" in the table and are left out
+here:
 
 .. list-table::
    :header-rows: 1
@@ -1707,12 +1708,12 @@ the table and are left out here:
      - 0
      - proved
    * - ``bw_wr``
-     - 144,731
-     - 20,758
-     - 43.4
-     - +77
-     - +62
-     - +288
+     - 149,208
+     - 21,208
+     - 44.3
+     - +29
+     - +68
+     - +265
      - +20
      - 0
      - 0
@@ -1759,22 +1760,26 @@ too. Before this release it missed setup at WC by 9 ps, from the input
 (``tile_first`` plus the offset in ``wr_in_aux``) into ``chunk_data``. The
 chunk register now holds the base value and the offset, and the add is made
 behind it, on the way into the combining store, so no add follows that port.
-``make test-wr`` passes (22 runs), and the layout has 77 ps of setup slack at
-WC.
+``make test-wr`` passes (22 runs). A layout of that RTL at the full period
+had 77 ps of setup slack at WC. In the layout of the table the worst setup
+check at WC is the recovery of ``tile_first[18]`` from ``rst_n`` (+29 ps),
+whose path runs through buffers that hold repair put in for the removal
+check at BC. Between registers the worst is +152 ps (``tile_first[0]`` into
+``chunk_data[62]``).
 
 ``bw_dma`` meets every target as well. Its layout had met timing before
 this release, but the equivalence check had ended undecided. It is now
 proved equal to the RTL in 7 minutes (below).
 
 The processing element of ``bw_mx`` (``make pnr-mx_pe``) was synthesized
-with the aim of ``SYN_AIM``, unlike the three rows above it. It meets every
+with the aim of ``SYN_AIM``. It meets every
 target, and its routed netlist is proved equal to the RTL. Its synthesis
 gives +219 ps between registers, and the worst path of its layout estimate
 (+30 ps) is the third stage of ``bw_fp16_mac``, from the normalizing count to
 the result. The whole run, from synthesis to the proof, took 78 seconds.
 
-``bw_cmd`` meets every target on this RTL, and ``make gate-reset-cmd`` with the routed netlist as
-``GATE_NETLIST`` passes.
+``bw_cmd`` meets every target on this RTL, and ``make gate-reset-cmd``
+passes with the routed netlist as ``GATE_NETLIST``.
 
 ``bw_dcache`` meets the timing and routing targets, with 15 ps of setup slack
 at WC on a path from the input ``job_cfg[154]`` into the first stage of the
@@ -1810,6 +1815,11 @@ the peak memory from the flow's logs, on a machine shared with other jobs:
      - 4.6
      - 1.2
      - 0.7
+   * - ``bw_wr``
+     - 0.6
+     - 8.9
+     - 2.2
+     - 2.0
    * - ``bw_dcache``
      - 0.9
      - 9.0

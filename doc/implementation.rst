@@ -1942,11 +1942,13 @@ Not run
   third, with the low and high halves of each bank word in columns on either
   side, after 19 minutes at 5.2 GB. No layout was started after that,
   because another one could not have ended in the time left.
-* ``bw_smp``, ``bw_tile``, ``bw_vec`` and ``bw_ggu_pipe``
-  were not laid out on this RTL.
+* ``bw_smp``, ``bw_tile``, ``bw_vec`` and ``bw_ggu_pipe`` were not laid out
+  on this RTL. ``bw_smp``, ``bw_tile`` and ``bw_vec`` synthesize to 0.85 to
+  1.33 million cells, two to four times ``bw_spm``, so none of them was
+  started on the machine that could not hold the layout of ``bw_spm``.
 * ``make pnr`` as a whole was not run. ``make pnr-report`` fails on the
   undecided proof of ``bw_dcache`` and on the missing reports of the units
-  above.
+  without a layout.
 * The parts of ``bw_mx`` and ``bw_ggu`` around the repeated element have no
   layout target.
 * No stitched netlist of the layout build exists, because most units have

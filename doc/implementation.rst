@@ -1734,12 +1734,12 @@ out here:
      - 0
      - proved
    * - ``bw_wr``
-     - 144,731
-     - 20,758
-     - 43.4
-     - +77
-     - +62
-     - +288
+     - 149,208
+     - 21,208
+     - 44.3
+     - +29
+     - +68
+     - +265
      - +20
      - 0
      - 0
@@ -1786,8 +1786,12 @@ too. Before this release it missed setup at WC by 9 ps, from the input
 (``tile_first`` plus the offset in ``wr_in_aux``) into ``chunk_data``. The
 chunk register now holds the base value and the offset, and the add is made
 behind it, on the way into the combining store, so no add follows that port.
-``make test-wr`` passes (22 runs), and the layout has 77 ps of setup slack at
-WC.
+``make test-wr`` passes (22 runs). A layout of that RTL at the full period
+had 77 ps of setup slack at WC. In the layout of the table the worst setup
+check at WC is the recovery of ``tile_first[18]`` from ``rst_n`` (+29 ps),
+whose path runs through buffers that hold repair put in for the removal
+check at BC. Between registers the worst is +152 ps (``tile_first[0]`` into
+``chunk_data[62]``).
 
 ``bw_dma`` was laid out again after its arbiters stopped reading past the
 end of their arrays (below), with synthesis aiming at 0.88 of the period.
@@ -1808,8 +1812,8 @@ proof, took under two minutes. The element had met every target on the RTL
 before as well (3,988 cells, +640 ps setup at WC, +18 ps hold at BC, proved
 equal).
 
-``bw_cmd`` meets every target on this RTL, and ``make gate-reset-cmd`` with the routed netlist as
-``GATE_NETLIST`` passes.
+``bw_cmd`` meets every target on this RTL, and ``make gate-reset-cmd``
+passes with the routed netlist as ``GATE_NETLIST``.
 
 ``bw_dcache`` meets the timing and routing targets, with 15 ps of setup slack
 at WC on a path from the input ``job_cfg[154]`` into the first stage of the
@@ -1845,6 +1849,11 @@ the peak memory from the flow's logs, on a machine shared with other jobs:
      - 4.6
      - 1.2
      - 0.7
+   * - ``bw_wr``
+     - 0.6
+     - 8.9
+     - 2.2
+     - 2.0
    * - ``bw_dcache``
      - 0.9
      - 9.0
@@ -2096,11 +2105,13 @@ Not run
   third, with the low and high halves of each bank word in columns on either
   side, after 19 minutes at 5.2 GB. No layout was started after that,
   because another one could not have ended in the time left.
-* ``bw_smp``, ``bw_tile``, ``bw_vec`` and ``bw_ggu_pipe``
-  were not laid out on this RTL.
+* ``bw_smp``, ``bw_tile``, ``bw_vec`` and ``bw_ggu_pipe`` were not laid out
+  on this RTL. ``bw_smp``, ``bw_tile`` and ``bw_vec`` synthesize to 0.85 to
+  1.33 million cells, two to four times ``bw_spm``, so none of them was
+  started on the machine that could not hold the layout of ``bw_spm``.
 * ``make pnr`` as a whole was not run. ``make pnr-report`` fails on the
   undecided proof of ``bw_dcache`` and on the missing reports of the units
-  above.
+  without a layout.
 * The parts of ``bw_mx`` and ``bw_ggu`` around the repeated element have no
   layout target.
 * No top-level case has completed on the whole stitched netlist of the

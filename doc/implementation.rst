@@ -250,12 +250,12 @@ constraints as ``make synth``:
      - +27
      - +66
    * - ``bw_dcache``
-     - 136,722
-     - 22,770
-     - 37,701
-     - +139
-     - +29
-     - +158
+     - 135,445
+     - 22,729
+     - 37,589
+     - +138
+     - +12
+     - +207
    * - ``bw_tile``
      - 1,100,821
      - 160,468
@@ -334,6 +334,8 @@ path now has +108 ps. Its only failing register-to-register paths (34
 endpoints, -80 ps) run from the normalizing count to the result in the third
 stage of the matching cost's ``bw_fp16_mac`` (``u_mac10.s2_zeros`` to
 ``u_mac10.s3_y``), as in ``bw_mx``, and the eight-way lookup meets the clock.
+The ``bw_dcache`` row was taken again after the signature ring became one
+single-port RAM, which leaves the unit seven macros.
 
 The ``bw_mx`` row at ``DIM=8`` is the layout size, from ``make
 synth-mx-dim8`` at medium effort and with the memory limit at the default
@@ -1285,7 +1287,9 @@ two-way tags 403,261 (0.975), every byte equal to the model. The tags
 therefore cost nothing once the region keeps to the bank groups, and the case
 now places it there, with the reference words in the weight banks. These
 runs were taken at ``MX_DIM=8`` in the team simulator. The first of them gave
-the same 420,598 busy cycles as the full-size run of ``make perf-smp-top``.
+the same 420,598 busy cycles as the full-size run of ``make perf-smp-top``,
+which now gives 0.977 (393,216 slices in 402,467 busy cycles, 1,169 read
+bursts) with every byte equal to the model.
 
 These misses come from the difference between the two timing models, not from
 the depth of the stages. Synthesis sizes each stage against its own layout

@@ -13,6 +13,7 @@ include $(wildcard dv/unit/*/unit.mk)
 include $(wildcard dv/top/*.mk)
 include $(wildcard dv/unit/*/formal.mk)
 include dv/cov/cov.mk
+include dv/mutants/quick.mk
 
 .PHONY: all venv test lint elab formal
 all: lint test elab
@@ -29,9 +30,12 @@ test: $(UNIT_TESTS) $(TOP_TESTS)
 formal: $(FORMAL_TESTS)
 
 # LINT: Verilator and slang on each shipped build
+# Verilator takes about 7 CPU minutes and 8 GB for each build at full size, most of it in the
+# 1,024 processing elements and the 32 Gaussian pipelines. Slang takes about a second.
 lint: lint-default lint-minimal
 lint-%:
-	verilator --lint-only -Wall -Irtl/include rtl/lint.vlt -f rtl/bw_$*.f --top-module bw_top
+	@TIMEFORMAT="lint-$*: Verilator took %0R s, CPU %0U s user and %0S s system"; \
+	  time verilator --lint-only -Wall -Irtl/include rtl/lint.vlt -f rtl/bw_$*.f --top-module bw_top
 	slang -q --std 1364-2005 -f rtl/bw_$*.f --top bw_top
 	@echo "lint-$*: 2 passed, 0 failed"
 
@@ -61,6 +65,36 @@ mutants-ci: venv $(MUTANT_PROVED)
 	  --base $(MUTANT_BASE) --jobs $(MUTANT_JOBS)
 mutants: venv $(MUTANT_PROVED)
 	python3 dv/mutants/run.py --all --proved $(MUTANT_PROVED) --base $(BUILD)
+
+# CONTINUOUS INTEGRATION
+# One make call runs every check of CI, the longest first, so that the cores stay busy to its end.
+# The two lints and the top-level coverage build are the whole-design Verilator runs of several
+# gigabytes each, so they run one after the other in one job while the other jobs take the
+# remaining cores. The unit tests run once, with coverage, as the unit tests of CI and as the start
+# of the mutant copies. Each part prints its wall and CPU time.
+CI_TIMED := $(COV_OTHER_TESTS) formal mutants-proof elab
+CI_CASE_META = $(call top_case_meta,$(TOP_SHORT_CASES) $(TOP_SHADOW_CASE) $(TOP_RESET_CASE) $(TOP_RECORD_CASE) \
+  $(COV_TOP_CASES) $(COV_TOP_SLOW_CASES) dma_roundtrip)
+.PHONY: ci-checks ci-lint ci-coverage-top ci-mutants $(addprefix ci-time-,$(CI_TIMED))
+ci-checks: ci-lint ci-coverage-top ci-time-test-top-cases $(addprefix coverage-run-,ggu mx smp common tile) \
+  $(addprefix ci-time-,$(filter-out test-top-cases,$(CI_TIMED))) coverage-units ci-mutants
+ci-lint:
+	@$(MAKE) --no-print-directory lint-default
+	@$(MAKE) --no-print-directory lint-minimal
+
+# This make call makes the cases and the simulator launchers, so that no two calls below it write
+# the same file at once.
+ci-coverage-top: $(PY) $(CI_CASE_META) | ci-lint
+	@$(MAKE) --no-print-directory coverage-run-top
+$(addprefix ci-time-,$(CI_TIMED)): ci-time-%: $(PY) $(CI_CASE_META) $(TOP_DEFAULT) $(TOP_MINIMAL)
+	@TIMEFORMAT="ci: $* took %0R s, CPU %0U s user and %0S s system"; time $(MAKE) --no-print-directory $*
+
+# The mutant copies start from the unit folders of the unit tests with coverage. Their own make
+# calls do not take this call's job slots.
+ci-mutants: coverage-units ci-time-mutants-proof | $(PY)
+	@TIMEFORMAT="ci: mutants-ci took %0R s, CPU %0U s user and %0S s system"; \
+	  time env -u MAKEFLAGS -u MFLAGS $(MAKE) --no-print-directory mutants-ci MUTANT_BASE=$(COV_BUILD) \
+	  MUTANT_JOBS=$(MUTANT_JOBS)
 
 # SYNTHESIS AND LAYOUT (outside CI)
 .PHONY: synth pnr
@@ -125,6 +159,62 @@ $(addprefix gate-reset-,$(GATE_UNITS)): gate-reset-%:
 	  test -f $$netlist || { echo "no netlist $$netlist, run make pnr-$*"; exit 1; }; \
 	  $(call gate_sim,-Irtl/include $(GATE_MACRO_MODELS) $$netlist dv/gate/tb_gate_reset_$*.sv,tb_gate_reset_$*) > $(PNR)/$*/gate_reset.log 2>&1; \
 	  status=$$?; tail -3 $(PNR)/$*/gate_reset.log; test $$status -eq 0 && grep -q "gate reset $*: 1 passed, 0 failed" $(PNR)/$*/gate_reset.log
+
+# STITCHED GATE LEVEL
+# The layout build as netlists under the synthesized glue of bw_top: each unit routed where its
+# layout exists, else its synthesized netlist from the layout run, else one synthesized here at the
+# layout size. The glue is renamed bw_top_glue, and its black boxes lose their parameters, because
+# each unit netlist is built at one size already.
+GATE := $(BUILD)/gate
+GATE_PARTS := $(SYN_PARTS)
+GATE_SIZE := MX_DIM=8 GGU_PIPES=8
+GATE_PARAMS_reg := $(GATE_SIZE)
+GATE_PARAMS_mx := DIM=8
+GATE_PARAMS_ggu := PIPES=8
+GATE_PARAMS_spm := $(SYN_PARAMS_spm)
+GATE_CASES ?= fence_only
+GATE_RUNS ?= 60:1
+gate_netlist = $(firstword $(wildcard $(PNR)/$(1)/flow/results/asap7/bw_$(1)/base/6_final.v \
+  $(PNR)/$(1)/synth/bw_$(1).v) $(GATE)/syn/$(1)/bw_$(1).v)
+GATE_OWN := $(foreach part,$(GATE_PARTS),$(if $(filter $(GATE)/syn/%,$(call gate_netlist,$(part))),$(part)))
+GATE_NETLISTS := $(foreach part,$(GATE_PARTS),$(call gate_netlist,$(part)))
+GATE_SOURCES := -Irtl/include -Idv/tb $(GATE_MACRO_MODELS) $(GATE_NETLISTS) $(GATE)/glue.v dv/gate/bw_top_gates.sv
+
+.PHONY: gate-top gate-reset-top gate-glue $(addprefix gate-synth-,$(GATE_PARTS))
+# Low effort, because these netlists serve simulation only and the whole set must fit beside other
+# work. Timing figures come from the unit and layout runs.
+$(addprefix gate-synth-,$(GATE_PARTS)): SYN_EFFORT = low
+$(addprefix gate-synth-,$(GATE_PARTS)): gate-synth-%:
+	$(call synth_part,bw_$*,$(GATE_PARAMS_$*),$(GATE)/syn/$*,syn/bw_top.sdc,$(SYN_KEEP_$*),$(SYN_EXTRA_$*))
+gate-glue:
+	$(call synth_glue,$(GATE_SIZE),$(GATE)/syn/glue,syn/bw_top.sdc,$(addprefix bw_,$(GATE_PARTS)))
+$(GATE)/syn/%/done: $(SYN_FLOW) $$(wildcard $$(foreach dir,$$* $$(SYN_UNIT_DIRS_$$*),rtl/$$(dir)/*.v rtl/$$(dir)/*.f))
+	rm -rf $(@D)
+	$(MAKE) --no-print-directory gate-synth-$*
+	touch $@
+$(GATE)/syn/glue/done: $(SYN_FLOW) rtl/top/bw_top.v
+	rm -rf $(@D)
+	$(MAKE) --no-print-directory gate-glue
+	touch $@
+$(GATE)/glue.v: $(GATE)/syn/glue/done
+	sed -E -e 's/^module bw_top\(/module bw_top_glue(/' -e 's/^  (bw_[a-z]+) #\(.*\) (u_[a-z]+) \($$/  \1 \2 (/' \
+	  $(GATE)/syn/glue/bw_top.v > $@
+	@test `grep -c '^module bw_top_glue(' $@` -eq 1 && ! grep -q '^  bw_[a-z]* #(' $@
+
+# Which netlist stands for each unit is listed in netlists.txt beside the logs.
+$(GATE)/bw_tb: $(foreach part,$(GATE_OWN),$(GATE)/syn/$(part)/done) $(GATE)/glue.v dv/gate/bw_top_gates.sv $(TOP_TB)
+	@printf '%s\n' $(GATE_NETLISTS) > $(GATE)/netlists.txt
+	@$(call gate_launcher,$(GATE_SOURCES) -GMX_DIM=8 -GGGU_PIPES=8 $(TOP_TB),bw_tb,$@)
+
+gate-top: $(GATE)/bw_tb $(foreach case,$(GATE_CASES),$(BUILD)/cases/$(case)/meta.txt)
+	@RUN_TIMEOUT=$(or $(GATE_TIMEOUT),36000) $(TOP_CASE_RUN) gate-top $(GATE)/bw_tb $(GATE)/bw_tb $(BUILD)/cases \
+	  $(GATE)/cases "$(GATE_RUNS)" $(GATE_CASES)
+
+gate-reset: gate-reset-top
+gate-reset-top: $(foreach part,$(GATE_OWN),$(GATE)/syn/$(part)/done) $(GATE)/glue.v
+	@printf '%s\n' $(GATE_NETLISTS) > $(GATE)/netlists.txt
+	@$(call gate_sim,$(GATE_SOURCES) dv/gate/tb_gate_reset_top.sv,tb_gate_reset_top) > $(GATE)/gate_reset.log 2>&1; \
+	  status=$$?; tail -3 $(GATE)/gate_reset.log; test $$status -eq 0 && grep -q "gate reset top: 1 passed, 0 failed" $(GATE)/gate_reset.log
 
 # One table of the layouts; a missing report, an unparsed line or an undecided proof fails it.
 pnr-report:

@@ -12,6 +12,9 @@ run_flags="${RUN_FLAGS:-}"
 run_timeout="${RUN_TIMEOUT:-3600}"
 job_timeout="${JOB_TIMEOUT:-5000000}"
 parallel="${JOBS:-$(nproc)}"
+# More lists than simulations at once let the free simulator take the next list when the
+# cases are of very different lengths, at the cost of one compile a list.
+lists="${LISTS:-$parallel}"
 known_file="${KNOWN:-dv/top/known_failures.txt}"
 cov_dir="${COV_DIR:-}"
 AFTER_CASE="${AFTER_CASE:-dma_roundtrip}"
@@ -100,7 +103,8 @@ if [ ${#case_list[@]} -eq 0 ]; then
 fi
 
 # RUNS
-batch_dir="$out_dir/batches"
+# one folder per set of runs, so that calls on other latencies and seeds can run beside this one
+batch_dir="$out_dir/batches/$(echo $runs | tr ' :' '_-')"
 rm -rf "$batch_dir"
 mkdir -p "$batch_dir"
 for run in $runs; do
@@ -119,7 +123,7 @@ for run in $runs; do
     # a faulted job is followed by a clean one without a reset
     after=-
     if grep -q "^outcome=fault" "$dir/meta.txt"; then after="$cases_dir/$AFTER_CASE"; fi
-    echo "$dir $stem $after" >>"$batch_dir/${kind}_lat${latency}_seed${seed}_$((chunk % parallel)).list"
+    echo "$dir $stem $after" >>"$batch_dir/${kind}_lat${latency}_seed${seed}_$((chunk % lists)).list"
     chunk=$((chunk + 1))
   done
 done
@@ -140,6 +144,8 @@ wait
 pass=0
 fail=0
 known=0
+compared_cases=0
+compared_runs=0
 for case_name in "${case_list[@]}"; do
   dir="$cases_dir/$case_name"
   case_pass=0
@@ -177,6 +183,25 @@ for case_name in "${case_list[@]}"; do
         fi
       fi
     done
+    # Passing runs of earlier calls on the same case files are compared too, so that a grid run
+    # in parts still checks every pair of runs.
+    if [ "$outcome" = "done" ] && [ "$same" -eq 1 ] && [ -n "$first_dump" ]; then
+      runs_equal=0
+      for other in "$out_dir/$case_name"/lat*_seed*.dump; do
+        [ -f "$other" ] && [ "$other" -nt "$dir/meta.txt" ] || continue
+        [ "$(cat "${other%.dump}.result" 2>/dev/null)" = pass ] || continue
+        if cmp -s "$first_dump" "$other"; then
+          runs_equal=$((runs_equal + 1))
+        else
+          messages+="$case_name: memory written in $other differs from $first_dump"$'\n'
+          same=0
+        fi
+      done
+      if [ "$same" -eq 1 ]; then
+        compared_cases=$((compared_cases + 1))
+        compared_runs=$((compared_runs + runs_equal))
+      fi
+    fi
     if [ "$outcome" = "done" ] && [ "$same" -eq 1 ]; then
       case_pass=$((case_pass + 1))
     elif [ "$outcome" = "done" ]; then
@@ -201,6 +226,7 @@ for case_name in "${case_list[@]}"; do
   fi
 done
 
+echo "$name: written memory of $compared_cases completed cases equal over $compared_runs passing runs"
 if [ "$known" -gt 0 ]; then
   echo "$name: $pass passed, $fail failed, $known known issues"
 else

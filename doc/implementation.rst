@@ -356,7 +356,10 @@ endpoints, -80 ps) run from the normalizing count to the result in the third
 stage of the matching cost's ``bw_fp16_mac`` (``u_mac10.s2_zeros`` to
 ``u_mac10.s3_y``), as in ``bw_mx``, and the eight-way lookup meets the clock.
 The ``bw_dcache`` row was taken again after the signature ring became one
-single-port RAM, which leaves the unit seven macros.
+single-port RAM, which leaves the unit seven macros. Both rows were taken
+before ``bw_fp16_mac`` was split around ``bw_fp16_mac_core`` and
+``bw_int32_to_fp32`` was changed, so the sampler's multiply-adds and
+conversions and the hash's products are not measured on the final library.
 
 The ``bw_mx`` row at ``DIM=8`` is the layout size, from ``make
 synth-mx-dim8`` at medium effort and with the memory limit at the default

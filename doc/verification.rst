@@ -293,11 +293,64 @@ says little, because memory is compared at the end of the job.
 Sweep and throughput runs
 -------------------------
 
-``make test-top-sweep`` was not run in full on this RTL. Its 121 cases at
-nine runs each need far more simulation time than the loaded machine gave.
-Its grid check passed (20 encoder cases, no gap). We ran parts of it at 200
-cycles of latency with backpressure seed 1, a point that the short runs do
-not take:
+``make test-top-sweep`` runs every case except the four measurement cases
+(121 cases) at 60, 200 and 400 cycles of memory latency, each with three
+backpressure seeds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Seed
+     - AR, AW and W ready low
+     - R and B held back
+     - Other settings
+   * - 1
+     - 10 percent of cycles
+     - 5 percent
+     -
+   * - 2
+     - 35 percent
+     - 17 percent
+     -
+   * - 3
+     - 50 percent
+     - 25 percent
+     - read bursts of different IDs interleaved, 64 reads and 16 writes
+       accepted by the memory model
+
+Requirement 1 asks for identical outputs at every latency and seed. The
+model has no notion of latency, so every run of a case is compared with the
+same expected file. Each run compares every byte the model writes, and the
+chunks next to them, and fails on a write to any other chunk, so a passing
+run has written exactly the model's bytes. The case runner also checks it
+directly. It keeps the memory written by each run (bytes and byte enables)
+and compares it with ``cmp`` between the passing runs of every completed
+case, both within one call and against the passing runs of earlier calls on
+the same case files (a kept file older than the case's ``meta.txt`` is left
+out). A difference fails the case. Memory written by a faulted job is not
+compared, because the specification leaves it unspecified.
+
+The grid check runs first and fails the target when a value of a run-time
+parameter has no encoder case. A value counts only in a build that uses it,
+so the window ratio and the signature length count only with the depth
+cache, and the thresholds and bandwidths only with the sparsification. It
+passed (20 encoder cases, no gap) with every value the requirements name:
+2, 3 and 4 views, maps from 32x32 to 256x256 with non-square maps and maps
+that are not a multiple of T, 32 to 256 channels, 16 to 256 hypotheses, R of
+2, 4 and 8, T of 4 to 32, K of 8 to 32, SH degrees 0 to 3, and at least three
+settings of each threshold and bandwidth. A threshold that is met exactly
+cannot be seen in a case file, because it depends on the statistics the
+model computes. We read the tile decisions of the model for
+``grid_small_k24`` and ``grid_t4_c256``: one tile of ``grid_small_k24`` has a
+probe statistic exactly equal to ``TAU_F``, and no tile of either meets
+``TAU_D`` exactly. The other encoder cases were not examined for this, so a
+case with a statistic exactly at ``TAU_D`` is not known to exist.
+
+The sweep was not run in full on this RTL. Each simulation ran at about
+2,000 cycles a second on the shared machine (a load of 20 to 30 on eight
+cores), and the simulator stopped four runs on an internal fault of its own
+(see below). An earlier call at 200 cycles with seed 1 ran the short list
+and ten of the sweep-only cases:
 
 .. list-table::
    :header-rows: 1
@@ -332,14 +385,82 @@ not take:
      - 3,051 to 868,231 a case
      - 7 passed, every byte equal to the model
 
-So every case of the short list also passed at 200 cycles with seed 1. The
-other sweep-only cases (``e2e_t16_predicated``, ``e2e_t32``,
-``e2e_medium_part``, ``grid_t4_c256``, ``grid_v3_c128_d128`` and the long
-cases) were not run in the sweep, and neither were the other eight latency and seed
-pairs of the grid.
+We then ran the other sweep-only cases at 200 cycles with seed 1, and the
+sweep-only cases outside the long ones at the two extreme points, 60 cycles
+with seed 1 and 400 cycles with seed 3. Each call was ``make test-top-sweep
+TOP_JOBS=1`` with ``TOP_CASES`` and ``TOP_SWEEP_RUNS`` set, and two ran at
+once. The last two calls held the simulator to one thread, and neither met
+the internal fault in 25 minutes. Cycles are those of the case alone:
 
-The last sweep on record, at 200 cycles with seeds 1 and 2 on the RTL before
-the fused multiply-add, passed 89 runs of 53 cases.
+.. list-table::
+   :header-rows: 1
+
+   * - Latency, seed
+     - Cases and cycles
+     - Result
+   * - 200, 1
+     - ``e2e_t16_predicated`` (1,198,789), ``e2e_t32`` (1,379,855),
+       ``grid_t4_c256`` (1,501,900)
+     - 3 passed, every byte equal to the model
+   * - 200, 1
+     - ``e2e_medium_part``, ``grid_v3_c128_d128``
+     - stopped by the simulator's internal fault, not completed
+   * - 60, 1
+     - ``bilinear_sample`` (2,393), ``bilinear_cost`` (5,978),
+       ``hazard_mix_2`` (11,458), ``hazard_mix_3`` (11,857),
+       ``grid_wide_d256`` (198,675), ``grid_256`` (277,359), ``dcache_hits``
+       (599,581), ``grid_v4_c64_d64`` (753,192), ``e2e_t16_predicated``
+       (1,186,016)
+     - 9 passed, every byte equal to the model
+   * - 400, 3
+     - ``bilinear_sample`` (4,874), ``bilinear_cost`` (7,972),
+       ``hazard_mix_2`` (16,520), ``hazard_mix_3`` (18,066),
+       ``grid_minimal_sh1`` (90,518, minimal build), ``grid_wide_d256``
+       (206,793), ``grid_256`` (311,508), ``e2e_small_minimal`` (634,129,
+       minimal build), ``dcache_hits`` (664,863), ``grid_v4_c64_d64``
+       (937,315), ``e2e_t16_predicated`` (1,230,414), ``grid_t4_c256``
+       (1,569,053)
+     - 12 passed, every byte equal to the model
+   * - 400, 3
+     - ``e2e_t32``
+     - stopped by the simulator's internal fault, not completed
+
+The memory written was the same in every passing run of the ten cases that
+passed at more than one point (``e2e_t16_predicated`` at all three). The
+summary of the last 400-cycle call (seven cases, ``make test-top-sweep
+TOP_JOBS=1 TOP_SWEEP_RUNS=400:3``, 1,617 s of wall time for 2.86 million
+cycles) compared 12 passing runs and reported ``14 passed, 0 failed``. The
+other calls were stopped before their summary, so the kept files of the
+other cases were compared with the same ``cmp`` outside the runner. In a
+first 60-cycle call, stopped early, ``activation_range``,
+``bilinear_projective_cost``, ``dma_read_decerr`` and ``dma_write_decerr``
+of the short list also passed.
+
+The simulator's internal fault restarted a run from cycle zero at a lower
+optimisation level, after which it made little progress, so we stopped each
+such run. It struck ``e2e_medium_part`` at 200 cycles after 7.8 million
+cycles of the case, ``grid_v3_c128_d128`` at 200 cycles after more than a
+million, ``e2e_t32`` at 400 cycles, and ``grid_t4_c256`` at 400 cycles, which
+then passed in a new simulation. No mismatch or assertion was reported
+before any of them stopped. ``e2e_medium_part`` needs about 10.5 million
+MAC-active cycles at the layout size (from its expected counters), about as
+many as ``e2e_medium``, so it is in effect a long case.
+
+Not run on this RTL:
+
+* every case at 60 cycles with seeds 2 and 3, at 200 cycles with seeds 2 and
+  3, and at 400 cycles with seeds 1 and 2;
+* the short list at 60 cycles with seed 1 and at 400 cycles with seed 3,
+  except the four cases above (the short runs of ``make test-top-cases``
+  take 60 cycles with seed 2 and 400 cycles with seed 3 instead);
+* ``e2e_t32``, ``grid_t4_c256``, ``grid_minimal_sh1`` and
+  ``e2e_small_minimal`` at 60 cycles, and ``e2e_t32`` at 400 cycles;
+* ``e2e_medium_part`` and ``grid_v3_c128_d128`` at every point;
+* the long cases (``big_map``, ``e2e_medium``, ``t32_c256_d256``), which are
+  in the sweep's list but were run only by ``make test-top-long``.
+
+The last sweep on record before this RTL, at 200 cycles with seeds 1 and 2 on
+the RTL before the fused multiply-add, passed 89 runs of 53 cases.
 
 ``make perf-records-top`` ran on this RTL at full size:
 

@@ -390,7 +390,7 @@ sweep-only cases outside the long ones at the two extreme points, 60 cycles
 with seed 1 and 400 cycles with seed 3. Each call was ``make test-top-sweep
 TOP_JOBS=1`` with ``TOP_CASES`` and ``TOP_SWEEP_RUNS`` set, and two ran at
 once. The last two calls held the simulator to one thread, and neither met
-the internal fault in 25 minutes. Cycles are those of the case alone:
+the internal fault in its 27 and 35 minutes. Cycles are those of the case alone:
 
 .. list-table::
    :header-rows: 1
@@ -409,9 +409,11 @@ the internal fault in 25 minutes. Cycles are those of the case alone:
      - ``bilinear_sample`` (2,393), ``bilinear_cost`` (5,978),
        ``hazard_mix_2`` (11,458), ``hazard_mix_3`` (11,857),
        ``grid_wide_d256`` (198,675), ``grid_256`` (277,359), ``dcache_hits``
-       (599,581), ``grid_v4_c64_d64`` (753,192), ``e2e_t16_predicated``
-       (1,186,016)
-     - 9 passed, every byte equal to the model
+       (599,581), ``grid_minimal_sh1`` (83,591, minimal build),
+       ``e2e_small_minimal`` (565,851, minimal build), ``grid_v4_c64_d64``
+       (753,192), ``e2e_t16_predicated`` (1,186,016), ``grid_t4_c256``
+       (1,471,625)
+     - 12 passed, every byte equal to the model
    * - 400, 3
      - ``bilinear_sample`` (4,874), ``bilinear_cost`` (7,972),
        ``hazard_mix_2`` (16,520), ``hazard_mix_3`` (18,066),
@@ -425,14 +427,15 @@ the internal fault in 25 minutes. Cycles are those of the case alone:
      - ``e2e_t32``
      - stopped by the simulator's internal fault, not completed
 
-The memory written was the same in every passing run of the ten cases that
-passed at more than one point (``e2e_t16_predicated`` at all three). The
-summary of the last 400-cycle call (seven cases, ``make test-top-sweep
-TOP_JOBS=1 TOP_SWEEP_RUNS=400:3``, 1,617 s of wall time for 2.86 million
-cycles) compared 12 passing runs and reported ``14 passed, 0 failed``. The
-other calls were stopped before their summary, so the kept files of the
-other cases were compared with the same ``cmp`` outside the runner. In a
-first 60-cycle call, stopped early, ``activation_range``,
+The memory written was the same in every passing run of the twelve cases
+that passed at more than one point (``e2e_t16_predicated`` and
+``grid_t4_c256`` at all three). The 60-cycle call (twelve cases, 2,092 s of
+wall time for 5.17 million cycles) found the memory of all twelve equal over
+26 passing runs, its own and the earlier ones, and reported ``24 passed, 0
+failed``. The last 400-cycle call (seven cases, 1,617 s for 2.86 million
+cycles) reported ``14 passed, 0 failed``. The 400-cycle runs of the other
+five cases came from a call stopped before its summary, and the 60-cycle
+call compared their kept files. In a first 60-cycle call, stopped early, ``activation_range``,
 ``bilinear_projective_cost``, ``dma_read_decerr`` and ``dma_write_decerr``
 of the short list also passed.
 
@@ -453,8 +456,7 @@ Not run on this RTL:
 * the short list at 60 cycles with seed 1 and at 400 cycles with seed 3,
   except the four cases above (the short runs of ``make test-top-cases``
   take 60 cycles with seed 2 and 400 cycles with seed 3 instead);
-* ``e2e_t32``, ``grid_t4_c256``, ``grid_minimal_sh1`` and
-  ``e2e_small_minimal`` at 60 cycles, and ``e2e_t32`` at 400 cycles;
+* ``e2e_t32`` at 60 and 400 cycles;
 * ``e2e_medium_part`` and ``grid_v3_c128_d128`` at every point;
 * the long cases (``big_map``, ``e2e_medium``, ``t32_c256_d256``), which are
   in the sweep's list but were run only by ``make test-top-long``.

@@ -453,9 +453,10 @@ Not run on this RTL:
 
 * every case at 60 cycles with seeds 2 and 3, at 200 cycles with seeds 2 and
   3, and at 400 cycles with seeds 1 and 2;
-* the short list at 60 cycles with seed 1 and at 400 cycles with seed 3,
-  except the four cases above (the short runs of ``make test-top-cases``
-  take 60 cycles with seed 2 and 400 cycles with seed 3 instead);
+* the short list at 60 cycles with seed 1, except the four cases above, and
+  at 400 cycles with seed 3 in this target (the short runs of ``make
+  test-top-cases`` take 60 cycles with seed 2 and 400 cycles with seed 3,
+  and were not part of these runs);
 * ``e2e_t32`` at 60 and 400 cycles;
 * ``e2e_medium_part`` and ``grid_v3_c128_d128`` at every point;
 * the long cases (``big_map``, ``e2e_medium``, ``t32_c256_d256``), which are

@@ -241,8 +241,12 @@ Three encoder cases are too long for the short list and run in ``make
 test-top-long``, one simulation per run with a cycle budget of its own. The
 model's MAC-active count at the layout size bounds each job from below, and
 the budgets lie far above it, so a run that reaches its budget is stuck
-rather than slow. ``big_map`` completed at 60 cycles of latency on an
-earlier RTL in 7,758,541 cycles, with every byte equal to the model.
+rather than slow. A run is given as case, latency, seed and budget, for
+example ``make test-top-long TOP_LONG_RUNS=e2e_medium:200:2:200000000``, and
+runs started by separate make calls leave each other's summaries alone.
+
+We ran them in the simulator with its default threads, two at a time, on
+the shared machine at a load of 25 to 35 on eight cores:
 
 .. list-table::
    :header-rows: 1
@@ -250,45 +254,131 @@ earlier RTL in 7,758,541 cycles, with every byte equal to the model.
    * - Case
      - Latency, seed
      - MAC-active cycles (model)
-     - Budget
      - Result on this RTL
    * - ``e2e_medium``
      - 200, 2
      - 10,747,904
-     - 200,000,000
-     - stopped by hand after 37 minutes, below 1,000,000 cycles
+     - 9,000,000 cycles in 64 minutes with no failed check, then
+       restarted by the simulator, and stopped
    * - ``t32_c256_d256``
      - 200, 2
      - 524,288
-     - 200,000,000
-     - stopped by hand after 91 minutes, below 1,000,000 cycles
+     - 3,000,000 cycles in 49 minutes with no failed check, then restarted
+       in the same second as ``e2e_medium``, and stopped
    * - ``big_map``
      - 200, 1
      - 3,942,400
-     - 40,000,000
-     - stopped by hand after 91 minutes, below 1,000,000 cycles
-   * - ``t32_c256_d256``, again after the load fell to about 15
-     - 200, 2
-     - 524,288
-     - 200,000,000
-     - restarted by the simulator after 1,000,000 cycles, then stopped by
-       hand past 3,000,000 cycles, 26 minutes after its start
-   * - ``big_map``
+     - 1,000,000 cycles in 10.5 minutes, then stopped to free memory on the
+       machine, because at that speed it could not have ended in time
+   * - ``e2e_medium``, ``t32_c256_d256``, ``big_map``
      - 400, 3
-     - 3,942,400
-     - 40,000,000
-     - not started
+     -
+     - not started, for lack of time
 
-These runs shared eight cores at a load of 30 to 55. The simulator stopped
-each of them on an internal fault, once or twice, and started it again from
-cycle zero at a lower optimisation level, after which none printed its first
-progress line. ``e2e_small`` at 60 cycles of latency reached 200,000 of its
-601,232 cycles in about four minutes and then restarted the same way. The second run
-of ``t32_c256_d256`` restarted the same way after 1,000,000 cycles, so the
-restarts do not come from the load alone. No long case has completed on
-this RTL and none has a measured cycle count.
-The runs found no mismatch or assertion before they were stopped, which
-says little, because memory is compared at the end of the job.
+No long case has completed on this RTL, so none has a measured cycle count.
+``big_map`` completed at 60 cycles of latency on an earlier RTL in 7,758,541
+cycles with every byte equal to the model. Memory is compared at the end of
+the job, so a stopped run without a failed check says little.
+
+The restarts are faults of the simulator itself, not of the design, and its
+message is quoted in ``tools/README.rst``. Both runs restarted in the same
+second although they had started 15 minutes apart, and two other runs on the
+machine restarted with them. A third restart, of ``e2e_small``,
+came within seconds of an out-of-memory kill of another process. Each
+restart fell at a moment when the shared machine had run out of memory,
+although four earlier out-of-memory kills left the runs going, so the
+trigger lies in the state of the machine rather than in the simulation. A
+restarted run drops one of the simulator's optimisations and starts anew,
+printing nothing until it passes the point where it stopped. The
+``e2e_small`` run restarted after 300,000 cycles and still ended three
+minutes later, with every byte equal to the model. The long runs printed
+nothing in the three minutes after their restarts and were stopped, so while
+the machine is short of memory a run of several million cycles cannot be
+counted on to end.
+
+With its default threads the simulator ran the top level at 2,000 to 2,800
+cycles a second (``e2e_medium`` printed a progress line every 6 to 8.5
+minutes), and ``t32_c256_d256`` at about 1,000. With one thread
+(``SIM_THREADS=1``) ``e2e_small`` did not reach its first 100,000 cycles in
+8.5 minutes, against 3 minutes with the default threads, so one thread is no
+remedy.
+
+Start states and ``a_idle_quiet``
+---------------------------------
+
+The ``bw_mx`` check ``a_idle_quiet`` (no scratchpad request while the array
+reports idle) fired once in an earlier Verilator run of ``e2e_small`` whose
+seed was not recorded. We ran ``e2e_small`` in the simulator from six
+random start states of ``bw_top``, each with its own latency and
+backpressure seed, for example ``SIM_START_SEED=2 make test-top-cases
+TOP_CASES=e2e_small TOP_SHORT_RUNS=200:2``. Each run took 3 to 8 minutes,
+and the six wrote the same memory:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Start seed
+     - Latency, seed
+     - Cycles
+     - Result
+   * - 1
+     - 60, 1
+     - 591,603
+     - passed, 188,480 bytes equal to the model, no assertion fired
+   * - 2
+     - 200, 2
+     - 618,994
+     - passed, 188,480 bytes equal to the model, no assertion fired
+   * - 3
+     - 400, 3
+     - 659,236
+     - passed, 188,480 bytes equal to the model, no assertion fired
+   * - 4
+     - 60, 4
+     - 597,456
+     - passed, 188,480 bytes equal to the model, no assertion fired
+   * - 5
+     - 200, 5
+     - 622,779
+     - passed, 188,480 bytes equal to the model, no assertion fired
+   * - 6
+     - 60, 6
+     - 597,226
+     - passed, 188,480 bytes equal to the model, no assertion fired
+
+No Verilator run of ``e2e_small`` was made on this RTL (see below), so the
+check was not watched again in Verilator, where registers without a reset
+start from ``+verilator+rand+reset+2`` values rather than from the
+simulator's two-state draw.
+
+Verilator build of the top level
+--------------------------------
+
+We built the layout size with the settings of ``dv/top/top.mk``
+(``-fno-inline``, ``--assert``, ``--timing``, ``OPT_FAST=-O1``) and one job.
+The front end took 9.5 minutes on the loaded machine and 3.9 GB of memory,
+and wrote 404 MB of C++ in 1,476 files, 244 MB of it on the fast path. With
+one job Verilator put every fast-path file into a single compile unit, and
+that one compiler process was stopped by the out-of-memory killer. No
+top-level Verilator binary was built on this RTL, so the speed of a few
+hundred cycles a second was neither measured again nor profiled, and
+``e2e_small`` was not run in Verilator.
+
+The generated C++ shows where the size comes from. The model has 4,819
+instances, and each of the 256 ``bw_fp16_mac`` instances has 0.29 to
+0.34 MB of C++ of its own (78 MB in all), so they share almost nothing. The
+135 ``bw_fp32_fma`` instances take 53 MB and the 242 ``bw_fp32_add``
+instances 14 MB. Each instance's functions reach the signals of its children
+through absolute paths of the symbol table, so ``-fno-inline`` saves little
+code while it keeps Verilator from optimizing across module boundaries. Every
+rising clock edge calls about 15,600 functions in the active region and
+6,400 in the NBA region. A fast path this far beyond the processor's caches
+would be bound by instruction fetch, which fits the speed seen, but this is
+an inference from the code and not a measurement. Two changes follow from
+it and were not tried: ``--output-groups`` with more units than jobs, which
+bounds the memory of each compile, and hierarchical Verilation of the
+repeated blocks (``bw_mx_pe``, ``bw_ggu_pipe``), so that one copy of their
+code serves every instance.
 
 Sweep and throughput runs
 -------------------------
@@ -365,13 +455,6 @@ the fused multiply-add, passed 89 runs of 53 cases.
 
 Each of the three jobs wrote 200,864 bytes equal to the model's and passed
 all of its 163 checks. The rates equal those of the earlier RTL.
-
-The Verilator build of the top level for two clean runs of ``e2e_small``
-(60 cycles with seed 1 and 400 cycles with seed 3) did not finish. The
-out-of-memory killer stopped its front end after the C++ was written, and
-the C++ compile was stopped after 55 minutes with four of its objects
-built. The ``bw_mx`` check ``a_idle_quiet`` was therefore not watched in a
-new run.
 
 Cover points
 ------------

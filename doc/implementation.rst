@@ -73,12 +73,12 @@ The table was taken on the RTL of this release, with synthesis aiming at
      - Worst from an input (ps)
      - Estimate (ps)
    * - ``bw_ggu`` (32 pipelines)
-     - 12,563,920
-     - 1,655,395
-     - 1,726,701
-     - -558
-     - -382
-     - +185
+     - 12,573,728
+     - 1,664,696
+     - 1,731,222
+     - -48
+     - +334
+     - +144
    * - ``bw_mx`` (1,024 elements)
      - 4,300,830
      - 734,467
@@ -164,13 +164,32 @@ The table was taken on the RTL of this release, with synthesis aiming at
      - -382
      - +33
 
-The worst register-to-register path of the block (-558 ps) runs from the
-dispatcher's record head (``u_core.meta_head``) of the Gaussian unit into the
-first stage of a pipeline (``u_core.g_pipe[1].u_pipe/s1_negated_logit``), so
-it is the broadcast of one dispatcher register to 32 pipelines, which the
-pipeline alone does not see (+165 ps in ``make synth-ggu-pipe``). Its 2,000
-listed endpoints are all in ``u_core``. The input paths of ``bw_ggu`` end in
-``u_core.view`` from ``job_cfg`` (-382 ps) under the top-level port budget.
+The ``bw_ggu`` row was taken again with ``make synth-part-ggu`` (the
+``bw_ggu`` part of ``make synth``) after two changes, and the total row is
+still the sum of the ``make synth`` run before them. In that run the worst
+path of the block (-558 ps) ran from the dispatcher's record head
+(``u_core.meta_head``) into the first stage of every pipeline
+(``s1_negated_logit``), a broadcast to 32 pipelines that the pipeline alone
+does not see, and the input paths ended in ``u_core.view`` from ``job_cfg``
+(-382 ps). We changed two things:
+
+* the dispatcher now hands an accepted pair of items to a dispatch register,
+  of which each group of eight pipelines reads its own copy, and the
+  pipelines take it one enabled cycle later (``make perf-ggu`` still gives
+  2.001 Gaussians per cycle at the unit's ports);
+* ``job_cfg`` is registered as it enters, and the conversion of the view
+  rotation to fixed point, which missed by 481 ps from those registers, is
+  split into an aligning shift and one add that rounds and applies the sign.
+
+The run then met the clock from the inputs (+334 ps) and to the outputs
+(+284 ps). Its worst register-to-register path (-48 ps, 20.9 ns of total
+negative slack) lies inside the pipelines, in the sum stage of a
+``bw_ggu_mul`` of band 2 (``u_mul.partials`` to ``u_mul.y``), which the same
+pipeline RTL meets alone (+165 ps in ``make synth-ggu-pipe``). That stage
+adds the six partial products and propagates the carry in one cycle. The
+run was stopped by the kernel for lack of memory while it wrote its last
+reports, so the input-to-output group and the endpoint listing are missing.
+
 ``bw_mx`` at full size misses by 294 ps in the third stage of the elements'
 ``bw_fp16_mac``, as at the layout size, and its drain by 274 ps. ``bw_smp``
 misses by 27 ps in the same stage of its matching-cost multiply-adds and by
@@ -182,7 +201,8 @@ The glue has no registers. With the units as black boxes none of its paths
 is timed, and its estimate only counts the nets between the units.
 
 ``make synth`` ran from start to end in one call, at ``-j2`` with two threads
-a part, in 24 minutes beside other work. ``bw_ggu`` peaks at 4.3 GB in synthesis. Its
+a part, in 24 minutes beside other work. ``bw_ggu`` peaks at 4.3 GB in
+synthesis and reached 7 GB in its timing reports after the changes above. Its
 listing of failing endpoints is cut to the worst 2,000 (``endpoints=2000``),
 because the full listing took it past 6 GB and the kernel stopped it on a
 shared machine. The columns of CPU time
@@ -229,19 +249,19 @@ constraints as ``make synth``:
      - -68
      - +8
    * - ``bw_ggu_backproj``
-     - 11,089
+     - 11,176
      - 1,363
-     - 1,447
-     - -83
-     - -127
-     - +2
+     - 1,458
+     - +125
+     - +134
+     - +243
    * - ``bw_ggu_extrinsic``
-     - 12,517
+     - 12,502
      - 1,435
-     - 1,623
-     - -30
-     - -5
-     - +72
+     - 1,628
+     - +212
+     - +220
+     - +290
    * - ``bw_vec``
      - 1,322,866
      - 220,642
@@ -271,12 +291,12 @@ constraints as ``make synth``:
      - -78
      - +39
    * - ``bw_smp``
-     - 837,695
-     - 165,224
-     - 205,306
-     - +61
-     - -70
-     - +156
+     - 851,925
+     - 167,434
+     - 206,523
+     - -80
+     - +108
+     - +162
    * - ``bw_ggu_pipe`` (one of 32)
      - 381,217
      - 50,197
@@ -292,12 +312,12 @@ constraints as ``make synth``:
      - +809
      - +334
    * - ``bw_mx`` at ``DIM=32``
-     - 3,300,683
-     - 602,369
-     - 485,463
-     - -364
-     - +677
-     - -310
+     - 4,304,095
+     - 736,729
+     - 610,951
+     - -213
+     - +796
+     - +166
    * - ``bw_mx_pe`` (one of 1,024)
      - 2,683
      - 480
@@ -313,20 +333,28 @@ constraints as ``make synth``:
      - -125
      - +14
 
-The rows of ``bw_dcache``, ``bw_smp``, ``bw_ggu_pipe``, ``bw_mx`` at ``DIM=8``
-and ``bw_tile`` were taken last, on the RTL of this release, with synthesis
-aiming at 0.88 of the period (``SYN_AIM``). Their slacks are still measured
+The rows of ``bw_dcache``, ``bw_smp``, ``bw_ggu_pipe``, ``bw_ggu_backproj``,
+``bw_ggu_extrinsic``, ``bw_mx`` at ``DIM=8`` and ``bw_tile`` were taken last,
+on the RTL of this release, with synthesis aiming at 0.88 of the period (``SYN_AIM``). Their slacks are still measured
 against 2,604 ps. Without the aim the tool judged each path by its own layout
 estimate, which had room, and left chained adders and unbuffered fan-out
-that its report then failed. With it, ``bw_dcache``, ``bw_ggu_pipe`` and
-``bw_smp`` meet the clock register to register, for 1 to 3 percent more
-cells. ``bw_mx`` at ``DIM=8`` still misses by 172 ps with the aim (by 72 ps
+that its report then failed. With it, ``bw_dcache``, ``bw_ggu_pipe``,
+``bw_ggu_backproj`` and ``bw_ggu_extrinsic`` meet the clock register to
+register, for at most 3 percent more cells, and so did ``bw_smp`` (+61 ps) on
+the RTL before the eight-way tags. ``bw_mx`` at ``DIM=8`` still misses by 172 ps with the aim (by 72 ps
 in a run before the FP32 operator changes, with the same multiply-add), from the normalizing
 count of ``bw_fp16_mac`` to its result in the elements, on 43 endpoints. The
 other rows were taken at the full period, and the paragraphs below describe
-those runs, the ``bw_mx`` run at the full period included (-340 ps). ``bw_smp`` still misses from an input by 70 ps
-(``job_cfg`` into the write data of its output RAM), under the unit-alone
-port budget.
+those runs, the ``bw_mx`` run at the full period included (-340 ps).
+
+The ``bw_smp`` row was taken again with the eight-way tap-cache tags and the
+job fields registered at the unit's input. Before that register the unit
+missed by 70 ps from ``job_cfg`` through the sample address into the write
+data of its output queue, under the unit-alone port budget. Its worst input
+path now has +108 ps. Its only failing register-to-register paths (34
+endpoints, -80 ps) run from the normalizing count to the result in the third
+stage of the matching cost's ``bw_fp16_mac`` (``u_mac10.s2_zeros`` to
+``u_mac10.s3_y``), as in ``bw_mx``, and the eight-way lookup meets the clock.
 
 The ``bw_mx`` row at ``DIM=8`` is the layout size, from ``make
 synth-mx-dim8`` at medium effort and with the memory limit at the default
@@ -370,14 +398,32 @@ the factor drove the partial products of every lane, and that path was the
 worst of the drain (-335 ps). It no longer fails, and the layout estimate
 (+6 ps) now ends in the first product stage of ``bw_fp32_mul``.
 
-The row at ``DIM=32`` is ``make synth-mx`` with ``SYN_KEEP=bw_mx_pe``, so that
-the element is built once for its 1,024 places. It was taken before the drain
-moved to the fused multiply-add. A run after the change was stopped
-unfinished, so the row is not current. Its worst paths are the first
-stage of ``bw_fp32_mul`` inside the scale and bias multiply-add of the drain
-(-364 ps) and the second stage of ``bw_fp16_mac`` in the elements (-286 ps).
-It needed 2 GB and about six minutes of processor time, where the flat runs
-did not finish (see below). The
+The row at ``DIM=32`` is ``make synth-part-mx``, the part of ``make synth``,
+with the element kept so that it is built once for its 1,024 places. Its
+worst path (-213 ps) runs in the elements, from ``first_q`` through the
+select of the accumulator into the alignment of c in the first stage of
+``bw_fp16_mac``. The run was stopped for lack of memory on the shared machine
+while it listed the failing endpoints, after it had written its netlist and
+its slack summary, so the failing endpoints were not counted by unit.
+
+The drain had missed by 274 ps in the whole-block run, in the first stage of
+the integer conversion (``bw_int32_to_fp32``) of 15 of its 32 lanes. The
+sign bit of a lane drove 33 loads and its inverse 48, and the count drove
+about 50 shifter inputs per bit, each unbuffered before repair. The drain
+alone at ``DIM=32`` met the clock (+63 ps), so the miss comes with the size of
+the whole unit. The drain's conversions now register their count ahead of
+the shift (``SHIFT_STAGE``, one cycle more in the drain), and the values are
+unchanged. We timed the netlist of the run above again with the synthesis
+tool, path by path into the drain, because the run's own listing was lost.
+The worst conversion path now has +39 ps. The worst path into the drain
+itself (-5 ps) is in the first stage of a lane's ``bw_fp32_fma``, from the
+scale operand through the exponent sum, which synthesis built as a chain of
+full adders, into the alignment of the addend. The same path had +63 ps in
+the drain alone. Nets that synthesis leaves to the layout to buffer (the
+stage enable ``advance`` of the drain and the factor select of its
+multipliers) are timed unbuffered in such a re-timing, and are left out of
+these figures. The run needed about 2.7 GB and five minutes of processor
+time. The
 ``bw_mx_pe`` row is the element alone, from ``make synth-mx-pe``.
 
 The FP32 fused multiply-add (``bw_fp32_fma``) rounds a * b + c once and
@@ -492,9 +538,11 @@ back-projection missed by 12 to 83 ps and the extrinsics by 30 to 79 ps
 between registers, the worst path lying in the 130-bit add of stage 3 or in
 the rounding of stage 5, and both halves met the layout estimate in every run
 (by 1 to 72 ps). The path from the signs of stage 2 is gone from the failing
-paths. The rows above are from the last run, on the final RTL, and were
-taken without the synthesis margin inside the clock. ``make synth-tile`` was
-not run on this multiply-add here.
+paths. The last of those runs, at the full period, gave -83 ps for the
+back-projection and -30 ps for the extrinsics. The rows above are from
+``make synth-ggu-chain`` on the same RTL with synthesis aiming at 0.88 of the
+period, and both halves now meet the clock between registers and from their
+inputs. ``make synth-tile`` was not run on this multiply-add here.
 
 ``bw_tile`` keeps the addresses of the current operation, the queue-row
 coordinates and the writer beats, and hands the rest to modules of their
@@ -1257,17 +1305,28 @@ different sets. The regions of 64 and 128 words use two and four ways of one
 set. Together with the alternating hypothesis direction of consecutive
 operations, this took the hashed row of ``make perf-smp`` from 0.776 to 0.912
 slices per cycle. The other rows give 0.959, 0.958, 0.520 and 0.982.
-``make synth-smp`` has not been run on the eight-way tags, so the ``bw_smp``
-rows above predate them and the timing of the wider lookup is not measured.
+The ``bw_smp`` row of the units table was taken on the eight-way tags (see
+above).
 
 Through the top level (``make perf-smp-top``, four full sweeps of 8 by 8
-blocks at full size, 200 cycles of latency) the final RTL gives 0.935 slices
-per cycle (393,216 slices in 420,598 busy cycles, 1,169 read bursts), with
-every byte equal to the model. The same run on the RTL before this change
-gave 0.967 (406,706 cycles, 1,550 bursts), and with the alternating direction
-alone 0.972 (404,600 cycles, 1,454 bursts). The eight-way tags therefore cut
-the fills of this stream by a fifth but cost it about 16,000 cycles. We have
-not yet found where those cycles go.
+blocks, 200 cycles of latency) the case first placed its 4,096-word tap-cache
+region at word 1,024, so slots 96 to 127 of every group lay in the weight
+banks. There the bank is the word within the line, and the four lanes of a
+tap often meet in one bank. The eight-way tags spread the lines evenly over
+the sets, so sets 12 to 15, a quarter of all lines, sat in the weight banks,
+where the two-way tags had put only the planes with view-slice 6 and 7 (two of
+twelve). That run took 420,598 busy cycles (0.935, 1,169 read bursts) against
+404,600 (0.972, 1,454 bursts) with the two-way tags. Counters bound into the
+sampler for these runs (not kept in the project) show the tap-queue head
+waiting 19,562 cycles on refused scratchpad reads against 2,476, nearly all of
+them refused because another sampler lane held the bank, while the waits on
+fills were 3,492 and 4,582 cycles. With the region at word 0, wholly in the
+feature banks, the eight-way tags take 402,467 busy cycles (0.977) and the
+two-way tags 403,261 (0.975), every byte equal to the model. The tags
+therefore cost nothing once the region keeps to the bank groups, and the case
+now places it there, with the reference words in the weight banks. These
+runs were taken at ``MX_DIM=8`` in the team simulator. The first of them gave
+the same 420,598 busy cycles as the full-size run of ``make perf-smp-top``.
 
 These misses come from the difference between the two timing models, not from
 the depth of the stages. Synthesis sizes each stage against its own layout
@@ -1574,13 +1633,42 @@ The maximum delays of the data ports stay at 40 percent of the cycle from
 the clock root, and the setup uncertainty is unchanged, so synthesis figures
 do not move.
 
+Macro placement
+~~~~~~~~~~~~~~~
+
+The automatic macro placer handles the few macros of ``bw_dcache`` in
+seconds. On the 56 macros of ``bw_spm`` it took 6 minutes and foresaw 4,575
+wires too many in the passages between macros. ``bw_spm`` therefore places
+its macros with ``syn/macro_columns.tcl`` (``MACRO_PLACEMENT_TCL``), and the
+placer leaves them where they are:
+
+* The macros stand in columns along the left and right edges of the core,
+  eight to a column. The pins of a macro lie on one vertical edge, so the
+  left columns are mirrored and every column has its pins towards the middle.
+* Every column has a 12 um channel on its pin side, and the outermost keeps
+  one from the core edge, so that the ports on those edges can climb past the
+  macros to M5.
+* The low half of every bank word (``g_col[0]``) goes to the left and the
+  high half (``g_col[1]``) to the right. The data bits of the two halves never
+  meet, so each half of the crossbar stays on its own side.
+
+With the halves split, global placement reached a lower weighted wire
+length than under the automatic placer (1.38e7 against 1.58e7 um at its
+60th step). With both macros of a bank word in one column it reached
+2.00e7 um. None of
+these layouts got past global placement (below), so the arrangement has no
+routed result yet.
+
 Results
 ~~~~~~~
 
-Taken with ``make pnr-<unit>`` and ``make pnr-report``, two threads each,
-on this RTL, with the netlists synthesized at the full period, before
-synthesis aimed inside the clock (``SYN_AIM``). The rows of the units that were not laid out on it read
-"not run" and are left out here:
+Taken with ``make pnr-<unit>`` and ``make pnr-report`` on this RTL. The
+rows of ``bw_reg``, ``bw_cmd`` and ``bw_dcache`` were synthesized with the
+aim inside the clock (``SYN_AIM``), as ``make synth-<unit>`` does, and laid
+out on three threads (``PNR_THREADS=3``). The rows of ``bw_wr`` and
+``bw_dma`` come from earlier runs on two threads, with the netlists
+synthesized at the full period. The rows of the units that were not laid out read "not run" in
+the table and are left out here:
 
 .. list-table::
    :header-rows: 1
@@ -1597,13 +1685,24 @@ synthesis aimed inside the clock (``SYN_AIM``). The rows of the units that were 
      - DRC violations
      - Equivalence
    * - ``bw_reg``
-     - 26,748
-     - 3,941
-     - 45.4
-     - +148
-     - +57
-     - +425
-     - +22
+     - 27,122
+     - 3,982
+     - 45.8
+     - +178
+     - +74
+     - +424
+     - +23
+     - 0
+     - 0
+     - proved
+   * - ``bw_cmd``
+     - 77,016
+     - 10,543
+     - 46.7
+     - +594
+     - +61
+     - +1076
+     - +20
      - 0
      - 0
      - proved
@@ -1629,6 +1728,28 @@ synthesis aimed inside the clock (``SYN_AIM``). The rows of the units that were 
      - 0
      - 0
      - proved
+   * - ``bw_mx_pe``
+     - 3,988
+     - 521
+     - 43.4
+     - +640
+     - +35
+     - +1309
+     - +18
+     - 0
+     - 0
+     - proved
+   * - ``bw_dcache``
+     - 165,878
+     - 40,647
+     - 42.9
+     - +15
+     - +41
+     - +326
+     - +16
+     - 0
+     - 0
+     - undecided
 
 ``bw_reg`` meets every target: every net routed, no DRC violation from the
 router, no negative setup slack at WC and no negative hold slack at BC, and
@@ -1645,16 +1766,62 @@ WC.
 this release, but the equivalence check had ended undecided. It is now
 proved equal to the RTL in 7 minutes (below).
 
-``bw_cmd`` was laid out on the RTL before this release (76,210 cells,
-10,503 um2, +557 ps setup at WC, +18 ps hold at BC, no unrouted net, no DRC
-violation, proved equal to the RTL in 18 minutes). Its layout was not
-repeated on this RTL, so its row reads "not run".
+The processing element of ``bw_mx`` (``make pnr-mx_pe``) was synthesized
+with the aim of ``SYN_AIM``, unlike the three rows above it. It meets every
+target, and its routed netlist is proved equal to the RTL. Its synthesis
+gives +219 ps between registers, and the worst path of its layout estimate
+(+30 ps) is the third stage of ``bw_fp16_mac``, from the normalizing count to
+the result. The whole run, from synthesis to the proof, took 78 seconds.
+
+``bw_cmd`` meets every target on this RTL, and ``make gate-reset-cmd`` with the routed netlist as
+``GATE_NETLIST`` passes.
+
+``bw_dcache`` meets the timing and routing targets, with 15 ps of setup slack
+at WC on a path from the input ``job_cfg[154]`` into the first stage of the
+position datapath (``g_cache.u_cam.u_position.s1_top_exp``). Its proof ends
+undecided, because the netlist lacks a macro of the reference. The
+signature ring (``g_cache.u_cam.u_ring``) is a ``bw_ram_1r1w``, which keeps
+two copies of a one-port macro and writes the copy that the read of the same
+cycle does not use. The ring is written only in the state ``ST_LOOK`` and
+read only in ``ST_WAIT_COMMIT``, so every write goes to copy 0, the unreset
+live table can only load 0, and synthesis removes copy 1. The equivalence
+tool compares macros at their pins and stops at a macro of the reference
+with no partner. A one-port RAM for the ring would remove the unused macro
+and the live table from the RTL as well.
+
+The wall time of each step was read from the time stamps of its files, and
+the peak memory from the flow's logs, on a machine shared with other jobs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Synthesis (min)
+     - Layout (min)
+     - Layout peak memory (GB)
+     - Proof (min)
+   * - ``bw_reg``
+     - 0.1
+     - 2.4
+     - 0.6
+     - 0.4
+   * - ``bw_cmd``
+     - 0.4
+     - 4.6
+     - 1.2
+     - 0.7
+   * - ``bw_dcache``
+     - 0.9
+     - 9.0
+     - 2.3
+     - 0.1
 
 The hold slacks include the removal checks of the reset, and the setup
 slacks its recovery checks. Hold repair adds many buffers, because a short
 path between registers needs 40 ps beyond the register's hold time. The
-routed ``bw_reg`` holds 4,460 repair buffers (346 um2) after the hold
-uncertainty came down to 20 ps, against 14,206 at 50 ps. The cells in the
+routed ``bw_reg`` of the table holds 1,683 hold buffers (133 um2). An
+earlier layout at the full period held 4,460 (346 um2) with 20 ps of hold
+uncertainty, against 14,206 at 50 ps. The cells in the
 table exclude fill and taps, and include tie cells and the clock tree.
 
 Equivalence
@@ -1722,7 +1889,7 @@ registers are not checked, except the register contents of ``bw_reg``.
        ``abort``, ``frame_start``, ``wnote_valid``, ``wring_full``,
        ``wring_open``, ``perf_retired``, ``perf_stall``
      - passed (``make synth-part-cmd``)
-     - not run
+     - passed
    * - ``bw_wr``
      - ``idle``, ``wr_in_ready``, ``wr_flush_done``, ``wr_flush_resp``,
        ``wr_aw_valid``, ``wr_w_valid``, ``perf_record``
@@ -1753,23 +1920,23 @@ Not run
   with the element kept as a module. ``bw_ggu``
   as a whole was not synthesized alone, and ``bw_reg`` and the top-level
   glue have no figure at low effort.
-* ``bw_spm`` was not laid out on this RTL. Its synthesis at the layout build
-  (15 lanes) met the clock between registers (+625 ps) but missed from its
-  inputs under the unit-alone port budget: -174 ps from ``lane_req_addr``
-  through the arbitration into a bank's command register, and -76 ps from
-  ``lane_req_addr`` to ``lane_req_ready``, with a layout estimate of -66 ps.
-  The arbiter now compares a bank key and looks up the busy bank straight
-  from the address bits, not from the decoded bank index. After the change
-  ``make synth-part-spm`` gives -68 ps and -52 ps on those two paths before
-  repair, and a layout estimate that meets the clock by 8 ps. ``make
-  test-spm`` and ``make formal-spm`` pass. The layout of the earlier RTL was
-  stopped after 30 minutes in macro placement on a loaded machine, and no
-  layout of the new RTL was started in the time left.
-* ``bw_dcache``, ``bw_smp``, ``bw_tile``, ``bw_vec``, ``bw_mx_pe`` and
-  ``bw_ggu_pipe`` were not laid out, because their timing fixes had not
-  reached the main line during this work.
-* ``make pnr`` as a whole was not run, and ``make pnr-report`` fails on the
-  missing reports of ``bw_cmd`` and the units above.
+* ``bw_spm`` has no layout on this RTL. Its synthesis in ``make pnr-spm``
+  (15 lanes, with the aim) gave 353,234 cells, +791 ps between registers and
+  -7 ps from ``lane_req_addr`` to ``lane_req_ready`` under the unit-alone
+  port budget, with a layout estimate of +33 ps. Three layouts of that
+  netlist were started on three threads, and the kernel's out-of-memory
+  killer stopped each of them in global placement, on a machine whose other
+  jobs left 0 to 8 GB free. The first, with the automatic macro placer, was
+  stopped 8 minutes into global placement at 4.4 GB. The second, with the
+  macros in fixed columns, was stopped after 10 minutes at 4.3 GB, and the
+  third, with the low and high halves of each bank word in columns on either
+  side, after 19 minutes at 5.2 GB. No layout was started after that,
+  because another one could not have ended in the time left.
+* ``bw_smp``, ``bw_tile``, ``bw_vec`` and ``bw_ggu_pipe``
+  were not laid out on this RTL.
+* ``make pnr`` as a whole was not run. ``make pnr-report`` fails on the
+  undecided proof of ``bw_dcache`` and on the missing reports of the units
+  above.
 * The parts of ``bw_mx`` and ``bw_ggu`` around the repeated element have no
   layout target.
 * No stitched netlist of the layout build exists, because most units have

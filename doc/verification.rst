@@ -246,7 +246,9 @@ example ``make test-top-long TOP_LONG_RUNS=e2e_medium:200:2:200000000``, and
 runs started by separate make calls leave each other's summaries alone.
 
 We ran them in the simulator with its default threads, two at a time, on
-the shared machine at a load of 25 to 35 on eight cores:
+the shared machine at a load of 25 to 35 on eight cores, on the RTL of main
+at aa5def6, before the last changes to ``bw_dma``, ``bw_ggu``, ``bw_smp``,
+``bw_mx_drain`` and ``bw_dcache_cam``:
 
 .. list-table::
    :header-rows: 1
@@ -254,7 +256,7 @@ the shared machine at a load of 25 to 35 on eight cores:
    * - Case
      - Latency, seed
      - MAC-active cycles (model)
-     - Result on this RTL
+     - Result
    * - ``e2e_medium``
      - 200, 2
      - 10,747,904
@@ -275,7 +277,9 @@ the shared machine at a load of 25 to 35 on eight cores:
      -
      - not started, for lack of time
 
-No long case has completed on this RTL, so none has a measured cycle count.
+All six runs were started again on the current RTL, five or six at once,
+and none had ended when these notes were written. No long case has
+completed on either RTL, so none has a measured cycle count.
 ``big_map`` completed at 60 cycles of latency on an earlier RTL in 7,758,541
 cycles with every byte equal to the model. Memory is compared at the end of
 the job, so a stopped run without a failed check says little.
@@ -308,8 +312,8 @@ Start states and ``a_idle_quiet``
 
 The ``bw_mx`` check ``a_idle_quiet`` (no scratchpad request while the array
 reports idle) fired once in an earlier Verilator run of ``e2e_small`` whose
-seed was not recorded. We ran ``e2e_small`` in the simulator from six
-random start states of ``bw_top``, each with its own latency and
+seed was not recorded. We ran ``e2e_small`` in the simulator, on the
+same RTL as the long runs above, from six random start states of ``bw_top``, each with its own latency and
 backpressure seed, for example ``SIM_START_SEED=2 make test-top-cases
 TOP_CASES=e2e_small TOP_SHORT_RUNS=200:2``. Each run took 3 to 8 minutes,
 and the six wrote the same memory:
@@ -346,7 +350,7 @@ and the six wrote the same memory:
      - 597,226
      - passed, 188,480 bytes equal to the model, no assertion fired
 
-No Verilator run of ``e2e_small`` was made on this RTL (see below), so the
+No Verilator run of ``e2e_small`` was made (see below), so the
 check was not watched again in Verilator, where registers without a reset
 start from ``+verilator+rand+reset+2`` values rather than from the
 simulator's two-state draw.
@@ -354,13 +358,13 @@ simulator's two-state draw.
 Verilator build of the top level
 --------------------------------
 
-We built the layout size with the settings of ``dv/top/top.mk``
-(``-fno-inline``, ``--assert``, ``--timing``, ``OPT_FAST=-O1``) and one job.
-The front end took 9.5 minutes on the loaded machine and 3.9 GB of memory,
+We built the layout size of the same RTL with the settings of
+``dv/top/top.mk`` (``-fno-inline``, ``--assert``, ``--timing``,
+``OPT_FAST=-O1``) and one job. The front end took 9.5 minutes on the loaded machine and 3.9 GB of memory,
 and wrote 404 MB of C++ in 1,476 files, 244 MB of it on the fast path. With
 one job Verilator put every fast-path file into a single compile unit, and
 that one compiler process was stopped by the out-of-memory killer. No
-top-level Verilator binary was built on this RTL, so the speed of a few
+top-level Verilator binary was built, so the speed of a few
 hundred cycles a second was neither measured again nor profiled, and
 ``e2e_small`` was not run in Verilator.
 

@@ -277,9 +277,13 @@ at aa5def6, before the last changes to ``bw_dma``, ``bw_ggu``, ``bw_smp``,
      -
      - not started, for lack of time
 
-All six runs were started again on the current RTL, five or six at once,
-and none had ended when these notes were written. No long case has
-completed on either RTL, so none has a measured cycle count.
+All six runs were started again on main at 973444c, five or six at once,
+and stopped after 15 to 20 minutes because that tree lacks the final
+``bw_mx`` element. By then ``e2e_medium`` had passed 3,000,000 cycles at 400
+cycles of latency and 1,000,000 at 200, ``big_map`` 1,000,000 at both
+latencies, and ``t32_c256_d256`` had not reached 1,000,000 at either, with no
+failed check and no restart. No long case has completed on any of these
+trees, so none has a measured cycle count.
 ``big_map`` completed at 60 cycles of latency on an earlier RTL in 7,758,541
 cycles with every byte equal to the model. Memory is compared at the end of
 the job, so a stopped run without a failed check says little.

@@ -270,12 +270,12 @@ constraints as ``make synth``:
      - +27
      - +66
    * - ``bw_dcache``
-     - 136,722
-     - 22,770
-     - 37,701
-     - +139
-     - +29
-     - +158
+     - 135,445
+     - 22,729
+     - 37,589
+     - +138
+     - +12
+     - +207
    * - ``bw_tile``
      - 1,100,821
      - 160,468
@@ -305,26 +305,26 @@ constraints as ``make synth``:
      - +143
      - +382
    * - ``bw_mx`` at ``DIM=8``
-     - 433,929
-     - 79,537
-     - 65,514
-     - -172
-     - +809
-     - +334
+     - 453,050
+     - 83,078
+     - 67,776
+     - +26
+     - +728
+     - +293
    * - ``bw_mx`` at ``DIM=32``
-     - 4,304,095
-     - 736,729
-     - 610,951
-     - -213
-     - +796
-     - +166
+     - 4,476,639
+     - 783,864
+     - 634,263
+     - -5
+     - +758
+     - +231
    * - ``bw_mx_pe`` (one of 1,024)
-     - 2,683
-     - 480
-     - 376
-     - +36
-     - +766
-     - +104
+     - 3,806
+     - 645
+     - 513
+     - +257
+     - +670
+     - +370
    * - ``bw_fp32_fma``
      - 4,946
      - 375
@@ -334,16 +334,17 @@ constraints as ``make synth``:
      - +14
 
 The rows of ``bw_dcache``, ``bw_smp``, ``bw_ggu_pipe``, ``bw_ggu_backproj``,
-``bw_ggu_extrinsic``, ``bw_mx`` at ``DIM=8`` and ``bw_tile`` were taken last,
-on the RTL of this release, with synthesis aiming at 0.88 of the period (``SYN_AIM``). Their slacks are still measured
+``bw_ggu_extrinsic``, ``bw_mx`` at ``DIM=8`` and ``DIM=32``, ``bw_mx_pe`` and
+``bw_tile`` were taken last, with synthesis aiming at 0.88 of the period
+(``SYN_AIM``). Their slacks are still measured
 against 2,604 ps. Without the aim the tool judged each path by its own layout
 estimate, which had room, and left chained adders and unbuffered fan-out
 that its report then failed. With it, ``bw_dcache``, ``bw_ggu_pipe``,
 ``bw_ggu_backproj`` and ``bw_ggu_extrinsic`` meet the clock register to
-register, for at most 3 percent more cells, and so did ``bw_smp`` (+61 ps) on
-the RTL before the eight-way tags. ``bw_mx`` at ``DIM=8`` still misses by 172 ps with the aim (by 72 ps
-in a run before the FP32 operator changes, with the same multiply-add), from the normalizing
-count of ``bw_fp16_mac`` to its result in the elements, on 43 endpoints. The
+register, for at most 3 percent more cells. ``bw_mx`` at ``DIM=8`` had missed by 172 ps with the aim, from the
+normalizing count of ``bw_fp16_mac`` to its result in the elements, and now
+meets the clock (+26 ps, in the add of the elements' second stage) after the
+changes described below. The
 other rows were taken at the full period, and the paragraphs below describe
 those runs, the ``bw_mx`` run at the full period included (-340 ps).
 
@@ -355,10 +356,36 @@ path now has +108 ps. Its only failing register-to-register paths (34
 endpoints, -80 ps) run from the normalizing count to the result in the third
 stage of the matching cost's ``bw_fp16_mac`` (``u_mac10.s2_zeros`` to
 ``u_mac10.s3_y``), as in ``bw_mx``, and the eight-way lookup meets the clock.
+The ``bw_dcache`` row was taken again after the signature ring became one
+single-port RAM, which leaves the unit seven macros. Both rows were taken
+before ``bw_fp16_mac`` was split around ``bw_fp16_mac_core`` and
+``bw_int32_to_fp32`` was changed, so the sampler's multiply-adds and
+conversions and the hash's products are not measured on the final library.
 
 The ``bw_mx`` row at ``DIM=8`` is the layout size, from ``make
 synth-mx-dim8`` at medium effort and with the memory limit at the default
-4,096 bits, which it passes. It was taken again after ``bw_fp16_mac`` stopped
+4,096 bits, which it passes. Three changes to the elements took it from
+-172 ps to +26 ps with values unchanged (``make test-mx`` and the top-level
+MAC-array cases):
+
+* The rounding increment of the FP16 sum is left to the next multiply-add of
+  the same sum and made by the drain at the end (see the arithmetic notes).
+  Stage 3 then holds the shift and the window select only. A run with this
+  change alone gave -40 ps on 63 endpoints, from the normalizing count through
+  the shifter and a chain of full adders that synthesis built for the
+  exponent after the window select.
+* The exponent of each of the three windows and its overflow flag are now
+  formed from registered copies of the top exponent beside the shifter, so
+  only a select follows the shift, and each half of the kept shifter bits has
+  its own copy of the count.
+* The accumulator register is cleared a cycle ahead of a slot's first
+  operands, from the issue's read stage, in place of a select in front of
+  stage 1. In a ``DIM=32`` run before this change that select was the worst
+  path (-213 ps).
+
+The element grew from 3,605 to 3,806 cells and from 599 to 645 registers
+alone (``make synth-mx-pe``), and the whole unit at ``DIM=8`` by 4 percent
+in cells. The earlier history of this row follows. It was taken again after ``bw_fp16_mac`` stopped
 shifting its multiplier operand. Before that change the worst path (-535 ps)
 ran from an element's operand register (``u_pe.a_q``) into the first stage of
 the multiply-add, where each operand bit drove 50 partial-product gates
@@ -399,12 +426,16 @@ worst of the drain (-335 ps). It no longer fails, and the layout estimate
 (+6 ps) now ends in the first product stage of ``bw_fp32_mul``.
 
 The row at ``DIM=32`` is ``make synth-part-mx``, the part of ``make synth``,
-with the element kept so that it is built once for its 1,024 places. Its
-worst path (-213 ps) runs in the elements, from ``first_q`` through the
-select of the accumulator into the alignment of c in the first stage of
-``bw_fp16_mac``. The run was stopped for lack of memory on the shared machine
-while it listed the failing endpoints, after it had written its netlist and
-its slack summary, so the failing endpoints were not counted by unit.
+with the element kept so that it is built once for its 1,024 places, on the
+RTL with the changes above. It was run with ``SYN_EXTRA_mx=endpoints=2000``,
+because a listing of every failing endpoint had taken an earlier run past
+the memory of the shared machine. Every element path meets the clock. Three
+endpoints of the drain miss: the count register of the integer conversion in
+two lanes (-5 ps and -4 ps, from the lane's sign bit through its complement
+and the leading-zero count) and the first stage of one lane's
+``bw_fp32_fma`` (-1 ps, from the scale operand through the exponent sum,
+which synthesis built as a chain of full adders, into the alignment of the
+addend). The run peaked at 2.3 GB, with 159 s of processor time in synthesis.
 
 The drain had missed by 274 ps in the whole-block run, in the first stage of
 the integer conversion (``bw_int32_to_fp32``) of 15 of its 32 lanes. The
@@ -413,17 +444,16 @@ about 50 shifter inputs per bit, each unbuffered before repair. The drain
 alone at ``DIM=32`` met the clock (+63 ps), so the miss comes with the size of
 the whole unit. The drain's conversions now register their count ahead of
 the shift (``SHIFT_STAGE``, one cycle more in the drain), and the values are
-unchanged. We timed the netlist of the run above again with the synthesis
-tool, path by path into the drain, because the run's own listing was lost.
-The worst conversion path now has +39 ps. The worst path into the drain
-itself (-5 ps) is in the first stage of a lane's ``bw_fp32_fma``, from the
-scale operand through the exponent sum, which synthesis built as a chain of
-full adders, into the alignment of the addend. The same path had +63 ps in
-the drain alone. Nets that synthesis leaves to the layout to buffer (the
+unchanged. In the run of ``make synth-part-mx`` that followed this change
+alone, the elements still missed (-213 ps, from ``first_q`` through the select
+of the accumulator into the alignment of c), and that run was stopped for
+lack of memory while it listed the failing endpoints. We timed its netlist
+again with the synthesis tool, path by path into the drain: the worst
+conversion path had +39 ps and the worst drain path -5 ps, in the first stage
+of ``bw_fp32_fma``. Nets that synthesis leaves to the layout to buffer (the
 stage enable ``advance`` of the drain and the factor select of its
-multipliers) are timed unbuffered in such a re-timing, and are left out of
-these figures. The run needed about 2.7 GB and five minutes of processor
-time. The
+multipliers) are timed unbuffered in such a re-timing, so they were left out
+of those figures. The
 ``bw_mx_pe`` row is the element alone, from ``make synth-mx-pe``.
 
 The FP32 fused multiply-add (``bw_fp32_fma``) rounds a * b + c once and
@@ -1326,7 +1356,9 @@ two-way tags 403,261 (0.975), every byte equal to the model. The tags
 therefore cost nothing once the region keeps to the bank groups, and the case
 now places it there, with the reference words in the weight banks. These
 runs were taken at ``MX_DIM=8`` in the team simulator. The first of them gave
-the same 420,598 busy cycles as the full-size run of ``make perf-smp-top``.
+the same 420,598 busy cycles as the full-size run of ``make perf-smp-top``,
+which now gives 0.977 (393,216 slices in 402,467 busy cycles, 1,169 read
+bursts) with every byte equal to the model.
 
 These misses come from the difference between the two timing models, not from
 the depth of the stages. Synthesis sizes each stage against its own layout
@@ -1561,11 +1593,14 @@ Stage contents that go beyond the rule of one reduction, one add or one shift:
 
 * the first stage of the reciprocal and the root holds the leading-zero count,
   the normalizing shift and the seed table;
-* the last stage of the FP16 multiply-add shifts by the anticipated count and
-  then rounds with a 23-bit increment. Three stages leave no room for a
-  rounding stage of its own, and the four interleaved sums of a MAC-array
-  element need exactly three. Rounding during the add would need the leading
-  bit before the add, which the anticipation gives only to one bit;
+* the last stage of ``bw_fp16_mac`` in the sampler and the depth cache shifts
+  by the anticipated count and then rounds with a 23-bit increment. Three
+  stages leave no room for a rounding stage of its own. In the MAC-array
+  elements the increment is left to the first stage of the next multiply-add
+  of the same sum, and the drain makes the last one (see the arithmetic
+  notes). Their last stage then holds the shift and the window select only,
+  and their first stage the increment of c (24 bits) ahead of its alignment
+  shift, beside the product reduction;
 * the last stage of the reciprocal adds the refinement pair and selects the
   rounded bits, and the second stage of the integer conversion does the same
   with its magnitude.
@@ -1663,12 +1698,11 @@ Results
 ~~~~~~~
 
 Taken with ``make pnr-<unit>`` and ``make pnr-report`` on this RTL. The
-rows of ``bw_reg``, ``bw_cmd`` and ``bw_dcache`` were synthesized with the
-aim inside the clock (``SYN_AIM``), as ``make synth-<unit>`` does, and laid
-out on three threads (``PNR_THREADS=3``). The rows of ``bw_wr`` and
-``bw_dma`` come from earlier runs on two threads, with the netlists
-synthesized at the full period. The rows of the units that were not laid out read "not run" in
-the table and are left out here:
+rows of ``bw_reg``, ``bw_cmd``, ``bw_wr``, ``bw_dcache``, ``bw_dma`` and
+``bw_mx_pe`` were synthesized with the aim inside the clock (``SYN_AIM``), as
+``make synth-<unit>`` does, and laid out on two or three threads. The rows
+of the units that were not laid out read "not run" in the table and are left
+out here:
 
 .. list-table::
    :header-rows: 1
@@ -1707,35 +1741,35 @@ the table and are left out here:
      - 0
      - proved
    * - ``bw_wr``
-     - 144,731
-     - 20,758
-     - 43.4
-     - +77
-     - +62
-     - +288
+     - 149,208
+     - 21,208
+     - 44.3
+     - +29
+     - +68
+     - +265
      - +20
      - 0
      - 0
      - proved
    * - ``bw_dma``
-     - 205,777
-     - 49,140
-     - 43.7
-     - +28
-     - +65
-     - +268
-     - +13
+     - 208,888
+     - 49,465
+     - 44.0
+     - +74
+     - +63
+     - +290
+     - +16
      - 0
      - 0
-     - proved
+     - undecided
    * - ``bw_mx_pe``
-     - 3,988
-     - 521
+     - 4,245
+     - 552
      - 43.4
-     - +640
-     - +35
-     - +1309
-     - +18
+     - +456
+     - +30
+     - +1300
+     - +19
      - 0
      - 0
      - proved
@@ -1759,22 +1793,34 @@ too. Before this release it missed setup at WC by 9 ps, from the input
 (``tile_first`` plus the offset in ``wr_in_aux``) into ``chunk_data``. The
 chunk register now holds the base value and the offset, and the add is made
 behind it, on the way into the combining store, so no add follows that port.
-``make test-wr`` passes (22 runs), and the layout has 77 ps of setup slack at
-WC.
+``make test-wr`` passes (22 runs). A layout of that RTL at the full period
+had 77 ps of setup slack at WC. In the layout of the table the worst setup
+check at WC is the recovery of ``tile_first[18]`` from ``rst_n`` (+29 ps),
+whose path runs through buffers that hold repair put in for the removal
+check at BC. Between registers the worst is +152 ps (``tile_first[0]`` into
+``chunk_data[62]``).
 
-``bw_dma`` meets every target as well. Its layout had met timing before
-this release, but the equivalence check had ended undecided. It is now
-proved equal to the RTL in 7 minutes (below).
+``bw_dma`` was laid out again after its arbiters stopped reading past the
+end of their arrays (below), with synthesis aiming at 0.88 of the period.
+It routes with no DRC violation and no unrouted net, and meets setup and
+hold at both corners (+74 ps setup at WC, +16 ps hold at BC, 208,888 cells,
+49,465 um2, 44.0 percent). Its routed netlist was not proved equal to the
+RTL on this machine (below), so the row reads "undecided".
 
 The processing element of ``bw_mx`` (``make pnr-mx_pe``) was synthesized
-with the aim of ``SYN_AIM``, unlike the three rows above it. It meets every
+with the aim of ``SYN_AIM``, unlike the three rows above it, and laid out on
+the RTL with the deferred rounding of its multiply-add. It meets every
 target, and its routed netlist is proved equal to the RTL. Its synthesis
-gives +219 ps between registers, and the worst path of its layout estimate
-(+30 ps) is the third stage of ``bw_fp16_mac``, from the normalizing count to
-the result. The whole run, from synthesis to the proof, took 78 seconds.
+gives +257 ps between registers, and the worst path of its layout estimate
+(+57 ps) runs from the accumulator through the increment and alignment of c
+into stage 1 of the multiply-add. After routing, the worst setup path at WC
+is the 32-bit add of the INT8 sum. The whole run, from synthesis to the
+proof, took under two minutes. The element had met every target on the RTL
+before as well (3,988 cells, +640 ps setup at WC, +18 ps hold at BC, proved
+equal).
 
-``bw_cmd`` meets every target on this RTL, and ``make gate-reset-cmd`` with the routed netlist as
-``GATE_NETLIST`` passes.
+``bw_cmd`` meets every target on this RTL, and ``make gate-reset-cmd``
+passes with the routed netlist as ``GATE_NETLIST``.
 
 ``bw_dcache`` meets the timing and routing targets, with 15 ps of setup slack
 at WC on a path from the input ``job_cfg[154]`` into the first stage of the
@@ -1810,6 +1856,11 @@ the peak memory from the flow's logs, on a machine shared with other jobs:
      - 4.6
      - 1.2
      - 0.7
+   * - ``bw_wr``
+     - 0.6
+     - 8.9
+     - 2.2
+     - 2.0
    * - ``bw_dcache``
      - 0.9
      - 9.0
@@ -1836,24 +1887,63 @@ each side reads only its part), and the merged ones are copies such as the
 533 registers whose outputs drive nothing (``u_st.prev_word``, 512 bits, 20
 high bits of the load engines' word index and one bit of the store walk).
 The synthesis stages record the fate of each register that synthesis
-dropped, and the check takes them as hints. The proof below passed with all
-4,654 unpaired, so none of them kept the check open.
+dropped, and the check takes them as hints. The counts are the same on the
+netlist of this release.
 
-A check of the synthesized ``bw_dma`` netlist, with every unknown value of
-the reference left free, ended undecided at its 30-minute budget (10
-minutes of CPU time on a loaded machine), like the check of the routed
-netlist before this release. It left 11 compare points open, and those it
-listed are bits of the read address of the reorder buffer's beat array
-(``u_rob.ram_rd_addr``). That address comes from
-``head_slot[rd_pick]`` and ``beat_index[rd_pick]``, and ``rd_pick`` is three
-bits wide for six clients. The reference reads an unknown value past the end
-of those arrays, so the check had to prove that ``rd_pick`` never exceeds 5
-before it could compare the address. Synthesis may give any value there, so
-the check now takes an unknown value of the reference as a don't-care
-wherever the reference has one, and the claim of a pass says so
-(``tools/README.rst``). The references of ``bw_reg`` and ``bw_wr`` have
-such values too, and both were proved in the same way. With that, the routed
-``bw_dma`` was proved equal to its RTL in 7 minutes on two threads.
+Before this release the reorder buffer read ``head_slot``, ``head_beats``
+and ``beat_index`` through the three-bit ``rd_pick`` for six clients, and
+the request fields and order pointers through ``ar_pick``. The retire order
+and the scratchpad lane read past the end in the same way. The reference
+gives an unknown value there, so a check with every unknown value left free
+had to prove first that no pick passes the last client. It ended undecided
+at its 30-minute budget with 11 compare points open, among them the read
+address of the beat array (``u_rob.ram_rd_addr``), and the routed netlist
+was then proved in 7 minutes with unknown values taken as don't-care. The
+arbiters now take the first request at or after the turn from constant
+indices, and the picked head is selected by comparison with each client,
+so a pick past the last client selects zeros. Behaviour on every legal pick
+is unchanged: ``make test-dma`` (40 runs passed, 2 known issues),
+``make formal-dma`` and the seven DMA top-level cases (``make
+test-top-cases``, 18 passed) pass. The reference of ``bw_dma`` now has no
+read past the end. Its only unknown values are the x constants that the
+reference writes as the unused defaults of its parallel muxes, as for
+``bw_reg`` and ``bw_cmd``.
+
+The routed netlist of this release was checked three times on two threads,
+on a machine at a load of about 20 on eight cores:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unknown values of the reference
+     - Reset
+     - Budget
+     - CPU time
+     - Result
+   * - free
+     - none
+     - 30 minutes
+     - 811 s
+     - undecided, no relation between the registers found
+   * - don't-care
+     - none
+     - 30 minutes
+     - 1,494 s
+     - undecided, no relation between the registers found
+   * - free
+     - ``rst_n`` low for two ticks
+     - 40 minutes
+     - 1,314 s
+     - undecided, the budget ran out
+
+With the reset named, the check no longer reported that it found no
+relation between the registers, but it still decided no compare point. The
+7-minute proof of the netlist before this release was taken with
+don't-care on a less loaded machine, and the same setting did not decide
+the new netlist here, so the routed ``bw_dma`` of this release has no proof
+and its row reads "undecided". The check stays with don't-care wherever the
+reference has an unknown value, and ``EQ_GOLDEN_X`` and ``EQ_RESET`` select
+the stricter settings (Tool flow, section "Layout and equivalence").
 
 Gate level
 ~~~~~~~~~~
@@ -1908,6 +1998,96 @@ With the reset pin of the ``chunk_valid`` register of ``bw_wr`` tied off in a
 copy of the netlist, ``make gate-reset-wr`` failed on ``idle`` in reset, as
 it should. The same had been done for ``job_start`` of ``bw_reg``.
 
+Stitched layout build
+~~~~~~~~~~~~~~~~~~~~~
+
+``make gate-top`` runs top-level cases on the layout build (``MX_DIM=8``,
+``GGU_PIPES=8``) as netlists. Each unit takes its routed netlist where a
+layout of it exists under ``build/pnr``, else the netlist synthesized for its
+layout, else one that ``make gate-synth-<unit>`` synthesizes at the layout
+size. These runs use low effort, because the netlists serve simulation only
+and the whole set has to fit beside other work, so their timing is not
+quoted. ``make gate-glue`` synthesizes ``bw_top`` with every unit a black box.
+Its module is renamed ``bw_top_glue`` and the parameters of the boxes are
+dropped, because each unit netlist is built at one size. The shell
+``dv/gate/bw_top_gates.sv`` gives the glue the name and parameters of
+``bw_top`` and stops a testbench built at another size. The top-level
+testbench then runs unchanged, without its bound checkers, which name RTL
+signals. The simulator uses the kit's functional cell models, our macro
+models and no timing, and every register starts unknown, so the case also
+shows that the block leaves reset from X. ``GATE_CASES`` (``fence_only`` by
+default) and ``GATE_RUNS`` (``60:1``) choose the cases and runs, and
+``netlists.txt`` beside the logs lists the netlist of each unit.
+``make gate-reset-top`` holds the inputs idle, asserts reset and checks that
+``apb_pready``, ``apb_pslverr``, every AXI valid and ready and ``irq`` are
+known in reset and for 16 cycles after it, that no valid or ready and no
+interrupt is high in reset, and that no interrupt follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Netlist
+     - Cells
+   * - ``bw_ggu`` (8 pipelines)
+     - synthesized, low effort, ``bw_ggu_pipe`` kept
+     - 3,325,013
+   * - ``bw_vec``
+     - synthesized, medium effort
+     - 1,330,621
+   * - ``bw_tile``
+     - synthesized, low effort
+     - 1,134,989
+   * - ``bw_smp``
+     - synthesized, low effort
+     - 877,615
+   * - ``bw_mx`` (8 by 8)
+     - synthesized, low effort, ``bw_mx_pe`` kept
+     - 445,280
+   * - ``bw_spm``
+     - synthesized, low effort
+     - 357,644
+   * - ``bw_dma``
+     - routed (``make pnr-dma``)
+     - 208,888
+   * - ``bw_dcache``
+     - synthesized, low effort
+     - 141,197
+   * - ``bw_wr``
+     - synthesized, low effort
+     - 129,053
+   * - ``bw_cmd``
+     - synthesized, low effort
+     - 59,654
+   * - ``bw_reg``
+     - synthesized, low effort
+     - 20,841
+
+The stitched netlist has about 8.0 million cells. It compiles in the
+simulator with a peak of about 9 GB and runs in about 7.9 GB, and the
+machine, shared with other work, rarely had that much free. ``make
+gate-top`` with ``fence_only`` at 60 cycles of latency was started three
+times (two attempts each) and every attempt was stopped for lack of memory,
+five of them by our own guard and one by the kernel. In the first attempt
+the case reached the end of its job and its memory check (0 expected bytes,
+0 differ) before it was stopped, so its register and counter checks did not
+run, and no attempt printed a result. The rate in cycles per second was not
+measured, and ``make gate-reset-top`` was not run on the whole stitched
+netlist.
+
+Two trials ran by hand, not through a make target, with the same glue,
+shell and testbench, but with ``bw_mx``, ``bw_vec``, ``bw_smp``, ``bw_tile``
+and ``bw_ggu`` as RTL at the layout size and the other six units as the
+netlists of the table (about one million cells):
+
+* ``fence_only`` at 60 cycles of latency and backpressure seed 1 passed,
+  with 92 checks and none failed, in 186 cycles and 48 seconds of wall time
+  with the compile, at a peak of 2.4 GB.
+* The reset testbench of ``make gate-reset-top`` passed in the same build.
+  With the reset pin of the ``ready_q`` register of ``bw_reg`` tied off in a
+  copy of its netlist, it failed on ``apb_pready`` unknown in reset, as it
+  should.
+
 Not run
 -------
 
@@ -1932,12 +2112,14 @@ Not run
   third, with the low and high halves of each bank word in columns on either
   side, after 19 minutes at 5.2 GB. No layout was started after that,
   because another one could not have ended in the time left.
-* ``bw_smp``, ``bw_tile``, ``bw_vec`` and ``bw_ggu_pipe``
-  were not laid out on this RTL.
+* ``bw_smp``, ``bw_tile``, ``bw_vec`` and ``bw_ggu_pipe`` were not laid out
+  on this RTL. ``bw_smp``, ``bw_tile`` and ``bw_vec`` synthesize to 0.85 to
+  1.33 million cells, two to four times ``bw_spm``, so none of them was
+  started on the machine that could not hold the layout of ``bw_spm``.
 * ``make pnr`` as a whole was not run. ``make pnr-report`` fails on the
   undecided proof of ``bw_dcache`` and on the missing reports of the units
-  above.
+  without a layout.
 * The parts of ``bw_mx`` and ``bw_ggu`` around the repeated element have no
   layout target.
-* No stitched netlist of the layout build exists, because most units have
-  no layout on this RTL, so no top-level test was run at gate level.
+* No top-level case has completed on the whole stitched netlist of the
+  layout build, for lack of memory on a shared machine (above).

@@ -1750,6 +1750,17 @@ the table and are left out here:
      - 0
      - 0
      - undecided
+   * - ``bw_ggu_pipe``
+     - 471,591
+     - 60,289
+     - 46.1
+     - +240
+     - +51
+     - +930
+     - +17
+     - 0
+     - 0
+     - not ended
 
 ``bw_reg`` meets every target: every net routed, no DRC violation from the
 router, no negative setup slack at WC and no negative hold slack at BC, and
@@ -1932,8 +1943,18 @@ Not run
   third, with the low and high halves of each bank word in columns on either
   side, after 19 minutes at 5.2 GB. No layout was started after that,
   because another one could not have ended in the time left.
-* ``bw_smp``, ``bw_tile``, ``bw_vec`` and ``bw_ggu_pipe``
-  were not laid out on this RTL.
+* ``bw_smp``, ``bw_tile`` and ``bw_vec`` were not laid out on this RTL.
+* ``bw_ggu_pipe`` (``make pnr-ggu_pipe`` on two threads, 381,217 cells
+  from synthesis) was laid out once to the end after a first run had been
+  stopped in global placement to free memory for other jobs. Every net is
+  routed with no DRC violation from the router, setup is met at WC by
+  +240 ps and hold at BC by +17 ps. Buffering, the clock tree and repair took it to
+  471,591 cells, and its row is in the table above. The equivalence check
+  of the routed netlist was started at the end of the time available, with
+  unknown values of the RTL as don't-care, because three reads in the SH
+  rotation and the position chain can pass the end of their arrays
+  (``bw_ggu_wigner``, ``bw_ggu_shrot`` and ``u_position.u_fma.fine_zeros``),
+  and it had not ended when these notes were written.
 * ``make pnr`` as a whole was not run. ``make pnr-report`` fails on the
   undecided proof of ``bw_dcache`` and on the missing reports of the units
   above.

@@ -1760,7 +1760,7 @@ the table and are left out here:
      - +17
      - 0
      - 0
-     - not ended
+     - undecided
 
 ``bw_reg`` meets every target: every net routed, no DRC violation from the
 router, no negative setup slack at WC and no negative hold slack at BC, and
@@ -1950,11 +1950,12 @@ Not run
   routed with no DRC violation from the router, setup is met at WC by
   +240 ps and hold at BC by +17 ps. Buffering, the clock tree and repair took it to
   471,591 cells, and its row is in the table above. The equivalence check
-  of the routed netlist was started at the end of the time available, with
-  unknown values of the RTL as don't-care, because three reads in the SH
-  rotation and the position chain can pass the end of their arrays
-  (``bw_ggu_wigner``, ``bw_ggu_shrot`` and ``u_position.u_fma.fine_zeros``),
-  and it had not ended when these notes were written.
+  of the routed netlist ran with unknown values of the RTL as don't-care,
+  because reads in the SH rotation and the position chain can pass the end
+  of their arrays (``bw_ggu_wigner``, ``bw_ggu_shrot`` and
+  ``u_position.u_fma.fine_zeros``). It gave no answer (exit 2), because a
+  termination signal ended it two minutes into its 30-minute budget, and it
+  was not run again in the time left (``make pnr-equiv-ggu_pipe``).
 * ``make pnr`` as a whole was not run. ``make pnr-report`` fails on the
   undecided proof of ``bw_dcache`` and on the missing reports of the units
   above.

@@ -53,7 +53,9 @@ a 256-bit AXI4 master and one interrupt.
   strides. Activations and weights are held in two RAM banks each that
   alternate between fill and read, behind a skewed transpose. Weights stream
   through a four-slot ring while one CONV runs over every output-channel
-  group, from a cold start or preloaded.
+  group, from a cold start or preloaded. Each element leaves the rounding increment of its
+  FP16 multiply-add to the next add of the sum, and the drain makes the
+  last one, so every sum is rounded exactly as before.
 - 32-lane FP32 vector unit built as a streaming pipeline: LayerNorm, folded
   BatchNorm, ReLU, GELU, sigmoid, windowed softmax, sum, max, mean, depth
   expectation with depth-cache commits and per-tile statistics.
@@ -79,7 +81,8 @@ a 256-bit AXI4 master and one interrupt.
   moment-matched representative per probe with an alias entry for every
   absorbed pixel. Representatives mix the probes' SH as FP32 values and
   round once to FP16.
-- 32 Gaussian pipelines behind a two-wide dispatcher: extended-precision
+- 32 Gaussian pipelines behind a two-wide dispatcher with a register copy
+  for each group of eight pipelines: extended-precision
   back-projection, quaternion normalisation by one reciprocal and a Newton
   step, covariance as an exactly symmetric upper triangle, fixed-point
   Wigner-D rotation of SH bands 1 to 3 (R, D2 and D3 at 39, 38 and 37
@@ -114,22 +117,22 @@ a 256-bit AXI4 master and one interrupt.
 | `make coverage` | line and branch coverage of the unit and top-level tests in Verilator, and the test plan's cover points |
 | `make synth`, `make synth-<unit>`, `make synth-fp` | synthesis of the whole block at full size (bottom-up, by unit), of one unit, or of each FP operator alone |
 | `make pnr`, `make pnr-<unit>` | layout of each unit at `MX_DIM=8`, `GGU_PIPES=8`, with the equivalence check of the routed netlist, and the layout table (`make pnr-report`) |
-| `make gate-reset`, `make gate-reset-<unit>` | the synthesized (and, where laid out, routed) netlists of `bw_reg`, `bw_cmd`, `bw_wr`, `bw_dma` and `bw_spm` leaving reset from unknown values |
+| `make gate-reset`, `make gate-reset-<unit>` | the synthesized (and, where laid out, routed) netlists of `bw_reg`, `bw_cmd`, `bw_wr`, `bw_dma` and `bw_spm`, and the stitched netlist of the layout build (`gate-reset-top`), leaving reset from unknown values |
+| `make gate-top` | top-level cases on the stitched netlist of the layout build (every unit's routed or synthesized netlist under the synthesized top-level glue) |
 | `make test-top-long` | the long top-level cases (`e2e_medium`, `t32_c256_d256`, `big_map`), one simulation and one cycle budget a run |
 
-CI runs `.ci/run`, which installs what is missing and calls `make ci-cases`
-(the cases that the top-level tests read), `make ci-checks` and then `make
-coverage-report`, with as many jobs as the cores the run may use. `make ci-checks` runs `make lint`, `make elab`, `make formal`, `make
-mutants-proof`, every unit test once with coverage (`make coverage-units`),
-the rest of `make test` (`make test-other`: the model's self-tests and every
-top-level test in the team simulator), the top level in Verilator with
-coverage on a short list of fault and control cases (`make coverage-top`) and
-`make mutants-ci`, and prints the wall and CPU time of each part. The
-top-level cases of CI are the short list of `dv/top/top.mk` at two latencies
-and two backpressure seeds. CI leaves out `make accuracy`, the top-level
-throughput targets, `make test-top-sweep` (every case at three latencies and
-three seeds, including the sweep-only cases), `make test-top-full`, `make
-test-top-long`, `make synth`, `make pnr` and the gate-level tests. The
+CI runs `.ci/run`, which installs what is missing and calls `make lint`
+(the two builds one after the other, for memory), then `make test`, `make
+formal` and `make mutants-proof` in one call, then `make elab` and `make
+mutants-ci`, each with as many jobs as the cores the run may use, and prints
+the wall and CPU time of each step. The top-level cases of CI are the short
+list of `dv/top/top.mk` at two latencies and two backpressure seeds. CI
+leaves out `make coverage` (and the CI form of it, `make ci-checks` and
+`make coverage-report`, whose top-level Verilator build has not yet run to
+its end), `make accuracy`, the top-level throughput targets, `make
+test-top-sweep` (every case at three latencies and three seeds, including the
+sweep-only cases), `make test-top-full`, `make test-top-long`, `make synth`,
+`make pnr` and the gate-level tests (`make gate-reset`, `make gate-top`). The
 commands that name the team's simulator, synthesis, layout and equivalence
 tools are kept in `tools/` (see `tools/README.rst`).
 
@@ -160,8 +163,8 @@ aim say so.
 | Same layer, one CONV per four-row band over all output groups with the weights streaming through the weight ring | at least 0.90 | 0.915 (147,456 active of 161,183 cycles, cold ring start) | `make perf-mx-ring-top` |
 | Same layer at unit level | | 0.969 with the data resident in a scratchpad model, on the RTL before the fused multiply-add | `make perf-mx` |
 | One-word GEMM passes at `MX_DIM=8` | | 0.979 | `make perf-mx-gemm` |
-| Sampler slices per cycle, 128 hypotheses, 4 views, 128 channels | at least 0.9 | 0.959 (row sweep) and 0.958 (column sweep) at unit level with line fills at 200 cycles of latency; 0.912 with the depth cache on and hitting (K = 32, R = 8); 0.982 in sample mode | `make perf-smp` |
-| Same, through the top level | at least 0.9 | 0.935 at full size with line fills served by the AXI memory model at 200 cycles of latency (0.967 before the eight-way tap-cache tags) | `make perf-smp-top` |
+| Sampler slices per cycle, 128 hypotheses, 4 views, 128 channels | at least 0.9 | 0.959 (row sweep) and 0.958 (column sweep) at unit level with line fills at 200 cycles of latency; 0.912 with the depth cache on and hitting (K = 32, R = 8, the hashed case of seed 5; seeds 1 to 10 give 0.858 to 0.912); 0.982 in sample mode | `make perf-smp` |
+| Same, through the top level | at least 0.9 | 0.977 (393,216 slices in 402,467 cycles) at full size with line fills served by the AXI memory model at 200 cycles of latency, with the tap-cache region in the feature banks | `make perf-smp-top` |
 | Sampler outside the hash condition (K = 32, V = 2, D = 128, R = 8) | the specification's (D/R)(V-1)/K = 0.5 | 0.499 | `make perf-smp` |
 | Gaussians per cycle at SH degree 3, no output backpressure | at least 1.8 at the unit's ports | 2.001 at the unit's ports with a scratchpad model behind its four attribute lanes; 2.000 with the core fed directly | `make perf-ggu` |
 | Vector passes per cycle, 64 pixels: softmax with expectation at D = 128 and 256, LayerNorm at 256 channels | at least 0.8 | 0.730, 0.833 and 0.817 | `make perf-vec` |
@@ -172,12 +175,12 @@ aim say so.
 | DMA loads on two streams | no head-of-line blocking | four 1 KB loads on one stream retire by cycle 705 (60 cycles of latency) and 1,126 (400) while a 64 KB load on another stream runs to 2,734 and 3,165 | `make test-dma` |
 | Record write rate against min(32, 4096 / (latency + 16)) B per cycle | reported against the bound | 15.26, 11.53 and 6.65 B per cycle at 60, 200 and 400 cycles (48, 61 and 68 percent of the bound) | `make perf-records-top` |
 | Scratchpad grant bound | stated bound | 23 cycles with fifteen lanes on one bank; proved at 4 lanes and 2 banks | `make test-spm`, `make formal-spm` |
-| FP operators alone at 384 MHz | no negative register-to-register slack | every operator met, before the synthesis aim: fused multiply-add +307 ps, multiplier +890, adder +558, FP16 multiply-add +109, reciprocal +424, root +45, exponential +176, integer conversion +422 ps | `make synth-fp32-fma`, `make synth-fp`, `make synth-fp-mac` |
-| Units at 384 MHz | no negative register-to-register slack | met with the synthesis aim by `bw_tile` +95 ps, `bw_ggu_pipe` +165, `bw_smp` +61 and `bw_dcache` +139, and by `bw_vec` at the full period (+54); missed by `bw_mx` at `MX_DIM=8` (-172 ps, and -72 ps in a run before the FP32 operator changes with the same multiply-add, see known issues) | `make synth-<unit>` and the rows of `doc/implementation.rst` |
+| FP operators alone at 384 MHz | no negative register-to-register slack | every operator met, before the synthesis aim: fused multiply-add +307 ps, multiplier +890, adder +558, FP16 multiply-add +282 (with the aim, after the deferred rounding), reciprocal +424, root +45, exponential +176, integer conversion +422 ps | `make synth-fp32-fma`, `make synth-fp`, `make synth-fp-mac` |
+| Units at 384 MHz | no negative register-to-register slack | met with the synthesis aim by `bw_mx` at `MX_DIM=8` (+26 ps, was -172), `bw_mx_pe` +257, `bw_tile` +95, `bw_ggu_pipe` +165, `bw_ggu_backproj` +125, `bw_ggu_extrinsic` +212 and `bw_dcache` +138, and by `bw_vec` at the full period (+54); missed by `bw_smp` (-80 ps on 34 endpoints in the third stage of the matching cost's `bw_fp16_mac`, on the RTL before the final multiply-add change, see known issues) | `make synth-<unit>` and the rows of `doc/implementation.rst` |
 | One Gaussian pipeline | at most 300,000 cells | 381,217 | `make synth-ggu-pipe` |
-| Layout at `MX_DIM=8`, `GGU_PIPES=8`, unit by unit | routed, no DRC violation, no negative slack at WC and BC, proved equal to the RTL | `bw_reg` (+148 ps setup at WC, +22 ps hold at BC), `bw_wr` (+77, +20) and `bw_dma` (+28, +13) routed with no DRC violation and proved equal; the other units not laid out on this RTL | `make pnr-<unit>` |
-| RTL line and branch coverage | 90% | every unit on its own tests, lowest `bw_mx` with 92.9% of lines and 91.6% of branches (the same figures for `bw_ggu`, `bw_mx`, `bw_smp` and `common` in the two-core CI run); the top level, the merged figure and the cover points not measured on this RTL (see known issues) | `make coverage-units`, `make coverage` |
-| Whole block at full size | no negative register-to-register slack at 384 MHz | 21.0 million cells; missed by -558 ps in `bw_ggu` (one dispatcher register broadcast to 32 pipelines), -294 ps in `bw_mx` and -27 ps in `bw_smp` (both in the third stage of `bw_fp16_mac`); the other units met | `make synth` |
+| Layout at `MX_DIM=8`, `GGU_PIPES=8`, unit by unit | routed, no DRC violation, no negative slack at WC and BC, proved equal to the RTL | met in full by `bw_reg` (+178 ps setup at WC, +23 ps hold at BC), `bw_cmd` (+594, +20), `bw_wr` (+29, +20) and `bw_mx_pe` (+456, +19); routed with no DRC violation and timing met but equivalence undecided for `bw_dma` (+74, +16), `bw_ggu_pipe` (+240, +17) and `bw_dcache` (+15, +16, on its RTL before the one-port signature ring); `bw_spm`, `bw_smp`, `bw_tile` and `bw_vec` not laid out (see known issues) | `make pnr-<unit>`, `make pnr-report` |
+| RTL line and branch coverage | 90% | every unit on its own tests, lowest `bw_mx` with 92.9% of lines and 91.6% of branches (the same figures for `bw_ggu`, `bw_mx`, `bw_smp` and `common` again on this release's flow); the top level, the merged figure and the cover points not measured (see known issues) | `make coverage-units`, `make coverage` |
+| Whole block at full size | no negative register-to-register slack at 384 MHz | by part on this RTL: `bw_ggu` -48 ps (12.6 million cells, was -558 from one dispatcher register broadcast to 32 pipelines), `bw_mx` -5 ps on 3 drain endpoints (was -294 in the elements and -274 in the drain); the other parts from the last whole run, where `bw_smp` missed by 27 ps and the rest met; the whole block was not summed again | `make synth-part-ggu`, `make synth-part-mx`, `make synth` |
 
 The accuracy figures are taken on the reference model's records. The RTL
 writes the same bytes wherever its top-level case passes (`make
@@ -192,44 +195,50 @@ with its reason. Failing top-level cases stay in the suite and are listed in
 `dv/top/known_failures.txt`, where they are reported without failing the run.
 
 - In unit synthesis, register-to-register slack is still negative in
-  `bw_mx` alone. At `MX_DIM=8` it misses by 172 ps (`make synth-mx-dim8`, 43 endpoints; 72 ps in a run
-  before the FP32 operator changes, with the same `bw_fp16_mac`) in the third stage of
-  `bw_fp16_mac` in the elements, from the normalizing count to the result, which holds the normalizing shift and the rounding
-  increment, because three stages leave no room for a rounding stage of its
-  own. Two attempts at a stage 3 with copies of the count per quarter of
-  the shifter did no better (-352 ps at the full period). With synthesis aiming at 0.88 of the period, `bw_tile`, `bw_dcache`,
-  `bw_smp` and `bw_ggu_pipe` meet the clock, and `bw_vec` met it at the full
-  period (+54 ps, `make synth-vec`), a margin inside the spread of up to
-  180 ps between runs on the same RTL. `bw_ggu_backproj` and
-  `bw_ggu_extrinsic` miss by 83 and 30 ps alone at the full period (`make
-  synth-ggu-chain`), in the 130-bit add of the multiply-add's stage 3, and
-  were not run with the aim.
-- `make synth` of the whole block at full size (21.0 million cells) misses
-  by 558 ps in `bw_ggu`, from the dispatcher's record head
-  (`u_core.meta_head`) into the first stage of every pipeline, a broadcast to
-  32 pipelines that the pipeline alone does not see, and by 294 ps in `bw_mx`
-  and 27 ps in `bw_smp` in the third stage of `bw_fp16_mac`, and by 274 ps
-  in the drain of `bw_mx` at `MX_DIM=32`. The broadcast
-  needs registered copies per group of pipelines, which were not built. A
-  flat run of the whole block does not finish, so no stitched full-size
-  netlist is written.
+  `bw_smp` alone: -80 ps on 34 endpoints (`make synth-smp`, taken on the RTL
+  before the final change to the FP16 multiply-add) in the third stage of
+  the matching cost's `bw_fp16_mac`, from the normalizing count to the
+  result, which holds the normalizing shift and the rounding increment. The
+  MAC-array elements no longer have this stage: their rounding increment is
+  left to the next add of the sum and made once in the drain, so `bw_mx` at
+  `MX_DIM=8` meets the clock (+26 ps, `make synth-mx-dim8`). The sampler and
+  the depth cache still round in place. With synthesis aiming at 0.88 of
+  the period, `bw_tile`, `bw_dcache`, `bw_ggu_pipe`, `bw_ggu_backproj` and
+  `bw_ggu_extrinsic` meet the clock, and `bw_vec` met it at the full period
+  (+54 ps, `make synth-vec`), a margin inside the spread of up to 180 ps
+  between runs on the same RTL.
+- The whole block at full size was synthesized by part on this RTL, not
+  summed again. The `bw_ggu` part (`make synth-part-ggu`, 12.6 million
+  cells) misses by 48 ps inside a pipeline, in the sum stage of a
+  `bw_ggu_mul` (22x15 pieces with their add in stage 1, six partial products
+  reduced and added over 82 bits in stage 2, more than one step a stage),
+  which the pipeline alone meets by 165 ps. Its dispatcher broadcast
+  (-558 ps before) now goes through a register copy per group of eight
+  pipelines, and its inputs meet by 334 ps. The kernel stopped that run for
+  lack of memory while it wrote its last reports, so its input-to-output
+  group and endpoint list are missing. The `bw_mx` part (`make
+  synth-part-mx`) misses by 5 ps on three drain endpoints (was -294 ps in
+  the elements and -274 ps in the drain). The other parts come from the last
+  whole run, where `bw_smp` missed by 27 ps. A flat run of the whole block
+  does not finish, so no stitched full-size netlist is written.
 - One Gaussian pipeline is 381,217 cells against a budget of 300,000 (`make
   synth-ggu-pipe`). It needs 46 wide multipliers at the widths of the SH
   target, and merging those of bands 2 and 3 needs a joint schedule of the
   two bands that was not built. The fan-out copies that close its timing
   added about 20,000 cells.
 - Some FP stages still hold more than one reduction, add or shift: the third
-  stage of `bw_fp16_mac` (shift and rounding increment), the first stage of
+  stage of `bw_fp16_mac` in the sampler and the depth cache (shift and
+  rounding increment), the first stage of the MAC-array elements (the
+  24-bit increment of c ahead of its alignment shift), the first stage of
   the reciprocal and the root (leading zeros, normalizing shift and seed
-  table), and the add-then-select of the reciprocal's last stage and of the
-  integer conversion. The first stages of `bw_fp16_mac`, `bw_fp32_recip`,
+  table), the add-then-select of the reciprocal's last stage and of the
+  integer conversion, and the stages of `bw_ggu_mul`. The first stages of `bw_fp16_mac`, `bw_fp32_recip`,
   `bw_fp32_rsqrt`, `bw_fp32_fma` and `bw_fp32_mul` miss from an input by up
   to 144 ps when synthesized alone, under the 40 percent port budget, and
   every user feeds them from a register.
-- `bw_smp` misses from an input by 70 ps (`job_cfg` into its output RAM's
-  write data) and `bw_spm` by 68 ps from `lane_req_addr` and by 52 ps from
-  input to `lane_req_ready`, before repair and under the unit-alone port
-  budget. The layout estimate of each meets the clock.
+- `bw_spm` misses by 7 ps from `lane_req_addr` to `lane_req_ready` with
+  ideal clocks, before repair and under the unit-alone port budget (`make
+  pnr-spm`, synthesis step). Its layout estimate meets the clock by 33 ps.
 - `make accuracy` fails on its directed set of L0 and L1 representatives
   whose absorbed SH cancel: up to 63.7 FP16 ulp at coefficient magnitudes of
   2^8 (2.83 ulp at 2^4 and below), every output within the bound the
@@ -261,17 +270,24 @@ with its reason. Failing top-level cases stay in the suite and are listed in
   one cycle in the lane's output register and the next depth word is not
   fetched ahead.
 - The sampler meets 0.9 slices per cycle with the depth cache hitting by a
-  small margin (0.912, `make perf-smp`), because the 512-line region holds
-  fewer lines than one batch uses. Hashed cases generated with seeds 1 and 2
-  run at 0.892 and 0.870, and the case of seed 3 stalled its testbench before
-  the first operation issued, which was not looked into.
-- `make perf-smp-top` fell from 0.967 to 0.935 with the eight-way tap-cache
-  tags (0.972 with the alternating sweep direction alone). The tags cut the
-  stream's read bursts from 1,454 to 1,169, and the lost cycles are not yet
-  explained.
+  small margin (0.912, `make perf-smp`, the hashed case of seed 5), because
+  the 512-line region holds fewer lines than one batch uses. Hashed cases of
+  seeds 1 to 10 run at 0.858 to 0.912, so only three of them reach 0.9. The
+  case of seed 3, which had once stalled its testbench before its first
+  operation, runs to its end on this RTL in Verilator with eight start
+  seeds and in the simulator at four backpressure settings (0.877), and is
+  now part of `make test-smp`. The cause of the earlier stall was not found.
+- A tap-cache region that reaches past scratchpad word 0x1000 costs the
+  sampler rate, because in the weight banks the bank is chosen by the word
+  within the line, so the four lanes of one tap collide. `perf_smp` had its
+  region at word 1,024 and lost 0.935 against 0.977 with the region in the
+  feature banks (`make perf-smp-top`). The BILINEAR page states the rule,
+  and nothing in the RTL warns of it.
 - `make perf-mx` at full size was not run again after the drain became
-  fused and `bw_fp16_mac` was restructured. Its figure is from the RTL
-  before.
+  fused and `bw_fp16_mac` was restructured, and `make perf-mx-top`, `make
+  perf-mx-ring-top` and `make perf-records-top` were not run again after the
+  MAC-array elements deferred their rounding and the drain's integer
+  conversion took one more cycle. Their figures are from the RTL before.
 - One-word GEMM passes at `MX_DIM=32` stall on the drain of the previous
   pass, because its 128 entries take about as long as the pass. A
   deconvolution runs one output row of one parity class at a time and uses
@@ -292,27 +308,37 @@ with its reason. Failing top-level cases stay in the suite and are listed in
   known), because 32 outstanding reads cannot cover the latency plus the
   spread.
 - `e2e_medium`, `t32_c256_d256` and `big_map` at 200 and 400 cycles of
-  latency have not completed on this RTL (`make test-top-long`), so no
-  release is claimed. The simulator restarted each run from cycle 0 after an
-  internal fault of its own, and a second `t32_c256_d256` run restarted
-  after 1,000,000 cycles at a moderate load. `big_map` completed at 60 cycles
-  on an earlier RTL in 7,758,541 cycles with every byte equal to the model.
-- `make test-top-sweep` ran on this RTL only at 200 cycles of latency with
-  seed 1, in parts: every short-list case and ten of the sweep-only cases
-  pass. The other eight latency and seed pairs and five sweep-only cases
-  (`e2e_t16_predicated`, `e2e_t32`, `e2e_medium_part`, `grid_t4_c256`,
-  `grid_v3_c128_d128`) were not run.
-- Coverage runs in CI (`make ci-checks`, then `make coverage-report`), but
-  no complete report exists on this RTL. In the two-core run every unit
-  test ran once with coverage, while the top-level Verilator build with
-  coverage and the lints were stopped by a lack of memory on the shared
-  machine, so the top level, the merged figure and the cover points were
-  not measured (see `doc/coverage.rst`).
-- No clean Verilator run of `e2e_small` exists on this RTL, because its
-  build was stopped by a lack of memory on the shared machine. The `bw_mx`
-  checker `a_idle_quiet`, which fired once in an earlier Verilator run of
-  `e2e_small` with an unrecorded seed, did not fire in three later runs (one
-  complete, two stopped), so its first report stays unexplained.
+  latency have not completed on any tree (`make test-top-long`), so no
+  release is claimed. On a shared machine the simulator ran the top level
+  at 2,000 to 2,800 cycles a second (about 1,000 for `t32_c256_d256`), and
+  it restarted runs from cycle 0 after an internal fault of its own
+  ("starting anew"), every time when the machine had run out of memory. The
+  furthest run, `e2e_medium` at 200, reached 9 million cycles with no failed
+  check before its restart. With one simulator thread the runs were more
+  than ten times slower. `big_map` completed at 60 cycles on an earlier RTL
+  in 7,758,541 cycles with every byte equal to the model.
+- `make test-top-sweep` ran on this RTL only in parts, with no failure: 12
+  of the 14 sweep-only cases at 60:1 and at 400:3, with equal written memory
+  across the points, `e2e_t16_predicated`, `e2e_t32` and `grid_t4_c256` at
+  200:1, and every short-list case at 200:1 on the RTL before. Not run:
+  the pairs 60:2, 60:3, 200:2, 200:3, 400:1 and 400:2, `e2e_t32` at 60:1
+  and 400:3, and `e2e_medium_part` (about 10.5 million cycles, in effect a
+  long case) and `grid_v3_c128_d128` at any point. No case has a tile
+  statistic exactly at the depth threshold `TAU_D`.
+- Coverage is not part of CI. Every unit test with coverage reaches at
+  least 92.9 percent of its unit's lines and 91.6 percent of its branches
+  (`bw_mx`, `make coverage-units`), but the top-level Verilator build with
+  coverage (about 11 GB with Verilator's default grouping, 404 MB of C++ at
+  the layout size) has not run to its end on the shared machine, so the top
+  level, the merged figure and the cover points are not measured, and
+  `make ci-checks` and `make coverage-report` have not run in full.
+- No clean Verilator run of `e2e_small` exists on this RTL, because the
+  top-level Verilator build did not finish on the shared machine. The
+  `bw_mx` checker `a_idle_quiet`, which fired once in an earlier Verilator
+  run of `e2e_small` with an unrecorded seed, did not fire in three later
+  Verilator runs nor in six simulator runs from random start states (seeds
+  1 to 6, all bit-exact and equal to each other), so its first report stays
+  unexplained.
 - The stall counter is checked exactly only as zero on `fence_only` and
   `stall_free`, and otherwise against lower bounds, because its count
   depends on timing. The busy-cycle counter is checked against the cycles
@@ -329,28 +355,40 @@ with its reason. Failing top-level cases stay in the suite and are listed in
   is gone. Rows of code rewritten in earlier releases that left the table
   were not replaced by new draws.
 - `.ci/run` restricted to two cores has not been shown to finish within 90
-  minutes. The run of this release (`taskset -c 0,1`, clean clone, empty
-  HOME) shared the machine at a load average of 25 to 33 on eight cores, and
-  its whole-design Verilator lint was killed by the kernel for lack of
-  memory, so only the CPU time of its parts is known (`doc/coverage.rst`,
-  section "Cost in CI").
-- Layout (`make pnr`) covers three units on this RTL. `bw_reg`, `bw_wr` and
-  `bw_dma` meet every target and are proved equal to their RTL. `bw_cmd` was
-  laid out and proved only on the previous RTL. `bw_spm`, `bw_dcache`,
-  `bw_smp`, `bw_tile`, `bw_vec`, `bw_mx_pe` and `bw_ggu_pipe` have no
-  layout, because their RTL was being retimed and a `bw_spm` trial spent 30
-  minutes in macro placement on the loaded machine, so `make pnr` and `make
-  pnr-report` fail. The rest of `bw_mx` and `bw_ggu` around the repeated
-  element has no target, because it needs an abstract of the element. The
-  layouts were synthesized at the full period, before the aim.
-- The equivalence checks treat an unknown value of the RTL as don't-care.
-  `bw_dma` needs it because its reorder buffer reads a six-entry array with
-  the three-bit `rd_pick`, which can point past the end, and with those
-  values left free its proof stays undecided at 30 minutes. The read past
-  the end is not yet removed from the RTL.
-- No stitched netlist of the layout build exists, so no top-level test has
-  run at gate level. Reset from unknown values is simulated for `bw_reg`,
-  `bw_cmd`, `bw_wr`, `bw_dma` and `bw_spm` (`make gate-reset`).
+  minutes. A two-core run (`taskset -c 0,1`) shared the machine at a load
+  average of 15 to 42 and lost its lint to the kernel for lack of memory, so
+  only the CPU time of its parts is known (`doc/coverage.rst`, section "Cost
+  in CI"). The CPU time of the CI steps on eight cores is in the CI log.
+- Layout (`make pnr`) is incomplete. `bw_reg`, `bw_cmd`, `bw_wr` and
+  `bw_mx_pe` meet every target and are proved equal to their RTL. `bw_dma`
+  and `bw_ggu_pipe` route with no DRC violation and meet setup and hold, but
+  their proofs ended undecided (three settings for `bw_dma`, each 30 to 40
+  minutes, and one stopped run for `bw_ggu_pipe`). `bw_dcache` was laid out
+  on its RTL before the signature ring became a one-port RAM, whose second
+  macro copy synthesis removed, so that proof could not match it. `bw_spm`
+  was stopped three times in global placement by the kernel for lack of
+  memory (4.3 to 5.2 GB), and `bw_smp`, `bw_tile` and `bw_vec` (0.85 to 1.33
+  million cells) were not started. So `make pnr` and `make pnr-report` fail.
+  The rest of `bw_mx` and `bw_ggu` around the repeated element has no
+  target, because it needs an abstract of the element.
+- The equivalence checks treat an unknown value of the RTL as don't-care,
+  leave registers free, let the reference start in any state and compare
+  coarse cells, which is weaker than a register-to-register match. The reads
+  past the end of a six-entry array in `bw_dma` are gone from its RTL, but
+  indexed reads that can pass the end of an array remain in `bw_wr`,
+  `bw_spm`, `bw_dcache`, `bw_smp`, `bw_tile`, `bw_vec`, `bw_ggu` (for
+  example `bw_ggu_wigner`, `bw_ggu_shrot`, `pipe_fault`) and `bw_mx` (the
+  drain's `scale_bias`), and `bw_ram_sp`. `make formal-dma` runs with two
+  clients, so it never picks past the last client.
+- The stitched netlist of the layout build (`make gate-top`, 8.0 million
+  cells, `bw_dma` routed and the other units synthesized at low effort)
+  needs about 9 GB in the simulator, and no case has completed on it, for
+  lack of memory on the shared machine. A mixed build with the netlists of
+  `bw_reg`, `bw_cmd`, `bw_dma`, `bw_spm`, `bw_dcache` and `bw_wr` and the RTL
+  of the rest passes `fence_only` (92 checks) and the reset test from
+  unknown values. Reset from unknown values is simulated for the netlists of
+  `bw_reg`, `bw_cmd`, `bw_wr`, `bw_dma` and `bw_spm` (`make gate-reset`,
+  which now also builds the whole stitched netlist).
 - Hold repair adds 4,000 to 17,500 buffers per laid-out unit (up to about
   8 percent of its area), because short register-to-register paths need
   40 ps beyond the hold time (20 ps of uncertainty and a 20 ps margin).
@@ -363,3 +401,12 @@ with its reason. Failing top-level cases stay in the suite and are listed in
   flight), the DMA proof about four delivered beats, the depth-cache
   lag-order proof 30 cycles, and the T = 8 tile-order proof needs over
   20 minutes, so it runs on its own target (`make formal-tile-t8`).
+- The simulator runs the top level from a random start in its fast
+  two-state form (`tools/`), which took the simulation part of `compute_mix`
+  from 54 to 31 CPU seconds with the same cycle count, memory dump and
+  planted-fault result. A four-state `fence_only` from an unreset start
+  fires the `bw_fp32_chk` check "valid operands unknown" in `bw_smp.u_homo`,
+  which was not looked into.
+- Two `make test-top-cases` calls in one build folder overwrite each
+  other's batch logs, and a run whose log is lost can leave a pass result,
+  because assertion messages are found only in the log.

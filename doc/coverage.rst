@@ -1,11 +1,13 @@
 Coverage
 ========
 
-We measure line and branch coverage of the RTL with Verilator, and CI runs
-it. Each unit test target is built with ``--coverage-line --coverage-user``
+We measure line and branch coverage of the RTL with Verilator. CI does not
+run it yet, because the top-level build with coverage has not run to its
+end (below). Each unit test target is built with ``--coverage-line --coverage-user``
 under ``build/cov/`` and runs unchanged, with the same sources and
-arguments, and every run writes its own data file. These runs are the unit
-tests of CI, so the unit tests are built and run once. The top level is
+arguments, and every run writes its own data file. In the CI form of the flow
+(``make ci-checks``) these runs are the unit tests, so the unit tests are
+built and run once. The top level is
 built the same way at the layout size (``MX_DIM=8``, ``GGU_PIPES=8``) and
 runs a short fixed list of top-level cases in Verilator. The data files are
 merged with ``verilator_coverage --write``, and ``dv/cov/report.py`` counts
@@ -84,9 +86,10 @@ Running it
    * - ``make coverage-<unit>``
      - The unit's own tests, with figures for ``rtl/<unit>/`` only.
 
-CI makes the cases first (``make ci-cases``), runs the three targets
-inside ``make ci-checks`` and then ``make coverage-report``, which fails CI
-as listed above. The team simulator's
+The CI form of the flow makes the cases first (``make ci-cases``), runs the
+three targets inside ``make ci-checks`` and then ``make coverage-report``,
+which fails as listed above. ``.ci/run`` does not call it yet, and runs
+``make test`` without coverage instead. The team simulator's
 runs inside the unit test targets run there as well but write no coverage
 data. Each test target prints its wall time and its CPU time.
 
@@ -191,7 +194,8 @@ with coverage was stopped twice by a lack of memory on the shared machine
 Cost in CI
 ----------
 
-CI must finish within 90 minutes on two cores. We ran ``.ci/run`` under
+CI must finish within 90 minutes on two cores. We ran the CI form of the
+coverage flow (``.ci/run`` as it then was) under
 ``taskset -c 0,1`` in a clean clone with an empty HOME, on the shared
 machine at a load average of 25 to 33 on its eight cores, so wall times are
 far above those of an idle machine and CPU times (user plus system) are the
@@ -276,7 +280,7 @@ an upper bound.
      - 0 to 30 s a row, 110 s for the fifteen rows
      - 1 to 33 s a row
 
-The levers taken in CI are these:
+The levers of that flow are these, and the last three are in ``.ci/run`` as well:
 
 * The unit tests run once, with coverage, as the unit tests of CI and as the
   start of the mutant copies.
@@ -307,9 +311,10 @@ minutes).
 Note that make puts a target whose prerequisites are still being made
 behind every later target of the same call. In this run the top-level cases
 waited for the cases that the stopped lint chain had also asked for, and had
-not started after an hour. CI now makes the cases in a step of its own
-(``make ci-cases``) and runs the lints and the coverage build in one recipe
-(``ci-heavy``), which this run did not have.
+not started after an hour. ``make ci-checks`` now goes after
+``make ci-cases``, a step of its own, and runs the lints and the coverage
+build in one recipe (``ci-heavy``), which this run did not have and which
+have not been run since.
 
 Testbench faults found in Verilator
 -----------------------------------

@@ -637,7 +637,8 @@ that counts the steps passed and failed. The steps are:
    * - Step
      - Make targets
    * - Lint
-     - ``make lint``
+     - ``make -j1 lint``, the two builds one after the other, because
+       Verilator takes about 10 GB for each at full size
    * - Tests and proofs
      - ``make test formal mutants-proof``, with at most four equivalence
        jobs

@@ -6,7 +6,7 @@ depth 20
 smtbmc yices
 
 [script]
-read_slang -DBW_DCACHE_PROOF -I. bw_defs.vh bw_fp.vh bw_dcache_cam.v bw_dcache_floor.v bw_popcount.v bw_min_tree.v bw_ram_1r1w.v fv_fp_free.sv fv_dcache_cam.sv --top fv_dcache_cam
+read_slang -DBW_DCACHE_PROOF -I. bw_defs.vh bw_fp.vh bw_dcache_cam.v bw_dcache_floor.v bw_popcount.v bw_min_tree.v bw_ram_1r1w.v bw_ram_sp.v fv_fp_free.sv fv_dcache_cam.sv --top fv_dcache_cam
 prep -top fv_dcache_cam
 
 [files]
@@ -17,5 +17,6 @@ prep -top fv_dcache_cam
 ../../rtl/common/bw_popcount.v
 ../../rtl/common/bw_min_tree.v
 ../../rtl/common/bw_ram_1r1w.v
+../../rtl/common/bw_ram_sp.v
 fv_fp_free.sv
 fv_dcache_cam.sv

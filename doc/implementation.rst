@@ -1774,16 +1774,16 @@ out here:
      - 0
      - proved
    * - ``bw_dcache``
-     - 165,878
-     - 40,647
+     - 164,843
+     - 40,547
      - 42.9
-     - +15
-     - +41
-     - +326
+     - +105
+     - +51
+     - +340
      - +16
      - 0
      - 0
-     - undecided
+     - proved
    * - ``bw_ggu_pipe``
      - 471,591
      - 60,289
@@ -1833,18 +1833,15 @@ equal).
 ``bw_cmd`` meets every target on this RTL, and ``make gate-reset-cmd``
 passes with the routed netlist as ``GATE_NETLIST``.
 
-``bw_dcache`` meets the timing and routing targets, with 15 ps of setup slack
-at WC on a path from the input ``job_cfg[154]`` into the first stage of the
-position datapath (``g_cache.u_cam.u_position.s1_top_exp``). Its proof ends
-undecided, because the netlist lacks a macro of the reference. The
-signature ring (``g_cache.u_cam.u_ring``) is a ``bw_ram_1r1w``, which keeps
-two copies of a one-port macro and writes the copy that the read of the same
-cycle does not use. The ring is written only in the state ``ST_LOOK`` and
-read only in ``ST_WAIT_COMMIT``, so every write goes to copy 0, the unreset
-live table can only load 0, and synthesis removes copy 1. The equivalence
-tool compares macros at their pins and stops at a macro of the reference
-with no partner. A one-port RAM for the ring would remove the unused macro
-and the live table from the RTL as well.
+``bw_dcache`` was laid out again after its signature ring became one
+single-port RAM, on two threads. It meets every target (+105 ps setup at
+WC, +16 ps hold at BC, no unrouted net, no DRC violation), and its routed
+netlist is proved equal to the RTL. Its synthesis step gives 134,780 cells
+and a layout estimate of +205 ps, on a path from ``job_cfg[44]`` to
+``slice_ready``. The first layout, on the RTL with the ring in a
+``bw_ram_1r1w``, met routing and timing (+15 ps setup at WC), but its proof
+stopped at the ring's second macro copy, which was never written, so
+synthesis had removed it.
 
 The wall time of each step was read from the time stamps of its files, and
 the peak memory from the flow's logs, on a machine shared with other jobs:
@@ -2140,8 +2137,8 @@ Not run
   was stopped two minutes into its 30-minute budget to free memory for other
   jobs on the shared machine, and it was not run again in the time left (``make pnr-equiv-ggu_pipe``).
 * ``make pnr`` as a whole was not run. ``make pnr-report`` fails on the
-  undecided proof of ``bw_dcache`` and on the missing reports of the units
-  without a layout.
+  undecided proofs of ``bw_dma`` and ``bw_ggu_pipe`` and on the missing
+  reports of the units without a layout.
 * The parts of ``bw_mx`` and ``bw_ggu`` around the repeated element have no
   layout target.
 * No top-level case has completed on the whole stitched netlist of the

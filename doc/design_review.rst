@@ -33,7 +33,7 @@ yet.
      - high
      - Sampled maps stay in system memory in the parity-split layout and are
        read through a tap cache in the feature region.
-     - case ``big_map`` in ``make test-top-sweep``, whose job budget is raised above the 5,000,000 cycles of the short cases, because at the layout size it is slow rather than stuck (at 60 cycles of latency it completes in 7,758,541 cycles with every byte equal to the model); the sampler measurement ``make perf-smp`` goes through the tap cache
+     - case ``big_map`` in ``make test-top-sweep``, whose job budget is raised above the 5,000,000 cycles of the short cases, because at the layout size it is slow rather than stuck (at 60 cycles of latency it completed in 7,758,541 cycles on an earlier RTL), and ``make test-top-long``, where it passes at 200 and 400 cycles of latency (4,387,713 and 4,445,735 cycles, every byte equal to the model); the sampler measurement ``make perf-smp`` goes through the tap cache
    * - 3
      - T = 32 at 128 channels needs about 660 KB of scratchpad at once.
      - high

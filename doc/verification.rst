@@ -284,9 +284,35 @@ cycles of latency and 1,000,000 at 200, ``big_map`` 1,000,000 at both
 latencies, and ``t32_c256_d256`` had not reached 1,000,000 at either, with no
 failed check and no restart. No long case has completed on any of these
 trees, so none has a measured cycle count.
-``big_map`` completed at 60 cycles of latency on an earlier RTL in 7,758,541
-cycles with every byte equal to the model. Memory is compared at the end of
-the job, so a stopped run without a failed check says little.
+Memory is compared at the end of the job, so a stopped run without a failed
+check says little.
+
+On the final RTL of this release, ``big_map`` and ``t32_c256_d256`` were
+started again at 200 and 400 cycles of latency, four runs at once
+(``make test-top-long`` with ``TOP_LONG_RUNS`` set to those four and
+``TOP_JOBS=4``). ``big_map`` passes at both latencies, with 187 checks and
+none failed, and all 1,577,056 expected bytes equal to the model at both:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Latency, seed
+     - Cycles
+     - Read and write bursts
+   * - ``big_map``
+     - 200, 1
+     - 4,387,713
+     - 4,828 and 3,089
+   * - ``big_map``
+     - 400, 3
+     - 4,445,735
+     - 4,828 and 3,089
+
+``t32_c256_d256`` had passed 2,000,000 cycles at both latencies with no
+failed check when this page was written, and ``e2e_medium`` was not started
+again, because at about 2,000 cycles a second it could not end in the time
+left.
 
 The restarts are faults of the simulator itself, not of the design, and its
 message is quoted in ``tools/README.rst``. Both runs restarted in the same

@@ -291,7 +291,8 @@ On the final RTL of this release, ``big_map`` and ``t32_c256_d256`` were
 started again at 200 and 400 cycles of latency, four runs at once
 (``make test-top-long`` with ``TOP_LONG_RUNS`` set to those four and
 ``TOP_JOBS=4``). ``big_map`` passes at both latencies, with 187 checks and
-none failed, and all 1,577,056 expected bytes equal to the model at both:
+none failed, and all 1,577,056 expected bytes equal to the model at both.
+Both cases ran at about 2,700 cycles a second:
 
 .. list-table::
    :header-rows: 1
@@ -308,11 +309,19 @@ none failed, and all 1,577,056 expected bytes equal to the model at both:
      - 400, 3
      - 4,445,735
      - 4,828 and 3,089
+   * - ``t32_c256_d256``
+     - 200, 2
+     - 6,377,196
+     - 233,667 and 824
+   * - ``t32_c256_d256``
+     - 400, 3
+     - 6,830,252
+     - 233,667 and 824
 
-``t32_c256_d256`` had passed 2,000,000 cycles at both latencies with no
-failed check when this page was written, and ``e2e_medium`` was not started
-again, because at about 2,000 cycles a second it could not end in the time
-left.
+``t32_c256_d256`` passes at both latencies as well, with 189 checks and
+none failed and all 401,568 expected bytes equal to the model. ``e2e_medium``
+was started again at 200 cycles of latency only after these four had ended,
+and at about 2,500 cycles a second it could not end before this release.
 
 The restarts are faults of the simulator itself, not of the design, and its
 message is quoted in ``tools/README.rst``. Both runs restarted in the same

@@ -180,7 +180,7 @@ aim say so.
 | One Gaussian pipeline | at most 300,000 cells | 381,217 | `make synth-ggu-pipe` |
 | Layout at `MX_DIM=8`, `GGU_PIPES=8`, unit by unit | routed, no DRC violation, no negative slack at WC and BC, proved equal to the RTL | met in full by `bw_reg` (+178 ps setup at WC, +23 ps hold at BC), `bw_cmd` (+594, +20), `bw_wr` (+29, +20), `bw_dcache` (+105, +16) and `bw_mx_pe` (+456, +19); routed with no DRC violation and timing met but equivalence undecided for `bw_dma` (+74, +16) and `bw_ggu_pipe` (+240, +17); `bw_spm`, `bw_smp`, `bw_tile` and `bw_vec` not laid out (see known issues) | `make pnr-<unit>`, `make pnr-report` |
 | RTL line and branch coverage | 90% | every unit on its own tests, lowest `bw_mx` with 92.9% of lines and 91.6% of branches (the same figures for `bw_ggu`, `bw_mx`, `bw_smp` and `common` again on this release's flow); the top level, the merged figure and the cover points not measured (see known issues) | `make coverage-units`, `make coverage` |
-| Long top-level cases at 200 and 400 cycles of latency | complete, bit-exact | `big_map` passes at both (4,387,713 and 4,445,735 cycles); `e2e_medium` and `t32_c256_d256` not completed (see known issues) | `make test-top-long` |
+| Long top-level cases at 200 and 400 cycles of latency | complete, bit-exact | `big_map` (4,387,713 and 4,445,735 cycles) and `t32_c256_d256` (6,377,196 and 6,830,252 cycles) pass at both; `e2e_medium` not completed (see known issues) | `make test-top-long` |
 | Whole block at full size | no negative register-to-register slack at 384 MHz | by part on this RTL: `bw_ggu` -48 ps (12.6 million cells, was -558 from one dispatcher register broadcast to 32 pipelines), `bw_mx` -5 ps on 3 drain endpoints (was -294 in the elements and -274 in the drain); the other parts from the last whole run, where `bw_smp` missed by 27 ps and the rest met; the whole block was not summed again | `make synth-part-ggu`, `make synth-part-mx`, `make synth` |
 
 The accuracy figures are taken on the reference model's records. The RTL
@@ -308,10 +308,10 @@ with its reason. Failing top-level cases stay in the suite and are listed in
   bursts due is 0.847 beats per cycle (`make test-dma`, listed there as
   known), because 32 outstanding reads cannot cover the latency plus the
   spread.
-- `e2e_medium` and `t32_c256_d256` at 200 and 400 cycles of latency have
-  not completed on any tree (`make test-top-long`), so no release is
-  claimed. `big_map` passes at both on this RTL (4,387,713 and 4,445,735
-  cycles, 1,577,056 bytes equal to the model). On a shared machine the simulator ran the top level
+- `e2e_medium` at 200 and 400 cycles of latency has not completed on any
+  tree (`make test-top-long`), so no release is claimed. `big_map` and
+  `t32_c256_d256` pass at both on this RTL, every expected byte equal to the
+  model. On a shared machine the simulator ran the top level
   at 2,000 to 2,800 cycles a second (about 1,000 for `t32_c256_d256`), and
   it restarted runs from cycle 0 after an internal fault of its own
   ("starting anew"), every time when the machine had run out of memory. The

@@ -291,12 +291,12 @@ constraints as ``make synth``:
      - -78
      - +39
    * - ``bw_smp``
-     - 851,925
-     - 167,434
-     - 206,523
-     - -80
-     - +108
-     - +162
+     - 871,943
+     - 170,781
+     - 209,219
+     - +81
+     - +61
+     - +188
    * - ``bw_ggu_pipe`` (one of 32)
      - 381,217
      - 50,197
@@ -339,28 +339,36 @@ The rows of ``bw_dcache``, ``bw_smp``, ``bw_ggu_pipe``, ``bw_ggu_backproj``,
 (``SYN_AIM``). Their slacks are still measured
 against 2,604 ps. Without the aim the tool judged each path by its own layout
 estimate, which had room, and left chained adders and unbuffered fan-out
-that its report then failed. With it, ``bw_dcache``, ``bw_ggu_pipe``,
-``bw_ggu_backproj`` and ``bw_ggu_extrinsic`` meet the clock register to
-register, for at most 3 percent more cells. ``bw_mx`` at ``DIM=8`` had missed by 172 ps with the aim, from the
+that its report then failed. With it, ``bw_dcache``, ``bw_smp``,
+``bw_ggu_pipe``, ``bw_ggu_backproj`` and ``bw_ggu_extrinsic`` meet the clock
+register to register, for at most 3 percent more cells. ``bw_mx`` at ``DIM=8`` had missed by 172 ps with the aim, from the
 normalizing count of ``bw_fp16_mac`` to its result in the elements, and now
 meets the clock (+26 ps, in the add of the elements' second stage) after the
 changes described below. The
 other rows were taken at the full period, and the paragraphs below describe
 those runs, the ``bw_mx`` run at the full period included (-340 ps).
 
-The ``bw_smp`` row was taken again with the eight-way tap-cache tags and the
-job fields registered at the unit's input. Before that register the unit
-missed by 70 ps from ``job_cfg`` through the sample address into the write
-data of its output queue, under the unit-alone port budget. Its worst input
-path now has +108 ps. Its only failing register-to-register paths (34
-endpoints, -80 ps) run from the normalizing count to the result in the third
-stage of the matching cost's ``bw_fp16_mac`` (``u_mac10.s2_zeros`` to
-``u_mac10.s3_y``), as in ``bw_mx``, and the eight-way lookup meets the clock.
-The ``bw_dcache`` row was taken again after the signature ring became one
-single-port RAM, which leaves the unit seven macros. Both rows were taken
-before ``bw_fp16_mac`` was split around ``bw_fp16_mac_core`` and
-``bw_int32_to_fp32`` was changed, so the sampler's multiply-adds and
-conversions and the hash's products are not measured on the final library.
+The ``bw_smp`` row was taken with ``make synth-smp`` on the RTL of this
+release, and every register-to-register path meets the clock. The worst one
+(+81 ps) is still the third stage of a matching-cost ``bw_fp16_mac``, from
+the normalizing count to the result (``u_mac11.u_core.s2_zeros`` to
+``u_mac11.u_core.s3_y``). That stage now has the window exponents and their
+overflow flags formed beside the shifter and a copy of the count for each
+half of the shifter, the changes that ``bw_fp16_mac_core`` brought to the
+elements of ``bw_mx``. Before them the same stage missed by 80 ps on 34
+endpoints. The worst input path (+61 ps) runs from ``spm_req_ready``
+into the pinned flags of the tap-cache tags, under the unit-alone port
+budget, and the layout estimate meets the clock by 188 ps. The run peaked
+at 3.0 GB with 271 s of processor time.
+
+Earlier runs of ``bw_smp`` registered the job fields at the unit's input,
+because without that register the unit missed by 70 ps from ``job_cfg``
+through the sample address into the write data of its output queue. The
+``bw_dcache`` row was taken again after the signature ring became one
+single-port RAM, which leaves the unit seven macros. It was taken before
+``bw_fp16_mac`` was split around ``bw_fp16_mac_core`` and
+``bw_int32_to_fp32`` was changed, so the hash's products are not measured on
+the final library.
 
 The ``bw_mx`` row at ``DIM=8`` is the layout size, from ``make
 synth-mx-dim8`` at medium effort and with the memory limit at the default

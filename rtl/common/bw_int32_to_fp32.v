@@ -35,10 +35,16 @@ module bw_int32_to_fp32 #(
   wire [ 5:0] lead_zeros;
   wire [ 4:0] shift = lead_zeros[5] ? 5'd31 : lead_zeros[4:0];
 
+  // With the count stage the leading zeros of ~a are counted on the differences of neighbouring
+  // bits, which give the same count, and the complement is formed behind the count register.
+  // The sign bit then drives a few loads in front of the count instead of all 32 bits, a
+  // fan-out that had left the count registers of the MAC-array drain short of the clock.
+  wire [31:0] count_source = (SHIFT_STAGE != 0) ? {1'b0, a[30:0] ^ a[31:1]} : complement;
+
   bw_lzc #(
       .W(32)
   ) u_lzc (
-      .in   (complement),
+      .in   (count_source),
       .count(lead_zeros)
   );
 
@@ -53,21 +59,21 @@ module bw_int32_to_fp32 #(
 
   generate
     if (SHIFT_STAGE != 0) begin : g_count_stage
-      reg [31:0] c0_complement;
+      reg [31:0] c0_value;
       reg [ 4:0] c0_shift;
       reg        c0_negative;
       reg        c0_zero;
 
       always @(posedge clk) begin
         if (en) begin
-          c0_complement <= complement;
+          c0_value <= a;
           c0_shift <= shift;
           c0_negative <= negative;
           c0_zero <= (a == 32'd0);
         end
       end
 
-      assign norm_complement = c0_complement;
+      assign norm_complement = c0_value ^ {32{c0_negative}};
       assign norm_shift = c0_shift;
       assign norm_negative = c0_negative;
       assign norm_zero = c0_zero;

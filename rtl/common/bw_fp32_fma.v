@@ -110,7 +110,30 @@ module bw_fp32_fma (
   wire signed [EXP_W-1:0] a_exp_wide = {4'd0, a_exp};
   wire signed [EXP_W-1:0] b_exp_wide = {4'd0, b_exp};
   wire signed [EXP_W-1:0] c_exp_wide = {4'd0, c_exp};
-  wire signed [EXP_W-1:0] distance = a_exp_wide + b_exp_wide - c_exp_wide - 12'sd100;
+  wire [EXP_W-1:0] distance_sum;
+  wire [EXP_W-1:0] distance_carry;
+  wire signed [EXP_W-1:0] distance;
+
+  // The difference of exponents is a 3:2 tree and a prefix add, written out because synthesis
+  // built it as a chain of full adders ahead of the shift decode. ~c + 1 - 100 enters as
+  // ~c - 99.
+  bw_csa_tree #(
+      .N(4),
+      .W(EXP_W)
+  ) u_distance_tree (
+      .rows ({a_exp_wide, b_exp_wide, ~c_exp_wide, -12'sd99}),
+      .sum  (distance_sum),
+      .carry(distance_carry)
+  );
+
+  bw_prefix_add #(
+      .W(EXP_W)
+  ) u_distance_add (
+      .a  (distance_sum),
+      .b  (distance_carry),
+      .sum(distance)
+  );
+
   wire clamp = product_zero | ((distance <= 12'sd0) & !c_zero);
   wire [6:0] shift = (clamp || distance <= 12'sd0) ? 7'd0 :
                      (distance >= ALIGN_LIMIT) ? ALIGN_MAX : distance[6:0];

@@ -72,20 +72,42 @@ module bw_ggu_mul #(
   end
 
   // SUM
-  reg [PW-1:0] sum;
-  reg [PW-1:0] term;
-  integer r;
+  // The shifted partial products are reduced by a 3:2 tree and added by a prefix tree, both
+  // written out, because the plain sum missed the clock in the 32-pipeline unit while the
+  // pipeline alone met it.
+  localparam ROWS = NA * NB;
 
-  always @(*) begin
-    sum  = {PW{1'b0}};
-    term = {PW{1'b0}};
-    for (r = 0; r < NA * NB; r = r + 1) begin
-      term = {
+  wire [ROWS*PW-1:0] rows;
+  wire [PW-1:0] row_sum;
+  wire [PW-1:0] row_carry;
+  wire [PW-1:0] sum;
+
+  genvar r;
+  generate
+    for (r = 0; r < ROWS; r = r + 1) begin : g_row
+      wire [PW-1:0] term = {
         {(PW - PAW - PBW) {partials[(PAW+PBW)*r+PAW+PBW-1]}}, partials[(PAW+PBW)*r+:(PAW+PBW)]
       };
-      sum = sum + (term << (AP * (r / NB) + BP * (r % NB)));
+      assign rows[PW*r+:PW] = term << (AP * (r / NB) + BP * (r % NB));
     end
-  end
+  endgenerate
+
+  bw_csa_tree #(
+      .N(ROWS),
+      .W(PW)
+  ) u_tree (
+      .rows (rows),
+      .sum  (row_sum),
+      .carry(row_carry)
+  );
+
+  bw_prefix_add #(
+      .W(PW)
+  ) u_add (
+      .a  (row_sum),
+      .b  (row_carry),
+      .sum(sum)
+  );
 
   always @(posedge clk) begin
     if (en) y <= sum;

@@ -190,12 +190,14 @@ adds the six partial products and propagates the carry in one cycle. The
 run was stopped by the kernel for lack of memory while it wrote its last
 reports, so the input-to-output group and the endpoint listing are missing.
 
-``bw_mx`` at full size misses by 294 ps in the third stage of the elements'
-``bw_fp16_mac``, as at the layout size, and its drain by 274 ps. ``bw_smp``
-misses by 27 ps in the same stage of its matching-cost multiply-adds and by
-145 ps from an input, and ``bw_spm`` by 7 ps from input to output. ``bw_vec``,
-``bw_tile``, ``bw_dma``, ``bw_wr``, ``bw_dcache``, ``bw_cmd`` and ``bw_reg`` meet
-the clock.
+In the ``make synth`` run ``bw_mx`` at full size missed by 294 ps in the third
+stage of the elements' ``bw_fp16_mac``, as at the layout size, and its drain
+by 274 ps. On the RTL of this release its part meets the clock by 50 ps
+(``make synth-part-mx``, see the units below). In the same ``make synth``
+run ``bw_smp`` missed by 27 ps in the same stage of its matching-cost
+multiply-adds and by 145 ps from an input, and ``bw_spm`` by 7 ps from input
+to output, while ``bw_vec``, ``bw_tile``, ``bw_dma``, ``bw_wr``,
+``bw_dcache``, ``bw_cmd`` and ``bw_reg`` met the clock.
 
 The glue has no registers. With the units as black boxes none of its paths
 is timed, and its estimate only counts the nets between the units.
@@ -291,12 +293,12 @@ constraints as ``make synth``:
      - -78
      - +39
    * - ``bw_smp``
-     - 871,943
+     - 872,463
      - 170,781
-     - 209,219
-     - +81
-     - +61
-     - +188
+     - 209,239
+     - -54
+     - -44
+     - +128
    * - ``bw_ggu_pipe`` (one of 32)
      - 381,217
      - 50,197
@@ -312,11 +314,11 @@ constraints as ``make synth``:
      - +728
      - +293
    * - ``bw_mx`` at ``DIM=32``
-     - 4,476,639
+     - 4,480,326
      - 783,864
-     - 634,263
-     - -5
-     - +758
+     - 634,464
+     - +50
+     - +824
      - +231
    * - ``bw_mx_pe`` (one of 1,024)
      - 3,806
@@ -339,9 +341,9 @@ The rows of ``bw_dcache``, ``bw_smp``, ``bw_ggu_pipe``, ``bw_ggu_backproj``,
 (``SYN_AIM``). Their slacks are still measured
 against 2,604 ps. Without the aim the tool judged each path by its own layout
 estimate, which had room, and left chained adders and unbuffered fan-out
-that its report then failed. With it, ``bw_dcache``, ``bw_smp``,
-``bw_ggu_pipe``, ``bw_ggu_backproj`` and ``bw_ggu_extrinsic`` meet the clock
-register to register, for at most 3 percent more cells. ``bw_mx`` at ``DIM=8`` had missed by 172 ps with the aim, from the
+that its report then failed. With it, ``bw_dcache``, ``bw_ggu_pipe``,
+``bw_ggu_backproj`` and ``bw_ggu_extrinsic`` meet the clock register to
+register, for at most 3 percent more cells. ``bw_mx`` at ``DIM=8`` had missed by 172 ps with the aim, from the
 normalizing count of ``bw_fp16_mac`` to its result in the elements, and now
 meets the clock (+26 ps, in the add of the elements' second stage) after the
 changes described below. The
@@ -349,17 +351,26 @@ other rows were taken at the full period, and the paragraphs below describe
 those runs, the ``bw_mx`` run at the full period included (-340 ps).
 
 The ``bw_smp`` row was taken with ``make synth-smp`` on the RTL of this
-release, and every register-to-register path meets the clock. The worst one
-(+81 ps) is still the third stage of a matching-cost ``bw_fp16_mac``, from
-the normalizing count to the result (``u_mac11.u_core.s2_zeros`` to
-``u_mac11.u_core.s3_y``). That stage now has the window exponents and their
-overflow flags formed beside the shifter and a copy of the count for each
-half of the shifter, the changes that ``bw_fp16_mac_core`` brought to the
-elements of ``bw_mx``. Before them the same stage missed by 80 ps on 34
-endpoints. The worst input path (+61 ps) runs from ``spm_req_ready``
-into the pinned flags of the tap-cache tags, under the unit-alone port
-budget, and the layout estimate meets the clock by 188 ps. The run peaked
-at 3.0 GB with 271 s of processor time.
+release. Its only failing register-to-register paths (-54 ps, 4 endpoints)
+lie in the third stage of the matching cost's ``bw_fp16_mac`` (``u_mac10``
+and ``u_mac11``, ``u_core.s2_zeros`` to ``u_core.s3_y``), which holds the
+normalizing shift, the window select and the rounding increment. Its worst
+input path (-44 ps) runs from ``abort`` to the enable of a tap-queue macro,
+under the unit-alone port budget. The layout estimate meets the clock by
+128 ps. The run peaked at 3.2 GB with 260 s of processor time.
+
+An earlier run on this release, before the exponent difference of
+``bw_fp32_fma`` was written out (see the ``bw_mx`` rows below), met the
+clock on every path: +81 ps register to register in the same stage, +61 ps
+from an input and +188 ps in the estimate, with 871,943 cells. The change
+does not touch that stage, so the stage sits within the spread between runs
+and is not fixed. The stage would lose its increment if every multiply-add
+of a row left its rounding to the next operation, as the elements of
+``bw_mx`` do: ``u_mac00`` and ``u_mac01`` to ``u_mac10`` and ``u_mac11``,
+and those two to a rounding stage of their own ahead of the row add (one
+more cycle of ``T_SMP``). That change was not made in this release.
+Before ``bw_fp16_mac_core`` brought the window exponents and the copies of
+the count to this stage, it missed by 80 ps on 34 endpoints.
 
 Earlier runs of ``bw_smp`` registered the job fields at the unit's input,
 because without that register the unit missed by 70 ps from ``job_cfg``
@@ -434,16 +445,61 @@ worst of the drain (-335 ps). It no longer fails, and the layout estimate
 (+6 ps) now ends in the first product stage of ``bw_fp32_mul``.
 
 The row at ``DIM=32`` is ``make synth-part-mx``, the part of ``make synth``,
-with the element kept so that it is built once for its 1,024 places, on the
-RTL with the changes above. It was run with ``SYN_EXTRA_mx=endpoints=2000``,
-because a listing of every failing endpoint had taken an earlier run past
-the memory of the shared machine. Every element path meets the clock. Three
-endpoints of the drain miss: the count register of the integer conversion in
-two lanes (-5 ps and -4 ps, from the lane's sign bit through its complement
-and the leading-zero count) and the first stage of one lane's
-``bw_fp32_fma`` (-1 ps, from the scale operand through the exponent sum,
-which synthesis built as a chain of full adders, into the alignment of the
-addend). The run peaked at 2.3 GB, with 159 s of processor time in synthesis.
+with the element kept so that it is built once for its 1,024 places. It was
+run with ``SYN_EXTRA_mx=endpoints=2000``, because a listing of every failing
+endpoint had taken an earlier run past the memory of the shared machine.
+Every path meets the clock. The worst register-to-register path (+50 ps) is
+the carry-propagate add in the second stage of one lane's ``bw_fp32_fma``
+(``s1_addend`` to ``s2_magnitude``). The run peaked at 2.5 GB, with 234 s of
+processor time in synthesis.
+
+Before the last two changes the drain missed on a few endpoints, and each
+run of the part moved the miss to another lane:
+
+.. list-table::
+   :header-rows: 1
+
+   * - RTL
+     - Worst (ps)
+     - Failing endpoints
+     - Where
+   * - before the changes below
+     - -5
+     - 3
+     - count register of the integer conversion in two lanes, from the
+       lane's sign bit through its complement and the leading-zero count,
+       and the first stage of one lane's ``bw_fp32_fma`` (-1 ps)
+   * - count on the differences of neighbouring bits
+     - -25
+     - 32
+     - first stage of ``bw_fp32_fma`` in two lanes, from the exponent of the
+       product operand through the exponent difference into the alignment of
+       the addend
+   * - with the exponent difference written out
+     - -39
+     - 4
+     - count register of the conversion in one lane, whose sign bit drove
+       32 complement gates and an inverter with 36 loads (570 ps) ahead of
+       the count
+   * - with the complement behind the count register
+     - +50
+     - 0
+     - none
+
+The changes, each bit-identical (``make test-common``, ``make test-mx``,
+the unit tests of the other users of ``bw_fp32_fma`` and ``make
+test-top-cases``):
+
+* With its count stage (``SHIFT_STAGE``), ``bw_int32_to_fp32`` counts the
+  leading zeros of ~a on the differences of neighbouring bits of a, which
+  give the same count, and registers a itself. The complement is formed
+  behind the count register, in front of the shift, so the sign bit of a
+  lane drives a few loads ahead of the count. Only the drain uses this
+  stage.
+* ``bw_fp32_fma`` forms the exponent difference of its first stage as a
+  3:2 tree and a prefix add, written out, because synthesis had built it as
+  a chain of about twelve full adders ahead of the shift decode. This
+  changes every user of the operator.
 
 The drain had missed by 274 ps in the whole-block run, in the first stage of
 the integer conversion (``bw_int32_to_fp32``) of 15 of its 32 lanes. The
@@ -894,6 +950,13 @@ paths of each run, against 346,821 cells and -175 ps with the multiplier of
 operand pieces on nearly the same RTL. It was bit-exact against random
 products but larger and not faster, so ``bw_ggu_mul`` keeps its partial
 products of operand pieces.
+
+``bw_ggu_mul`` therefore breaks the stage rule in both of its stages. The
+first forms each product of operand pieces together with its
+carry-propagate add, and the second reduces up to nine shifted products and
+adds them over 65 to 105 bits. A form that keeps to the rule needs at least
+one more cycle for every wide product, and the schedule of the pipeline was
+not rebuilt for it.
 
 ``make synth-ggu-pipe`` then gave 354,905 cells and 46,928 registers. The
 layout estimate met the clock with 40 ps to spare. At ideal clocks the paths

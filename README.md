@@ -176,12 +176,12 @@ aim say so.
 | Record write rate against min(32, 4096 / (latency + 16)) B per cycle | reported against the bound | 15.26, 11.53 and 6.65 B per cycle at 60, 200 and 400 cycles (48, 61 and 68 percent of the bound) | `make perf-records-top` |
 | Scratchpad grant bound | stated bound | 23 cycles with fifteen lanes on one bank; proved at 4 lanes and 2 banks | `make test-spm`, `make formal-spm` |
 | FP operators alone at 384 MHz | no negative register-to-register slack | every operator met, before the synthesis aim: fused multiply-add +307 ps, multiplier +890, adder +558, FP16 multiply-add +282 (with the aim, after the deferred rounding), reciprocal +424, root +45, exponential +176, integer conversion +422 ps | `make synth-fp32-fma`, `make synth-fp`, `make synth-fp-mac` |
-| Units at 384 MHz | no negative register-to-register slack | met with the synthesis aim by `bw_mx` at `MX_DIM=8` (+26 ps, was -172), `bw_mx_pe` +257, `bw_tile` +95, `bw_ggu_pipe` +165, `bw_ggu_backproj` +125, `bw_ggu_extrinsic` +212, `bw_smp` +81 (was -80 before the final multiply-add change) and `bw_dcache` +138, and by `bw_vec` at the full period (+54) | `make synth-<unit>` and the rows of `doc/implementation.rst` |
+| Units at 384 MHz | no negative register-to-register slack | met with the synthesis aim by `bw_mx` at `MX_DIM=8` (+26 ps, was -172) and at `MX_DIM=32` (+50 ps, `make synth-part-mx`), `bw_mx_pe` +257, `bw_tile` +95, `bw_ggu_pipe` +165, `bw_ggu_backproj` +125, `bw_ggu_extrinsic` +212 and `bw_dcache` +138, and by `bw_vec` at the full period (+54); missed by `bw_smp` (-54 ps on 4 endpoints in the third stage of the matching cost's `bw_fp16_mac`, +81 in an earlier run on this release, see known issues) | `make synth-<unit>` and the rows of `doc/implementation.rst` |
 | One Gaussian pipeline | at most 300,000 cells | 381,217 | `make synth-ggu-pipe` |
 | Layout at `MX_DIM=8`, `GGU_PIPES=8`, unit by unit | routed, no DRC violation, no negative slack at WC and BC, proved equal to the RTL | met in full by `bw_reg` (+178 ps setup at WC, +23 ps hold at BC), `bw_cmd` (+594, +20), `bw_wr` (+29, +20), `bw_dcache` (+105, +16) and `bw_mx_pe` (+456, +19); routed with no DRC violation and timing met but equivalence undecided for `bw_dma` (+74, +16) and `bw_ggu_pipe` (+240, +17); `bw_spm`, `bw_smp`, `bw_tile` and `bw_vec` not laid out (see known issues) | `make pnr-<unit>`, `make pnr-report` |
 | RTL line and branch coverage | 90% | every unit on its own tests, lowest `bw_mx` with 92.9% of lines and 91.6% of branches (the same figures for `bw_ggu`, `bw_mx`, `bw_smp` and `common` again on this release's flow); the top level, the merged figure and the cover points not measured (see known issues) | `make coverage-units`, `make coverage` |
 | Long top-level cases at 200 and 400 cycles of latency | complete, bit-exact | `big_map` (4,387,713 and 4,445,735 cycles) and `t32_c256_d256` (6,377,196 and 6,830,252 cycles) pass at both; `e2e_medium` not completed (see known issues) | `make test-top-long` |
-| Whole block at full size | no negative register-to-register slack at 384 MHz | by part on this RTL: `bw_ggu` -48 ps (12.6 million cells, was -558 from one dispatcher register broadcast to 32 pipelines), `bw_mx` -5 ps on 3 drain endpoints (was -294 in the elements and -274 in the drain); the other parts from the last whole run, where `bw_smp` missed by 27 ps and the rest met; the whole block was not summed again | `make synth-part-ggu`, `make synth-part-mx`, `make synth` |
+| Whole block at full size | no negative register-to-register slack at 384 MHz | by part on this RTL: `bw_ggu` -48 ps (12.6 million cells, was -558 from one dispatcher register broadcast to 32 pipelines), `bw_mx` +50 ps (was -294 in the elements and -274 in the drain); the other parts from the last whole run, where `bw_smp` missed by 27 ps and the rest met; the whole block was not summed again | `make synth-part-ggu`, `make synth-part-mx`, `make synth` |
 
 The accuracy figures are taken on the reference model's records. The RTL
 writes the same bytes wherever its top-level case passes (`make
@@ -195,12 +195,18 @@ Each line is a feature not yet built, a missed target or a failing test,
 with its reason. Failing top-level cases stay in the suite and are listed in
 `dv/top/known_failures.txt`, where they are reported without failing the run.
 
-- In unit synthesis `bw_dcache` (+138 ps) was taken before the final change
-  to the FP16 multiply-add, and `bw_vec` (+54 ps, `make synth-vec`) at the
-  full period without the synthesis aim, a margin inside the spread of up to
-  180 ps between runs on the same RTL. The other units meet the clock
-  register to register with the aim, `bw_smp` by 81 ps on this RTL (`make
-  synth-smp`, was -80 ps).
+- In unit synthesis `bw_smp` misses by 54 ps on 4 endpoints (`make
+  synth-smp`, on this RTL) in the third stage of the matching cost's
+  `bw_fp16_mac`, from the normalizing count to the result, which holds the
+  normalizing shift and the rounding increment. An earlier run, on
+  RTL that differed only in the FP32 multiply-add's exponent difference, met
+  the clock in the same stage by 81 ps. Leaving the rounding of each row's
+  multiply-adds to a stage of its own, as the MAC-array elements do, takes
+  one more cycle of the sampler pipeline and was not done. The depth cache
+  rounds in the same stage. `bw_dcache` (+138 ps) was taken before the final
+  changes to both multiply-adds, and `bw_vec` (+54 ps, `make synth-vec`) at
+  the full period without the synthesis aim, a margin inside the spread of
+  up to 180 ps between runs on the same RTL.
 - The whole block at full size was synthesized by part on this RTL, not
   summed again. The `bw_ggu` part (`make synth-part-ggu`, 12.6 million
   cells) misses by 48 ps inside a pipeline, in the sum stage of a
@@ -211,8 +217,8 @@ with its reason. Failing top-level cases stay in the suite and are listed in
   pipelines, and its inputs meet by 334 ps. The kernel stopped that run for
   lack of memory while it wrote its last reports, so its input-to-output
   group and endpoint list are missing. The `bw_mx` part (`make
-  synth-part-mx`) misses by 5 ps on three drain endpoints (was -294 ps in
-  the elements and -274 ps in the drain). The other parts come from the last
+  synth-part-mx`) meets the clock by 50 ps (was -294 ps in the elements and
+  -274 ps in the drain). The other parts come from the last
   whole run, where `bw_smp` missed by 27 ps. A flat run of the whole block
   does not finish, so no stitched full-size netlist is written.
 - One Gaussian pipeline is 381,217 cells against a budget of 300,000 (`make
@@ -226,7 +232,13 @@ with its reason. Failing top-level cases stay in the suite and are listed in
   24-bit increment of c ahead of its alignment shift), the first stage of
   the reciprocal and the root (leading zeros, normalizing shift and seed
   table), the add-then-select of the reciprocal's last stage and of the
-  integer conversion, and the stages of `bw_ggu_mul`. The first stages of `bw_fp16_mac`, `bw_fp32_recip`,
+  integer conversion, and both stages of `bw_ggu_mul`. The first stage of
+  `bw_ggu_mul` forms each product of operand pieces (up to 22 by 15 bits)
+  together with its carry-propagate add, which the pipeline rule forbids,
+  and the second reduces up to nine of them and adds the result over 65 to
+  105 bits. Splitting it needs at least one more cycle for every wide product of the
+  Gaussian schedule, and the rule's form tried earlier was larger and slower
+  (see the implementation notes). The first stages of `bw_fp16_mac`, `bw_fp32_recip`,
   `bw_fp32_rsqrt`, `bw_fp32_fma` and `bw_fp32_mul` miss from an input by up
   to 144 ps when synthesized alone, under the 40 percent port budget, and
   every user feeds them from a register.

@@ -73,12 +73,12 @@ The table was taken on the RTL of this release, with synthesis aiming at
      - Worst from an input (ps)
      - Estimate (ps)
    * - ``bw_ggu`` (32 pipelines)
-     - 12,573,728
-     - 1,664,696
-     - 1,731,222
-     - -48
-     - +334
-     - +144
+     - 12,776,728
+     - 1,665,176
+     - 1,755,995
+     - -81
+     - +291
+     - +202
    * - ``bw_mx`` (1,024 elements)
      - 4,300,830
      - 734,467
@@ -165,8 +165,8 @@ The table was taken on the RTL of this release, with synthesis aiming at
      - +33
 
 The ``bw_ggu`` row was taken again with ``make synth-part-ggu`` (the
-``bw_ggu`` part of ``make synth``) after two changes, and the total row is
-still the sum of the ``make synth`` run before them. In that run the worst
+``bw_ggu`` part of ``make synth``) after the changes below, and the total
+row is still the sum of the ``make synth`` run before them. In that run the worst
 path of the block (-558 ps) ran from the dispatcher's record head
 (``u_core.meta_head``) into the first stage of every pipeline
 (``s1_negated_logit``), a broadcast to 32 pipelines that the pipeline alone
@@ -181,14 +181,54 @@ does not see, and the input paths ended in ``u_core.view`` from ``job_cfg``
   rotation to fixed point, which missed by 481 ps from those registers, is
   split into an aligning shift and one add that rounds and applies the sign.
 
-The run then met the clock from the inputs (+334 ps) and to the outputs
+The next run met the clock from the inputs (+334 ps) and to the outputs
 (+284 ps). Its worst register-to-register path (-48 ps, 20.9 ns of total
-negative slack) lies inside the pipelines, in the sum stage of a
+negative slack) lay inside the pipelines, in the sum stage of a
 ``bw_ggu_mul`` of band 2 (``u_mul.partials`` to ``u_mul.y``), which the same
-pipeline RTL meets alone (+165 ps in ``make synth-ggu-pipe``). That stage
+pipeline RTL met alone (+165 ps in ``make synth-ggu-pipe``). That stage
 adds the six partial products and propagates the carry in one cycle. The
 run was stopped by the kernel for lack of memory while it wrote its last
-reports, so the input-to-output group and the endpoint listing are missing.
+reports, so its input-to-output group and endpoint listing are missing.
+
+The sum stage of ``bw_ggu_mul`` is now a 3:2 tree (``bw_csa_tree``) and a
+prefix add (``bw_prefix_add``), written out, with the same results
+(``make test-ggu``, 18,002 checks). The row above is the run that followed,
+on the RTL of this release. No sum stage of ``bw_ggu_mul`` fails any more,
+but the unit misses by 81 ps register to register (27.9 ns of total
+negative slack), on other stages of the pipelines and one stage outside
+them:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Worst (ps)
+     - What the stage holds
+   * - ``u_local.factor`` to ``u_local.u_mul.partials``
+     - -81
+     - the products of operand pieces of a 50 by 49 product, each with its
+       carry-propagate add
+   * - ``u_shrot.g_sum[*]``, shift to ``low_sum`` and ``op_d`` to
+       ``product``
+     - -65
+     - a shift and an add, and a 41 by 12 SH product and its add
+   * - ``u_add.s4_y`` to ``u_recip.s1_seed``
+     - -56
+     - leading zeros, normalizing shift and seed table of the reciprocal
+   * - ``u_core.g_view[*].u_view``, ``s1_sign`` to ``s2_y``
+     - -56
+     - the add that rounds the view rotation and applies its sign
+   * - ``g_sh23.u_band3.g_lane[*].u_lane.g_scale[*].u_high.partials``
+     - -41
+     - the products of pieces of a constant product
+
+Every pipeline path in the table is a stage that holds more than one step
+of the stage rule, and most of these groups had failed before, with other
+figures, in runs of the pipeline alone (see the failing paths below). The
+run peaked at 4.8 GB with 216 s of processor time and wrote every report.
+The pipeline alone meets the clock by 190 ps on this RTL (``make
+synth-ggu-pipe``) with 396,498 cells, against 381,217 in the run before the
+sums were written out.
 
 In the ``make synth`` run ``bw_mx`` at full size missed by 294 ps in the third
 stage of the elements' ``bw_fp16_mac``, as at the layout size, and its drain
@@ -300,12 +340,12 @@ constraints as ``make synth``:
      - -44
      - +128
    * - ``bw_ggu_pipe`` (one of 32)
-     - 381,217
-     - 50,197
-     - 52,508
-     - +165
-     - +143
-     - +382
+     - 396,498
+     - 50,215
+     - 53,946
+     - +190
+     - +360
+     - +328
    * - ``bw_mx`` at ``DIM=8``
      - 453,050
      - 83,078

@@ -176,12 +176,12 @@ aim say so.
 | Record write rate against min(32, 4096 / (latency + 16)) B per cycle | reported against the bound | 15.26, 11.53 and 6.65 B per cycle at 60, 200 and 400 cycles (48, 61 and 68 percent of the bound) | `make perf-records-top` |
 | Scratchpad grant bound | stated bound | 23 cycles with fifteen lanes on one bank; proved at 4 lanes and 2 banks | `make test-spm`, `make formal-spm` |
 | FP operators alone at 384 MHz | no negative register-to-register slack | every operator met, before the synthesis aim: fused multiply-add +307 ps, multiplier +890, adder +558, FP16 multiply-add +282 (with the aim, after the deferred rounding), reciprocal +424, root +45, exponential +176, integer conversion +422 ps | `make synth-fp32-fma`, `make synth-fp`, `make synth-fp-mac` |
-| Units at 384 MHz | no negative register-to-register slack | met with the synthesis aim by `bw_mx` at `MX_DIM=8` (+26 ps, was -172) and at `MX_DIM=32` (+50 ps, `make synth-part-mx`), `bw_mx_pe` +257, `bw_tile` +95, `bw_ggu_pipe` +165, `bw_ggu_backproj` +125, `bw_ggu_extrinsic` +212 and `bw_dcache` +138, and by `bw_vec` at the full period (+54); missed by `bw_smp` (-54 ps on 4 endpoints in the third stage of the matching cost's `bw_fp16_mac`, +81 in an earlier run on this release, see known issues) | `make synth-<unit>` and the rows of `doc/implementation.rst` |
-| One Gaussian pipeline | at most 300,000 cells | 381,217 | `make synth-ggu-pipe` |
+| Units at 384 MHz | no negative register-to-register slack | met with the synthesis aim by `bw_mx` at `MX_DIM=8` (+26 ps, was -172) and at `MX_DIM=32` (+50 ps, `make synth-part-mx`), `bw_mx_pe` +257, `bw_tile` +95, `bw_ggu_pipe` +190, `bw_ggu_backproj` +125, `bw_ggu_extrinsic` +212 and `bw_dcache` +138, and by `bw_vec` at the full period (+54); missed by `bw_smp` (-54 ps on 4 endpoints in the third stage of the matching cost's `bw_fp16_mac`, +81 in an earlier run on this release, see known issues) | `make synth-<unit>` and the rows of `doc/implementation.rst` |
+| One Gaussian pipeline | at most 300,000 cells | 396,498 (381,217 before the sums of `bw_ggu_mul` were written out) | `make synth-ggu-pipe` |
 | Layout at `MX_DIM=8`, `GGU_PIPES=8`, unit by unit | routed, no DRC violation, no negative slack at WC and BC, proved equal to the RTL | met in full by `bw_reg` (+178 ps setup at WC, +23 ps hold at BC), `bw_cmd` (+594, +20), `bw_wr` (+29, +20), `bw_dcache` (+105, +16) and `bw_mx_pe` (+456, +19); routed with no DRC violation and timing met but equivalence undecided for `bw_dma` (+74, +16) and `bw_ggu_pipe` (+240, +17); `bw_spm`, `bw_smp`, `bw_tile` and `bw_vec` not laid out (see known issues) | `make pnr-<unit>`, `make pnr-report` |
 | RTL line and branch coverage | 90% | every unit on its own tests, lowest `bw_mx` with 92.9% of lines and 91.6% of branches (the same figures for `bw_ggu`, `bw_mx`, `bw_smp` and `common` again on this release's flow); the top level, the merged figure and the cover points not measured (see known issues) | `make coverage-units`, `make coverage` |
 | Long top-level cases at 200 and 400 cycles of latency | complete, bit-exact | `big_map` (4,387,713 and 4,445,735 cycles) and `t32_c256_d256` (6,377,196 and 6,830,252 cycles) pass at both; `e2e_medium` not completed (see known issues) | `make test-top-long` |
-| Whole block at full size | no negative register-to-register slack at 384 MHz | by part on this RTL: `bw_ggu` -48 ps (12.6 million cells, was -558 from one dispatcher register broadcast to 32 pipelines), `bw_mx` +50 ps (was -294 in the elements and -274 in the drain); the other parts from the last whole run, where `bw_smp` missed by 27 ps and the rest met; the whole block was not summed again | `make synth-part-ggu`, `make synth-part-mx`, `make synth` |
+| Whole block at full size | no negative register-to-register slack at 384 MHz | by part on this RTL: `bw_ggu` -81 ps (12.8 million cells, was -558 from one dispatcher register broadcast to 32 pipelines and then -48), `bw_mx` +50 ps (was -294 in the elements and -274 in the drain); the other parts from the last whole run, where `bw_smp` missed by 27 ps and the rest met; the whole block was not summed again | `make synth-part-ggu`, `make synth-part-mx`, `make synth` |
 
 The accuracy figures are taken on the reference model's records. The RTL
 writes the same bytes wherever its top-level case passes (`make
@@ -208,21 +208,22 @@ with its reason. Failing top-level cases stay in the suite and are listed in
   the full period without the synthesis aim, a margin inside the spread of
   up to 180 ps between runs on the same RTL.
 - The whole block at full size was synthesized by part on this RTL, not
-  summed again. The `bw_ggu` part (`make synth-part-ggu`, 12.6 million
-  cells) misses by 48 ps inside a pipeline, in the sum stage of a
-  `bw_ggu_mul` (22x15 pieces with their add in stage 1, six partial products
-  reduced and added over 82 bits in stage 2, more than one step a stage),
-  which the pipeline alone meets by 165 ps. Its dispatcher broadcast
-  (-558 ps before) now goes through a register copy per group of eight
-  pipelines, and its inputs meet by 334 ps. The kernel stopped that run for
-  lack of memory while it wrote its last reports, so its input-to-output
-  group and endpoint list are missing. The `bw_mx` part (`make
-  synth-part-mx`) meets the clock by 50 ps (was -294 ps in the elements and
-  -274 ps in the drain). The other parts come from the last
-  whole run, where `bw_smp` missed by 27 ps. A flat run of the whole block
-  does not finish, so no stitched full-size netlist is written.
-- One Gaussian pipeline is 381,217 cells against a budget of 300,000 (`make
-  synth-ggu-pipe`). It needs 46 wide multipliers at the widths of the SH
+  summed again. The `bw_ggu` part (`make synth-part-ggu`, 12.8 million
+  cells) misses by 81 ps register to register inside the pipelines (27.9 ns
+  of total negative slack), which meet the clock alone by 190 ps. Its worst
+  stages each hold more than one step of the pipeline rule: the products of
+  operand pieces in `bw_ggu_local`, the sums and products of the SH
+  rotation, and the seed of the reciprocal. One path outside the pipelines,
+  the rounding add of the view rotation, misses by 56 ps. Writing out the
+  sum stage of `bw_ggu_mul`, which had missed by 48 ps in the run before,
+  cleared that stage but not the unit. Its inputs meet the clock by 291 ps.
+  The `bw_mx` part (`make synth-part-mx`) meets the clock by 50 ps (was
+  -294 ps in the elements and -274 ps in the drain). The other parts come
+  from the last whole run, where `bw_smp` missed by 27 ps. A flat run of the
+  whole block does not finish, so no stitched full-size netlist is written.
+- One Gaussian pipeline is 396,498 cells against a budget of 300,000 (`make
+  synth-ggu-pipe`), and had 381,217 in the run before the sums of
+  `bw_ggu_mul` were written out. It needs 46 wide multipliers at the widths of the SH
   target, and merging those of bands 2 and 3 needs a joint schedule of the
   two bands that was not built. The fan-out copies that close its timing
   added about 20,000 cells.

@@ -368,12 +368,12 @@ constraints as ``make synth``:
      - +670
      - +370
    * - ``bw_fp32_fma``
-     - 4,946
+     - 4,940
      - 375
-     - 607
-     - +307
-     - -125
-     - +14
+     - 605
+     - +278
+     - +172
+     - +339
 
 The rows of ``bw_dcache``, ``bw_smp``, ``bw_ggu_pipe``, ``bw_ggu_backproj``,
 ``bw_ggu_extrinsic``, ``bw_mx`` at ``DIM=8`` and ``DIM=32``, ``bw_mx_pe`` and
@@ -606,10 +606,18 @@ the select and marked to be kept apart in synthesis, the worst path of
 ``s1_addend`` to ``s2_zeros``), because synthesis had built the count of 79
 bits as a chain. The count is now written out as a tree of two-way selects,
 and no path of the multiply-add fails in ``make synth-dcache``. Alone
-(``make synth-fp32-fma``) the operator has 4,946 cells, 375 registers and
-607 um2, its worst register-to-register path is +307 ps (in the magnitude
-select), the worst input path -125 ps (the same alignment path) and the
-estimate +14 ps.
+(``make synth-fp32-fma``, without the synthesis aim) the operator had 4,946
+cells, 375 registers and 607 um2, its worst register-to-register path was
++307 ps (in the magnitude select), the worst input path -125 ps (the same
+alignment path) and the estimate +14 ps.
+
+The exponent difference of stage 1 is now a 3:2 tree and a prefix add,
+written out, because synthesis had built it as a chain of full adders ahead
+of the shift decode (see the ``bw_mx`` rows above). The row above is ``make
+synth-fp32-fma`` on this RTL, with the synthesis aim. The input path from
+the exponent of ``a`` now meets the clock (+172 ps), the worst
+register-to-register path is the add of stage 2 (+278 ps), and the estimate
+has +339 ps.
 
 The rows of ``bw_cmd``, ``bw_dma`` and ``bw_tile`` come from ``make
 synth-cmd``, ``make synth-dma`` and ``make synth-tile`` at the default medium

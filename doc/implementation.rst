@@ -312,12 +312,12 @@ constraints as ``make synth``:
      - +27
      - +66
    * - ``bw_dcache``
-     - 135,445
-     - 22,729
-     - 37,589
-     - +138
-     - +12
-     - +207
+     - 134,733
+     - 23,203
+     - 37,600
+     - +208
+     - +24
+     - +180
    * - ``bw_tile``
      - 1,100,821
      - 160,468
@@ -415,11 +415,12 @@ the count to this stage, it missed by 80 ps on 34 endpoints.
 Earlier runs of ``bw_smp`` registered the job fields at the unit's input,
 because without that register the unit missed by 70 ps from ``job_cfg``
 through the sample address into the write data of its output queue. The
-``bw_dcache`` row was taken again after the signature ring became one
-single-port RAM, which leaves the unit seven macros. It was taken before
-``bw_fp16_mac`` was split around ``bw_fp16_mac_core`` and
-``bw_int32_to_fp32`` was changed, so the hash's products are not measured on
-the final library.
+``bw_dcache`` row was taken with ``make synth-dcache`` on the RTL of this
+release, with the signature ring in one single-port RAM, which leaves the
+unit seven macros. Its worst register-to-register path (+208 ps) is the
+last stage of an adder in the hash's dot product, and its worst input path
+(+24 ps) runs from ``job_cfg`` into the entry ranks of the tag CAM under the
+unit-alone port budget. No path of its ``bw_fp16_mac`` fails.
 
 The ``bw_mx`` row at ``DIM=8`` is the layout size, from ``make
 synth-mx-dim8`` at medium effort and with the memory limit at the default

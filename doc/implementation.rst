@@ -319,12 +319,12 @@ constraints as ``make synth``:
      - +24
      - +180
    * - ``bw_tile``
-     - 1,100,821
+     - 1,103,541
      - 160,468
-     - 174,471
-     - +95
-     - +213
-     - +307
+     - 174,668
+     - +168
+     - +112
+     - +279
    * - ``bw_wr``
      - 128,059
      - 35,484
@@ -795,11 +795,13 @@ L1 EMIT at 32 channels therefore takes about 4.8 times as long per pixel as
 a Full EMIT, and the record rate of a Full tile is not reached.
 
 The ``bw_tile`` row is from ``make synth-tile`` on the RTL of this
-release, after the extended multiply-add of the position chain was
-retimed and the FP32 operators were changed, with synthesis aiming at 0.88
-of the period. It meets the clock (+95 ps register to register, worst in
-the seed stage of a lane's reciprocal, and +307 ps by the estimate), and the
-gather loop no longer fails. The run before, at the full period and before
+release, with synthesis aiming at 0.88 of the period. It meets the clock
+(+168 ps register to register, worst in the rounding of the extrinsic half
+of a position chain, +112 ps from ``job_cfg`` and +279 ps by the estimate).
+The run before it, after the extended multiply-add of the position chain
+was retimed and the FP32 operators were changed, met the clock by 95 ps
+(worst in the seed stage of a lane's reciprocal), and the gather loop no
+longer failed. The run before that, at the full period and before
 those two changes, is described next. It was taken on the RTL with the
 registered lane requests, the sequencer in its own module and the queue
 flags compared per candidate head. Its worst register-to-register path

@@ -312,19 +312,19 @@ constraints as ``make synth``:
      - +27
      - +66
    * - ``bw_dcache``
-     - 135,445
-     - 22,729
-     - 37,589
-     - +138
-     - +12
-     - +207
+     - 134,733
+     - 23,203
+     - 37,600
+     - +208
+     - +24
+     - +180
    * - ``bw_tile``
-     - 1,100,821
+     - 1,103,541
      - 160,468
-     - 174,471
-     - +95
-     - +213
-     - +307
+     - 174,668
+     - +168
+     - +112
+     - +279
    * - ``bw_wr``
      - 128,059
      - 35,484
@@ -415,11 +415,12 @@ the count to this stage, it missed by 80 ps on 34 endpoints.
 Earlier runs of ``bw_smp`` registered the job fields at the unit's input,
 because without that register the unit missed by 70 ps from ``job_cfg``
 through the sample address into the write data of its output queue. The
-``bw_dcache`` row was taken again after the signature ring became one
-single-port RAM, which leaves the unit seven macros. It was taken before
-``bw_fp16_mac`` was split around ``bw_fp16_mac_core`` and
-``bw_int32_to_fp32`` was changed, so the hash's products are not measured on
-the final library.
+``bw_dcache`` row was taken with ``make synth-dcache`` on the RTL of this
+release, with the signature ring in one single-port RAM, which leaves the
+unit seven macros. Its worst register-to-register path (+208 ps) is the
+last stage of an adder in the hash's dot product, and its worst input path
+(+24 ps) runs from ``job_cfg`` into the entry ranks of the tag CAM under the
+unit-alone port budget. No path of its ``bw_fp16_mac`` fails.
 
 The ``bw_mx`` row at ``DIM=8`` is the layout size, from ``make
 synth-mx-dim8`` at medium effort and with the memory limit at the default
@@ -794,11 +795,13 @@ L1 EMIT at 32 channels therefore takes about 4.8 times as long per pixel as
 a Full EMIT, and the record rate of a Full tile is not reached.
 
 The ``bw_tile`` row is from ``make synth-tile`` on the RTL of this
-release, after the extended multiply-add of the position chain was
-retimed and the FP32 operators were changed, with synthesis aiming at 0.88
-of the period. It meets the clock (+95 ps register to register, worst in
-the seed stage of a lane's reciprocal, and +307 ps by the estimate), and the
-gather loop no longer fails. The run before, at the full period and before
+release, with synthesis aiming at 0.88 of the period. It meets the clock
+(+168 ps register to register, worst in the rounding of the extrinsic half
+of a position chain, +112 ps from ``job_cfg`` and +279 ps by the estimate).
+The run before it, after the extended multiply-add of the position chain
+was retimed and the FP32 operators were changed, met the clock by 95 ps
+(worst in the seed stage of a lane's reciprocal), and the gather loop no
+longer failed. The run before that, at the full period and before
 those two changes, is described next. It was taken on the RTL with the
 registered lane requests, the sequencer in its own module and the queue
 flags compared per candidate head. Its worst register-to-register path

@@ -45,13 +45,23 @@ split_log() {
   while read -r case_dir stem after; do
     [ -f "$stem.result" ] || continue
     [ -s "$stem.log" ] && continue
+    if [ ! -r "$log" ]; then
+      echo "batch log $log is missing or unreadable" >"$stem.log"
+      continue
+    fi
     awk -v want="case $case_dir begins" '
       index($0, "] case ") && index($0, " begins") { inside = index($0, want) > 0 }
       inside' "$log" >"$stem.log"
-    if [ "$(cat "$stem.result")" = pass ] && grep -q -E "ERROR|%Error|Assertion" "$stem.log"; then
-      echo fail >"$stem.result"
-    fi
   done <"$list"
+}
+
+# A pass result stands only when the case's own log is readable, reaches the end of the case
+# with no failed check and holds no error, because assertions report only in the log.
+log_passes() {
+  local case_dir=$1 stem=$2
+  [ -r "$stem.log" ] || return 1
+  grep -q -F "case $case_dir ends, 0 failed checks" "$stem.log" || return 1
+  ! grep -q -E "ERROR|%Error|Assertion" "$stem.log"
 }
 
 run_batch() {
@@ -103,10 +113,9 @@ if [ ${#case_list[@]} -eq 0 ]; then
 fi
 
 # RUNS
-# one folder per set of runs, so that calls on other latencies and seeds can run beside this one
-batch_dir="$out_dir/batches/$(echo $runs | tr ' :' '_-')"
-rm -rf "$batch_dir"
-mkdir -p "$batch_dir"
+# A batch folder for every call, so that two calls in one build folder keep their logs apart.
+mkdir -p "$out_dir/batches"
+batch_dir=$(mktemp -d "$out_dir/batches/$(echo $runs | tr ' :' '_-').XXXXXX")
 for run in $runs; do
   latency=${run%:*}
   seed=${run#*:}
@@ -162,13 +171,17 @@ for case_name in "${case_list[@]}"; do
       latency=${run%:*}
       seed=${run#*:}
       stem="$out_dir/$case_name/lat${latency}_seed${seed}"
-      if [ "$(cat "$stem.result" 2>/dev/null)" = pass ]; then
+      result=$(cat "$stem.result" 2>/dev/null)
+      if [ "$result" = pass ] && log_passes "$dir" "$stem"; then
         case_pass=$((case_pass + 1))
       else
         case_fail=$((case_fail + 1))
         same=0
         messages+="$case_name latency $latency seed $seed failed, see $stem.log"$'\n'
-        messages+="$(grep -m6 -E "FAIL|Error|Assertion|line [0-9a-f]+:" "$stem.log")"$'\n'
+        if [ "$result" = pass ]; then
+          messages+="the case reported a pass, but its log is missing, cut short or holds an error"$'\n'
+        fi
+        messages+="$(grep -m6 -E "FAIL|Error|ERROR|Assertion|line [0-9a-f]+:|missing" "$stem.log" 2>/dev/null)"$'\n'
         if [ -s "$stem.mismatch" ] && [ -n "$explain" ]; then
           messages+="$($explain "$dir" "$(cat "$stem.mismatch")" 2>&1 | head -3)"$'\n'
         fi
@@ -189,7 +202,7 @@ for case_name in "${case_list[@]}"; do
       runs_equal=0
       for other in "$out_dir/$case_name"/lat*_seed*.dump; do
         [ -f "$other" ] && [ "$other" -nt "$dir/meta.txt" ] || continue
-        [ "$(cat "${other%.dump}.result" 2>/dev/null)" = pass ] || continue
+        [ "$(cat "${other%.dump}.result" 2>/dev/null)" = pass ] && log_passes "$dir" "${other%.dump}" || continue
         if cmp -s "$first_dump" "$other"; then
           runs_equal=$((runs_equal + 1))
         else

@@ -11,9 +11,12 @@ denominator=$4
 target=$5
 shift 5
 mkdir -p "$(dirname "$log")"
-if [ $# -gt 0 ]; then "$@" >"$log" 2>&1; fi
-if ! grep -q "checks, 0 failed" "$log"; then
-  grep -m6 -E "FAIL|ERROR|%Error|Assertion" "$log"
+status=0
+if [ $# -gt 0 ]; then "$@" >"$log" 2>&1 || status=$?; fi
+# A failed assertion shows only in the log and the exit status, not in the count of checks.
+if [ ! -r "$log" ] || [ "$status" -ne 0 ] || ! grep -q "checks, 0 failed" "$log" ||
+   grep -q -E "ERROR|%Error|Assertion" "$log"; then
+  grep -m6 -E "FAIL|ERROR|%Error|Assertion" "$log" 2>/dev/null
   echo "$label: 0 passed, 1 failed (the run failed, see $log)"
   exit 1
 fi

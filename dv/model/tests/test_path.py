@@ -181,3 +181,37 @@ def test_encoder_weights_sum_to_one():
     assert len(tiles) == machine.counters["tiles_l0"] + machine.counters["tiles_l1"] > 0
     sums = [s for tile in tiles for s in tile.weight_sums]
     assert sums and max(abs(s - 1.0) for s in sums) <= 2.0 ** -10
+
+
+def test_cases_with_statistics_at_the_thresholds():
+    from bwmodel import isa
+    from bwmodel.machine import Machine
+
+    decisions = []
+    check, run = Machine.handlers[isa.PATH_DECIDE]
+
+    def record(machine, op):
+        run(machine, op)
+        if not op.skip:
+            decisions.append((machine.units["tile"].statistics, machine.path,
+                              machine.job.f32("TAU_F"), machine.job.f32("TAU_D")))
+
+    Machine.handlers[isa.PATH_DECIDE] = (check, record)
+    try:
+        for name in ("grid_small_k24", "grid_small_tau_d_met"):
+            decisions.clear()
+            case, (setup, initial, machine, touched, checked) = _run(name)
+            assert machine.fault is None, name
+            at_tau_f = [d for d in decisions if d[0][0] == d[2]]
+            assert at_tau_f and all(d[1] != path.L0 for d in at_tau_f), name
+        at_tau_d = [d for d in decisions if d[0][0] >= d[2] and d[0][2] == d[3]]
+        assert at_tau_d and all(d[1] == path.FULL for d in at_tau_d)
+        assert any(d[1] == path.L1 for d in decisions if d[0][0] >= d[2])
+    finally:
+        Machine.handlers[isa.PATH_DECIDE] = (check, run)
+
+    # 2^-12 squared is exactly the reset QUAT_THRESH of 2^-24, and equality is degenerate
+    assert gaussian.quaternion_rotation([0x0C00, 0, 0, 0], 0x33800000)[1]
+    assert not gaussian.quaternion_rotation([0x0C01, 0, 0, 0], 0x33800000)[1]
+    case, (setup, initial, machine, touched, checked) = _run("quat_at_thresh")
+    assert machine.fault == 2 and "quat_thresh" not in case

@@ -179,12 +179,12 @@ checked against the ports only. The busy and stall counts depend on timing
 in general, so the model gives a stall count only where the program fixes
 it, and the busy count only through the bound above.
 
-Of the 125 cases in ``dv/tests/cases``, 70 end without a fault. Each of
+Of the 127 cases in ``dv/tests/cases``, 71 end without a fault. Each of
 them carries the model's exact count of the nine counters of the
 ``expect_regs.txt`` file and of the MAC-active cycles at ``MX_DIM=8``, and
 32 of them also carry the exact AXI read and write beats. Every counter
 but two therefore has an exact model count that is not zero on at least 13
-cases (the depth-cache hits) and up to 70 (instructions retired). The two
+cases (the depth-cache hits) and up to 71 (instructions retired). The two
 exceptions are the stall counter, checked exactly only as zero on
 ``fence_only`` and ``stall_free`` and against a lower bound on three cases,
 and the busy counter, which has no model count. The record stream
@@ -427,7 +427,7 @@ Sweep and throughput runs
 -------------------------
 
 ``make test-top-sweep`` runs every case except the four measurement cases
-(121 cases) at 60, 200 and 400 cycles of memory latency, each with three
+(123 cases) at 60, 200 and 400 cycles of memory latency, each with three
 backpressure seeds:
 
 .. list-table::
@@ -463,21 +463,64 @@ the same case files (a kept file older than the case's ``meta.txt`` is left
 out). A difference fails the case. Memory written by a faulted job is not
 compared, because the specification leaves it unspecified.
 
+One simulation runs a list of cases, and the case runner splits its log into
+one log per case. A run passes only when the testbench wrote a pass result
+for the case and the case's own log is readable, reaches the line that ends
+the case with no failed check, and holds no error line. Assertions report
+only in the log, so a lost or cut log fails the run. Every call of the
+runner keeps its lists and batch logs in a folder of its own under
+``batches/``, so calls in one build folder can run side by side. Two calls
+must still not run the same case at the same latency and seed, because they
+write the same result files.
+
 The grid check runs first and fails the target when a value of a run-time
 parameter has no encoder case. A value counts only in a build that uses it,
 so the window ratio and the signature length count only with the depth
 cache, and the thresholds and bandwidths only with the sparsification. It
-passed (20 encoder cases, no gap) with every value the requirements name:
+passed (21 encoder cases, no gap) with every value the requirements name:
 2, 3 and 4 views, maps from 32x32 to 256x256 with non-square maps and maps
 that are not a multiple of T, 32 to 256 channels, 16 to 256 hypotheses, R of
 2, 4 and 8, T of 4 to 32, K of 8 to 32, SH degrees 0 to 3, and at least three
-settings of each threshold and bandwidth. A threshold that is met exactly
-cannot be seen in a case file, because it depends on the statistics the
-model computes. We read the tile decisions of the model for
-``grid_small_k24`` and ``grid_t4_c256``: one tile of ``grid_small_k24`` has a
-probe statistic exactly equal to ``TAU_F``, and no tile of either meets
-``TAU_D`` exactly. The other encoder cases were not examined for this, so a
-case with a statistic exactly at ``TAU_D`` is not known to exist.
+settings of each threshold and bandwidth.
+
+A threshold that is met exactly cannot be seen in a case file, because it
+depends on the statistics the model computes, so we read them from the model
+and keep them by a model test (``make test-model``, test
+``test_cases_with_statistics_at_the_thresholds``). The specification has four
+comparisons with a job register:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Comparison
+     - Met exactly in
+     - Result at equality
+   * - feature variance < ``TAU_F``
+     - ``grid_small_k24`` and ``grid_small_tau_d_met``, tile 19 (variance
+       0.15852627)
+     - not L0 (the tile takes L1)
+   * - depth deviation < ``TAU_D``
+     - ``grid_small_tau_d_met``, tile 11 (deviation 0.47789672 with a
+       variance above ``TAU_F``)
+     - not L1 (the tile takes Full)
+   * - smallest Hamming distance <= ``HAM_THRESH``
+     - ``e2e_small`` (249 lookups at the threshold, 111 one above it),
+       ``frame_twice`` (15 at it), ``dcache_hits`` (12 at it)
+     - a hit
+   * - rnd32(n) <= ``QUAT_THRESH``
+     - ``quat_at_thresh``, a quaternion (2^-12, 0, 0, 0) whose n is the
+       reset threshold 2^-24
+     - degenerate, so the job faults
+
+``grid_small_tau_d_met`` is ``grid_small_k24`` with ``TAU_D`` set to the
+depth deviation of tile 11, so its four tiles take all three paths: L0
+(tile 4), L1 below ``TAU_D`` (tile 0), L1 at ``TAU_F`` (tile 19) and Full at
+``TAU_D`` (tile 11). The counts of L0, L1 and Full tiles are checked
+exactly, so a comparison that took equality as met would fail the case.
+Before this case no tile of ``grid_small_k24`` or ``grid_t4_c256`` met
+``TAU_D`` exactly, and the other encoder cases were not examined. The zero-quaternion cases are degenerate through n = 0
+whatever the threshold, so only ``quat_at_thresh`` reaches the equality of
+``QUAT_THRESH``.
 
 The sweep was not run in full on this RTL. Each simulation ran at about
 2,000 cycles a second on the shared machine (a load of 20 to 30 on eight
@@ -598,7 +641,10 @@ Not run on this RTL:
 The last sweep on record before this RTL, at 200 cycles with seeds 1 and 2 on
 the RTL before the fused multiply-add, passed 89 runs of 53 cases.
 
-``make perf-records-top`` ran on this RTL at full size:
+A throughput target fails when its simulation exits with an error, when its
+log cannot be read or holds an error line, or when the log lacks the line
+with no failed check, so a fired assertion fails the measurement too.
+``make perf-records-top`` ran on this RTL at full size, before that rule:
 
 .. list-table::
    :header-rows: 1

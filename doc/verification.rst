@@ -184,7 +184,8 @@ them carries the model's exact count of the nine counters of the
 ``expect_regs.txt`` file and of the MAC-active cycles at ``MX_DIM=8``, and
 32 of them also carry the exact AXI read and write beats. Every counter
 but two therefore has an exact model count that is not zero on at least 13
-cases (the depth-cache hits) and up to 70 (instructions retired). The two
+cases (tiles decided L1, and 14 for the depth-cache hits) and up to 70
+(instructions retired). The two
 exceptions are the stall counter, checked exactly only as zero on
 ``fence_only`` and ``stall_free`` and against a lower bound on three cases,
 and the busy counter, which has no model count. The record stream

@@ -87,6 +87,11 @@ cov_merge = rm -f $(1); files=$$(ls $(2) 2>/dev/null); \
 	if [ -n "$$files" ]; then verilator_coverage --write $(1) $$files; fi
 
 # REPORTS
+# The report is first given made-up data files with one flaw each, and must fail on every one.
+.PHONY: test-coverage-report
+test-coverage-report:
+	@python3 dv/cov/test_report.py
+
 # A unit's own figure counts its rtl/<unit> files over its own tests only.
 coverage-%: coverage-run-%
 	@$(COV_REPORT) $(COV_BUILD)/$*.dat $(COV_REPORT_FLAGS) --status-dir $(COV_BUILD)/dat --units $* --tests $*
@@ -97,10 +102,10 @@ cov_report_all = $(call cov_merge,$(COV_BUILD)/all.dat,$(COV_BUILD)/dat/*/*.dat)
 	set -o pipefail; $(COV_REPORT) $(COV_BUILD)/all.dat $(COV_REPORT_FLAGS) --status-dir $(COV_BUILD)/dat \
 	  --own-dir $(COV_BUILD) --detail 5 --tests $(COV_UNITS) $(COV_TOP) | tee $(COV_BUILD)/report.txt
 
-coverage: $(addprefix coverage-run-,$(COV_UNITS) $(COV_TOP))
+coverage: $(addprefix coverage-run-,$(COV_UNITS) $(COV_TOP)) test-coverage-report
 	@$(cov_report_all)
 
 # Report over the data already in build/cov, without running the tests again
-coverage-report:
+coverage-report: test-coverage-report
 	@mkdir -p $(COV_BUILD)
 	@$(cov_report_all)

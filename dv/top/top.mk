@@ -6,8 +6,13 @@ TOP_DEPS := $(TOP_TB) $(wildcard dv/tb/*.svh) $(TOP_SVA) rtl/bw_default.f rtl/bw
 # Modules are not inlined, so that repeated instances such as the Gaussian pipelines and the
 # processing elements share one copy of their C++. Flattened, the top level gave about 150 MB of
 # C++ at the layout size, which did not compile in an hour on two cores.
-TOP_VL := verilator $(VL_FLAGS) -j 2 -fno-inline -Wno-lint -Wno-style --timescale 1ns/1ps -Idv/tb \
-  --top-module bw_tb -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+# Verilator writes the C++ and exits before make compiles it. Under --build its front end (3.9 GB)
+# stayed resident beside two compilers of about 3.5 GB each, so the build needed about 11 GB.
+TOP_VL := verilator $(filter-out --binary,$(VL_FLAGS)) --cc --exe --main -j 2 -fno-inline -Wno-lint \
+  -Wno-style --timescale 1ns/1ps -Idv/tb --top-module bw_tb
+TOP_VL_JOBS ?= 1
+TOP_VL_MAKE = $(MAKE) --no-print-directory -C $(1) -f Vbw_tb.mk -j $(TOP_VL_JOBS) \
+  OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 >> $(1)/build.log 2>&1 || (grep -m20 -B2 -A3 "error" $(1)/build.log; exit 1)
 
 # The regression runs at the layout size, whose results must equal the full size's.
 TOP_SIZE := -GMX_DIM=8 -GGGU_PIPES=8
@@ -63,16 +68,19 @@ $(TOP_DEFAULT): $(TOP_DEPS)
 	@mkdir -p $(@D)
 	$(TOP_VL) $(TOP_SIZE) -Mdir $(@D) -o bw_tb -f rtl/bw_default.f $(TOP_SVA) $(TOP_TB) \
 	  > $(@D)/build.log 2>&1 || (grep -m20 -A3 "%Error" $(@D)/build.log; exit 1)
+	$(call TOP_VL_MAKE,$(@D))
 
 $(TOP_MINIMAL): $(TOP_DEPS)
 	@mkdir -p $(@D)
 	$(TOP_VL) $(TOP_SIZE) -Mdir $(@D) -o bw_tb -f rtl/bw_minimal.f $(TOP_SVA) $(TOP_TB) \
 	  > $(@D)/build.log 2>&1 || (grep -m20 -A3 "%Error" $(@D)/build.log; exit 1)
+	$(call TOP_VL_MAKE,$(@D))
 
 $(TOP_FULL): $(TOP_DEPS)
 	@mkdir -p $(@D)
 	$(TOP_VL) -Mdir $(@D) -o bw_tb -f rtl/bw_default.f $(TOP_SVA) $(TOP_TB) \
 	  > $(@D)/build.log 2>&1 || (grep -m20 -A3 "%Error" $(@D)/build.log; exit 1)
+	$(call TOP_VL_MAKE,$(@D))
 else
 $(TOP_DEFAULT): $(TOP_DEPS)
 	@mkdir -p $(@D)

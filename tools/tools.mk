@@ -88,7 +88,9 @@ pnr_equiv = tools/equiv.sh $(4)/equiv $(4)/flow/results/asap7/$(2)/base/6_final.
 # cell models and their timing left out
 ASAP7_SIM_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
 	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
-gate_sim = $(SIM_BIN) sim -nospecify --timescale 1ns/1ps $(ASAP7_SIM_MODELS) $(1) --top $(2) --seed 1
+# GATE_CELLS, set by the Makefile, takes other cell models in place of the kit's.
+GATE_CELLS ?= $(ASAP7_SIM_MODELS)
+gate_sim = $(SIM_BIN) sim -nospecify --timescale 1ns/1ps $(GATE_CELLS) $(1) --top $(2) --seed 1
 
 # $(call sim_launcher,SOURCES,TOP,DUT,SCRIPT): write SCRIPT, which compiles SOURCES in the team
 # simulator from a random two-state start in DUT and runs TOP with the plusargs it is given.
@@ -97,6 +99,6 @@ gate_sim = $(SIM_BIN) sim -nospecify --timescale 1ns/1ps $(ASAP7_SIM_MODELS) $(1
 sim_launcher = printf '%s\n' '\#!/usr/bin/env bash' 'seed=$${SIM_START_SEED:-3}' 'exec $(SIM_BIN) sim $(1) --timescale 1ns/1ps "$$@" $${SIM_THREADS:+--threads $$SIM_THREADS} --top $(2) --seed $$seed --two-state=random:$$seed --two-state-module $(3) $(SIM_TWO_STATE)' > $(4) && chmod +x $(4)
 
 # $(call gate_launcher,SOURCES,TOP,SCRIPT): write SCRIPT, which compiles a netlist and its testbench
-# in the team simulator with the kit's functional cell models, every register starting unknown, and
+# in the team simulator with the cell models of gate_sim, every register starting unknown, and
 # runs TOP with the plusargs it is given
-gate_launcher = printf '%s\n' '\#!/usr/bin/env bash' 'exec $(SIM_BIN) sim -nospecify --timescale 1ns/1ps $(ASAP7_SIM_MODELS) $(1) "$$@" --top $(2) --seed 1' > $(3) && chmod +x $(3)
+gate_launcher = printf '%s\n' '\#!/usr/bin/env bash' 'exec $(SIM_BIN) sim -nospecify --timescale 1ns/1ps $(GATE_CELLS) $(1) "$$@" --top $(2) --seed 1' > $(3) && chmod +x $(3)

@@ -180,6 +180,29 @@ GATE_OWN := $(foreach part,$(GATE_PARTS),$(if $(filter $(GATE)/syn/%,$(call gate
 GATE_NETLISTS := $(foreach part,$(GATE_PARTS),$(call gate_netlist,$(part)))
 GATE_SOURCES := -Irtl/include -Idv/tb $(GATE_MACRO_MODELS) $(GATE_NETLISTS) $(GATE)/glue.v dv/gate/bw_top_gates.sv
 
+# LEAN CELL MODELS
+# The stitched netlist runs on models written from the Liberty files of synthesis, one assignment or
+# always block a cell, because the kit's models also carry the gates of their timing checks. make
+# gate-cells compares every model with the kit's own. GATE_MODELS=kit runs the kit's models instead.
+GATE_MODELS ?= lean
+GATE_LEAN := $(GATE)/cells.v
+GATE_CELL_LIBS := $(filter-out %fakeram7_256x256.lib,$(SYN_LIBS))
+.PHONY: gate-cells
+$(GATE_LEAN): dv/gate/cell_models.py
+	@mkdir -p $(@D)
+	python3 dv/gate/cell_models.py $@ $(GATE_CELL_LIBS)
+gate-cells:
+	@mkdir -p $(GATE)/cells_check
+	python3 dv/gate/cell_models.py $(GATE)/cells_check/cells.v $(GATE_CELL_LIBS) --suffix _lean \
+	  --check $(GATE)/cells_check/tb_cell_models.sv
+	@$(call gate_sim,$(GATE)/cells_check/cells.v $(GATE)/cells_check/tb_cell_models.sv,tb_cell_models) \
+	  > $(GATE)/cells_check/check.log 2>&1; status=$$?; tail -2 $(GATE)/cells_check/check.log; \
+	  test $$status -eq 0 && grep -q "1 passed, 0 failed" $(GATE)/cells_check/check.log
+ifeq ($(GATE_MODELS),lean)
+gate-reset-top $(GATE)/bw_tb: GATE_CELLS = $(GATE_LEAN)
+gate-reset-top $(GATE)/bw_tb: $(GATE_LEAN)
+endif
+
 .PHONY: gate-top gate-reset-top gate-glue $(addprefix gate-synth-,$(GATE_PARTS))
 # Low effort, because these netlists serve simulation only and the whole set must fit beside other
 # work. Timing figures come from the unit and layout runs.

@@ -16,6 +16,10 @@ mkdir -p "$work/in"
 cp "$netlist" "$work/in/net.v"
 cp -r "$stages" "$work/in/stages"
 
+# gatesyn packs stages with gzip beyond 60 MiB in one file or 400 MiB in all, and this eqcheck
+# reads no packed stage. It then leaves the whole ladder out with only a note, so unpack them.
+find "$work/in/stages" -name '*.gz' -exec gunzip {} +
+
 # REFERENCE
 ref_args=(--top "$top" -f "$filelist" -D BW_USE_MACROS -o "$work/in/ref.v" --findings "$work/ref.found")
 for param in $params; do
@@ -30,8 +34,8 @@ gatesyn ref "${ref_args[@]}"
 # An index that can pass the end of an array reads as x in the reference, and the netlist gives any
 # value there. The reference also writes an x constant ("x Const") as the unused default of each
 # if-else chain that it turns into a parallel mux. With golden_x: free the check must prove every
-# such x unreachable, which left bw_dma undecided at its budget even with reads past the end gone,
-# so a reference with x findings is checked with dont_care unless EQ_GOLDEN_X names the setting.
+# such x unreachable, so a reference with x findings is checked with dont_care unless EQ_GOLDEN_X
+# names the setting.
 golden_x=free
 if grep -q '^x ' "$work/ref.found"; then
   golden_x=dont_care
@@ -64,10 +68,23 @@ coarse_cells: true
 clock: ['clk']
 hints: ['in/stages']
 budget_wall_s: ${EQ_WALL_S:-1800}
+budget_rss_gb: ${EQ_RSS_GB:-8}
 threads: ${EQ_THREADS:-2}
 report_json: 'report.json'
 log_file: 'eqcheck.log'
 EOF
+echo "equiv.sh: job file:"
+grep -v '^$' "$work/job.yaml"
 
+# RUN
+# Without budget_rss_gb the ladder of stages gets a share of whatever memory is free at the start.
+# On a busy machine that share ran out, and eqcheck went on without the stages and ended undecided,
+# so the budget is set to the memory held for the run (EQ_RSS_GB) and a dropped ladder is reported.
 cd "$work"
-eqcheck --config job.yaml
+status=0
+eqcheck --config job.yaml || status=$?
+if grep -q 'ladder left out' report.json 2>/dev/null; then
+  echo "equiv.sh: the synthesis stages were left out of this proof:"
+  grep -o '"hints":"[^"]*"' report.json
+fi
+exit $status

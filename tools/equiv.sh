@@ -3,17 +3,19 @@ set -euo pipefail
 
 work=$1
 netlist=$2
-stages=$3
-filelist=$4
-top=$5
-params=$6
-shift 6
+synthesized=$3
+stages=$4
+filelist=$5
+top=$6
+params=$7
+shift 7
 libs=("$@")
 
 # eqcheck refuses links and inputs in its own folder, so copies go one folder below.
 rm -rf "$work"
 mkdir -p "$work/in"
 cp "$netlist" "$work/in/net.v"
+cp "$synthesized" "$work/in/syn.v"
 cp -r "$stages" "$work/in/stages"
 
 # gatesyn packs stages with gzip beyond 60 MiB in one file or 400 MiB in all, and this eqcheck
@@ -30,7 +32,7 @@ for lib in "${libs[@]}"; do
 done
 gatesyn ref "${ref_args[@]}"
 
-# JOB
+# SETTINGS
 # An index that can pass the end of an array reads as x in the reference, and the netlist gives any
 # value there. The reference also writes an x constant ("x Const") as the unused default of each
 # if-else chain that it turns into a parallel mux. With golden_x: free the check must prove every
@@ -43,7 +45,6 @@ if grep -q '^x ' "$work/ref.found"; then
   grep '^x ' "$work/ref.found"
 fi
 golden_x=${EQ_GOLDEN_X:-$golden_x}
-echo "equiv.sh: golden_x: $golden_x"
 
 # EQ_RESET (such as "rst_n: 0") compares both designs from the end of that reset, held for
 # EQ_RESET_CYCLES ticks, rather than from any power-up state of the netlist.
@@ -51,40 +52,67 @@ reset_line=""
 if [ -n "${EQ_RESET:-}" ]; then
   reset_line="reset: {${EQ_RESET}}
 reset_cycles: ${EQ_RESET_CYCLES:-2}"
-  echo "equiv.sh: $reset_line"
 fi
 lib_list=$(printf "'%s', " "${libs[@]}")
-cat > "$work/job.yaml" <<EOF
-input_paths:
-  - ['in/ref.v', 'in/ref.v.boxes']
-  - ['in/net.v', 'in/ref.v.boxes']
-verilog_design1_top: '$top'
-verilog_design2_top: '$top'
-liberty_files: [${lib_list%, }]
-mode: replace
-golden_x: $golden_x
-${reset_line}
-coarse_cells: true
-clock: ['clk']
-hints: ['in/stages']
-budget_wall_s: ${EQ_WALL_S:-1800}
-budget_rss_gb: ${EQ_RSS_GB:-8}
-threads: ${EQ_THREADS:-2}
-report_json: 'report.json'
-log_file: 'eqcheck.log'
-EOF
-echo "equiv.sh: job file:"
-grep -v '^$' "$work/job.yaml"
 
-# RUN
+# $1 job name, $2 golden, $3 candidate, $4 golden_x, then further lines of the job
+write_job() {
+  local name=$1 golden=$2 candidate=$3 unknowns=$4
+  shift 4
+  {
+    echo "input_paths:"
+    echo "  - $golden"
+    echo "  - $candidate"
+    echo "verilog_design1_top: '$top'"
+    echo "verilog_design2_top: '$top'"
+    echo "liberty_files: [${lib_list%, }]"
+    echo "mode: replace"
+    echo "golden_x: $unknowns"
+    [ -n "$reset_line" ] && echo "$reset_line"
+    for line in "$@"; do
+      echo "$line"
+    done
+    echo "clock: ['clk']"
+    echo "budget_wall_s: ${EQ_WALL_S:-1800}"
+    echo "budget_rss_gb: ${EQ_RSS_GB:-8}"
+    echo "threads: ${EQ_THREADS:-2}"
+    echo "report_json: '$name.json'"
+    echo "log_file: '$name.log'"
+  } > "$work/$name.yaml"
+  echo "equiv.sh: job $name:"
+  cat "$work/$name.yaml"
+}
+
 # Without budget_rss_gb the ladder of stages gets a share of whatever memory is free at the start.
 # On a busy machine that share ran out, and eqcheck went on without the stages and ended undecided,
 # so the budget is set to the memory held for the run (EQ_RSS_GB) and a dropped ladder is reported.
-cd "$work"
-status=0
-eqcheck --config job.yaml || status=$?
-if grep -q 'ladder left out' report.json 2>/dev/null; then
-  echo "equiv.sh: the synthesis stages were left out of this proof:"
-  grep -o '"hints":"[^"]*"' report.json
+run_job() {
+  local name=$1 status=0
+  (cd "$work" && eqcheck --config "$name.yaml") || status=$?
+  echo "$status" > "$work/$name.rc"
+  if grep -q 'ladder left out' "$work/$name.json" 2>/dev/null; then
+    echo "equiv.sh: the synthesis stages were left out of job $name:"
+    grep -o '"hints":"[^"]*"' "$work/$name.json"
+  fi
+  echo "equiv.sh: job $name ended with exit code $status"
+  return "$status"
+}
+
+# JOBS
+# The stages lead from the RTL to the synthesized netlist, and the router drops registers that
+# drive nothing, such as the 512 bits of u_st.prev_word in bw_dma. Against the routed netlist the
+# checker has to explain each missing bit through the stages, which left bw_dma undecided. So the
+# RTL is proved against the synthesized netlist with the stages, and that netlist against the
+# routed one, where registers pair by name. Both jobs must pass.
+write_job rtl_synth "['in/ref.v', 'in/ref.v.boxes']" "['in/syn.v', 'in/ref.v.boxes']" "$golden_x" \
+  "coarse_cells: true" "hints: ['in/stages']"
+write_job synth_routed "['in/syn.v']" "['in/net.v']" free
+
+first=0
+run_job rtl_synth || first=$?
+second=0
+run_job synth_routed || second=$?
+if [ "$first" -ne 0 ]; then
+  exit "$first"
 fi
-exit $status
+exit "$second"

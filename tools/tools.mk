@@ -80,9 +80,11 @@ pnr_run = $(call synth_run,$(1),$(2),$(3),$(4)/synth,$(5),stages=$(4)/synth/stag
 	NUM_CORES=$(PNR_THREADS) $(PNR_TARGET) > $(4)/flow.log 2>&1 && \
 	$(call pnr_equiv,$(1),$(2),$(3),$(4))
 
-# $(call pnr_equiv,FILELIST,TOP,PARAMS,OUTDIR): equivalence of the routed netlist alone
-pnr_equiv = tools/equiv.sh $(4)/equiv $(4)/flow/results/asap7/$(2)/base/6_final.v $(4)/synth/stages \
-	$(1) $(2) "$(3)" $(SYN_LIBS) > $(4)/equiv.log 2>&1; echo $$? > $(4)/equiv.rc; test `cat $(4)/equiv.rc` -eq 0
+# $(call pnr_equiv,FILELIST,TOP,PARAMS,OUTDIR): equivalence of the routed netlist alone, in two
+# proofs through the synthesized netlist
+pnr_equiv = tools/equiv.sh $(4)/equiv $(4)/flow/results/asap7/$(2)/base/6_final.v $(4)/synth/$(2).v \
+	$(4)/synth/stages $(1) $(2) "$(3)" $(SYN_LIBS) > $(4)/equiv.log 2>&1; echo $$? > $(4)/equiv.rc; \
+	test `cat $(4)/equiv.rc` -eq 0
 
 # $(call gate_sim,SOURCES,TOP): a netlist from unknown register contents, with the kit's functional
 # cell models and their timing left out

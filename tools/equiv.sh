@@ -83,9 +83,10 @@ write_job() {
   cat "$work/$name.yaml"
 }
 
-# Without budget_rss_gb the ladder of stages gets a share of whatever memory is free at the start.
-# On a busy machine that share ran out, and eqcheck went on without the stages and ended undecided,
-# so the budget is set to the memory held for the run (EQ_RSS_GB) and a dropped ladder is reported.
+# The ladder of stages gets a share of the memory budget. Without budget_rss_gb eqcheck picks the
+# budget itself, and on bw_dma the ladder passed its share, so eqcheck went on without the stages
+# and ended undecided. The budget is set to the memory held for the run (EQ_RSS_GB), and a dropped
+# ladder is reported.
 run_job() {
   local name=$1 status=0
   (cd "$work" && eqcheck --config "$name.yaml") || status=$?

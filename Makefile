@@ -132,12 +132,14 @@ $(SYN_TOP)/glue/done: $(SYN_FLOW) rtl/top/bw_top.v
 	touch $@
 
 # LAYOUT: unit by unit at MX_DIM=8 and GGU_PIPES=8, each unit a layout of its own from one config and
-# SDC. The matrix array and the Gaussian pipelines are laid out as their repeated element, because
-# their flat layouts are far past what the router finishes in an hour. The small units come first.
+# SDC. The matrix array, the Gaussian pipelines and the vector unit are laid out as their repeated
+# element, because their flat layouts are far past what the router finishes in an hour. The small
+# units come first.
 PNR := $(BUILD)/pnr
-PNR_UNITS := reg cmd wr dma dcache spm smp tile vec mx_pe ggu_pipe
+PNR_UNITS := reg cmd wr dma dcache spm smp tile mx_pe ggu_pipe vec_lanes_fma
 PNR_TOP_mx_pe := bw_mx_pe
 PNR_TOP_ggu_pipe := bw_ggu_pipe
+PNR_TOP_vec_lanes_fma := bw_vec_lanes_fma
 PNR_PARAMS_reg := MX_DIM=8 GGU_PIPES=8
 PNR_PARAMS_spm := $(SYN_PARAMS_spm)
 .PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_UNITS))

@@ -1619,12 +1619,14 @@ That is far past the 40,000 cells at which a layout is taken unit by unit, so
 * ``make pnr-<unit>`` synthesizes the unit at the parameters that ``bw_top``
   gives it at the layout size, runs the flow to the final layout, and proves
   the routed netlist equal to the RTL. The units are ``reg``, ``cmd``,
-  ``wr``, ``dma``, ``dcache``, ``spm``, ``smp``, ``tile`` and ``vec``.
-* ``bw_mx`` and ``bw_ggu`` are laid out as their repeated element
-  (``make pnr-mx_pe`` and ``make pnr-ggu_pipe``), because a flat layout of
-  either would not finish within an hour. The rest of those two units (the
-  drain, the issue logic, the pipeline scheduler) has no target yet, because
-  it needs an abstract of the element to be placed around.
+  ``wr``, ``dma``, ``dcache``, ``spm``, ``smp`` and ``tile``.
+* ``bw_mx``, ``bw_ggu`` and ``bw_vec`` are laid out as their repeated
+  element (``make pnr-mx_pe``, ``make pnr-ggu_pipe`` and
+  ``make pnr-vec_lanes_fma``), because a flat layout of any of them would not
+  finish within an hour. The rest of those units (the drain, the issue logic,
+  the pipeline scheduler, and the other stages, the accumulators and the
+  sequencers of the vector unit) has no target yet, because it needs an
+  abstract of the element to be placed around.
 * ``make pnr`` runs every unit, one after the other, and then
   ``make pnr-report``. That runs ``syn/pnr_table.py``, which reads each
   unit's reports and writes the table below to ``build/pnr/table.rst``. A
@@ -1795,6 +1797,17 @@ out here:
      - 0
      - 0
      - undecided
+   * - ``bw_vec_lanes_fma``
+     - 184,567
+     - 21,487
+     - 48.1
+     - +13
+     - +55
+     - +822
+     - +18
+     - 0
+     - 0
+     - proved
 
 ``bw_reg`` meets every target: every net routed, no DRC violation from the
 router, no negative setup slack at WC and no negative hold slack at BC, and
@@ -1843,6 +1856,27 @@ and a layout estimate of +205 ps, on a path from ``job_cfg[44]`` to
 stopped at the ring's second macro copy, which was never written, so
 synthesis had removed it.
 
+The vector unit synthesizes to 1.33 million cells (``make synth-vec``). The
+layout of its lanes below peaked at 2.1 GB for 184,567 cells, and the other
+layouts of the table at about the same memory per cell, so a flat layout of
+the unit would need some 16 to 20 GB. We lay out its repeated element instead.
+The chain has no module for one lane, because each of its stages is 32 copies
+of one shared operator, so the element is ``bw_vec_lanes_fma``, the 32 fused
+multiply-adds that the chain places twice (``u_chain.u_f1`` and
+``u_chain.u_f3``). Its row is from ``make pnr-vec_lanes_fma`` on four threads,
+with synthesis aiming at 0.88 of the period. It meets every target, and its
+routed netlist is proved equal to the RTL in 72 seconds at a peak of 3.5 GB.
+Synthesis gave 143,267 cells, +124 ps between registers, -32 ps from the input
+``b`` into the aligned addend of stage 1 (``s1_addend``) and +318 ps by the
+layout estimate. After routing, the worst setup path at WC is again an input
+path into ``s1_addend`` (+13 ps), and the worst between registers has +522 ps.
+These input paths carry the unit-alone port budget of 40 percent of the cycle.
+In the chain every operand of the multiply-add comes from a register, apart
+from the accumulator lanes of ``u_f3``, which the RAM drives through one
+select. The other stages of the chain (the exponential, the adder, the
+reciprocal and root, the multiplier), the delay lines, the accumulators, the
+reduction tree, the step sequencers and the result queue have no layout.
+
 The wall time of each step was read from the time stamps of its files, and
 the peak memory from the flow's logs, on a machine shared with other jobs:
 
@@ -1874,6 +1908,11 @@ the peak memory from the flow's logs, on a machine shared with other jobs:
      - 9.0
      - 2.3
      - 0.1
+   * - ``bw_vec_lanes_fma``
+     - 0.5
+     - 3.2
+     - 2.1
+     - 1.6
 
 The hold slacks include the removal checks of the reset, and the setup
 slacks its recovery checks. Hold repair adds many buffers, because a short
@@ -2120,10 +2159,11 @@ Not run
   third, with the low and high halves of each bank word in columns on either
   side, after 19 minutes at 5.2 GB. No layout was started after that,
   because another one could not have ended in the time left.
-* ``bw_smp``, ``bw_tile`` and ``bw_vec`` were not laid out on this RTL.
-  They synthesize to 0.85 to 1.33 million cells, two to four times
-  ``bw_spm``, so none of them was started on the machine that could not hold
-  the layout of ``bw_spm``.
+* ``bw_smp`` and ``bw_tile`` were not laid out on this RTL. They synthesize
+  to 0.85 and 0.99 million cells, two to three times ``bw_spm``, so neither
+  was started on the machine that could not hold the layout of ``bw_spm``.
+* ``bw_vec`` has no flat layout. Only its fused multiply-add lanes are laid
+  out (``make pnr-vec_lanes_fma``), and the rest of the unit has no target.
 * ``bw_ggu_pipe`` (``make pnr-ggu_pipe`` on two threads, 381,217 cells
   from synthesis) was laid out once to the end after a first run had been
   stopped in global placement to free memory for other jobs. Every net is

@@ -140,6 +140,11 @@ PNR_TOP_mx_pe := bw_mx_pe
 PNR_TOP_ggu_pipe := bw_ggu_pipe
 PNR_PARAMS_reg := MX_DIM=8 GGU_PIPES=8
 PNR_PARAMS_spm := $(SYN_PARAMS_spm)
+# bw_tile and bw_smp are laid out as the probe lane and the matching-cost dot product, because
+# neither flat layout fits the hour and the 9 GB that a layout job may take.
+PNR_UNITS := $(filter-out tile smp,$(PNR_UNITS)) tile_lane smp_dot
+PNR_TOP_tile_lane := bw_tile_lane
+PNR_TOP_smp_dot := bw_smp_dot
 .PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_UNITS))
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 	$(MAKE) --no-print-directory pnr-report

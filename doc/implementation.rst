@@ -305,12 +305,12 @@ constraints as ``make synth``:
      - +220
      - +290
    * - ``bw_vec``
-     - 1,322,866
+     - 1,333,556
      - 220,642
-     - 232,885
-     - +54
-     - +27
-     - +66
+     - 233,684
+     - +244
+     - +152
+     - +325
    * - ``bw_dcache``
      - 134,733
      - 23,203
@@ -375,15 +375,15 @@ constraints as ``make synth``:
      - +172
      - +339
 
-The rows of ``bw_dcache``, ``bw_smp``, ``bw_ggu_pipe``, ``bw_ggu_backproj``,
-``bw_ggu_extrinsic``, ``bw_mx`` at ``DIM=8`` and ``DIM=32``, ``bw_mx_pe`` and
-``bw_tile`` were taken last, with synthesis aiming at 0.88 of the period
-(``SYN_AIM``). Their slacks are still measured
+The rows of ``bw_dcache``, ``bw_smp``, ``bw_vec``, ``bw_ggu_pipe``,
+``bw_ggu_backproj``, ``bw_ggu_extrinsic``, ``bw_mx`` at ``DIM=8`` and
+``DIM=32``, ``bw_mx_pe``, ``bw_tile`` and ``bw_fp32_fma`` were taken last,
+with synthesis aiming at 0.88 of the period (``SYN_AIM``). Their slacks are still measured
 against 2,604 ps. Without the aim the tool judged each path by its own layout
 estimate, which had room, and left chained adders and unbuffered fan-out
-that its report then failed. With it, ``bw_dcache``, ``bw_ggu_pipe``,
-``bw_ggu_backproj`` and ``bw_ggu_extrinsic`` meet the clock register to
-register, for at most 3 percent more cells. ``bw_mx`` at ``DIM=8`` had missed by 172 ps with the aim, from the
+that its report then failed. With it, ``bw_dcache``, ``bw_vec``,
+``bw_ggu_pipe``, ``bw_ggu_backproj`` and ``bw_ggu_extrinsic`` meet the clock
+register to register, for at most 3 percent more cells. ``bw_mx`` at ``DIM=8`` had missed by 172 ps with the aim, from the
 normalizing count of ``bw_fp16_mac`` to its result in the elements, and now
 meets the clock (+26 ps, in the add of the elements' second stage) after the
 changes described below. The
@@ -899,15 +899,22 @@ We then changed the shared operators (see FP operators below) and took
   from an input by 16 ps (``spmw_req_ready`` into the address of the result
   queue's RAM, under the unit-alone port budget).
 * With the root's stage 5 picking between two sums by the carry of the low
-  half, the unit meets the clock (the row above). The worst
-  register-to-register path (+54 ps) lies in the exponential's stage 6, the
-  worst input path (+27 ps) is the same path from ``spmw_req_ready``, and the
-  layout estimate meets the clock with 66 ps to spare.
+  half, the unit met the clock. The worst register-to-register path
+  (+54 ps) lay in the exponential's stage 6, the worst input path (+27 ps)
+  was the same path from ``spmw_req_ready``, and the layout estimate met the
+  clock with 66 ps to spare.
 
 Between runs of the same flow on nearly the same RTL these figures moved by
-up to 200 ps, so a margin of 54 ps may not hold in every run. Every run was
-taken at the default (medium) effort, with synthesis aiming at the clock
-itself.
+up to 200 ps, so a margin of 54 ps may not hold in every run. Every run
+above was taken at the default (medium) effort, with synthesis aiming at the
+clock itself.
+
+The row above was taken again with ``make synth-vec`` on the RTL of this
+release, with synthesis aiming at 0.88 of the period and with the exponent
+difference of ``bw_fp32_fma`` written out. The unit meets the clock by
+244 ps register to register, still in the exponential's stage 6, and by
+152 ps from an input, on the same path from ``spmw_req_ready``. The layout
+estimate meets the clock with 325 ps to spare.
 
 Failing paths
 -------------

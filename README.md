@@ -176,7 +176,7 @@ aim say so.
 | Record write rate against min(32, 4096 / (latency + 16)) B per cycle | reported against the bound | 15.26, 11.53 and 6.65 B per cycle at 60, 200 and 400 cycles (48, 61 and 68 percent of the bound) | `make perf-records-top` |
 | Scratchpad grant bound | stated bound | 23 cycles with fifteen lanes on one bank; proved at 4 lanes and 2 banks | `make test-spm`, `make formal-spm` |
 | FP operators alone at 384 MHz | no negative register-to-register slack | every operator met, before the synthesis aim: fused multiply-add +307 ps (+278 with the aim, after its exponent difference was written out), multiplier +890, adder +558, FP16 multiply-add +282 (with the aim, after the deferred rounding), reciprocal +424, root +45, exponential +176, integer conversion +422 ps | `make synth-fp32-fma`, `make synth-fp`, `make synth-fp-mac` |
-| Units at 384 MHz | no negative register-to-register slack | met with the synthesis aim by `bw_mx` at `MX_DIM=8` (+26 ps, was -172) and at `MX_DIM=32` (+50 ps, `make synth-part-mx`), `bw_mx_pe` +257, `bw_tile` +168, `bw_ggu_pipe` +190, `bw_ggu_backproj` +125, `bw_ggu_extrinsic` +212 and `bw_dcache` +208, and by `bw_vec` at the full period (+54); missed by `bw_smp` (-54 ps on 4 endpoints in the third stage of the matching cost's `bw_fp16_mac`, +81 in an earlier run on this release, see known issues) | `make synth-<unit>` and the rows of `doc/implementation.rst` |
+| Units at 384 MHz | no negative register-to-register slack | met with the synthesis aim by `bw_mx` at `MX_DIM=8` (+26 ps, was -172) and at `MX_DIM=32` (+50 ps, `make synth-part-mx`), `bw_mx_pe` +257, `bw_tile` +168, `bw_ggu_pipe` +190, `bw_ggu_backproj` +125, `bw_ggu_extrinsic` +212, `bw_dcache` +208 and `bw_vec` +244; missed by `bw_smp` (-54 ps on 4 endpoints in the third stage of the matching cost's `bw_fp16_mac`, +81 in an earlier run on this release, see known issues) | `make synth-<unit>` and the rows of `doc/implementation.rst` |
 | One Gaussian pipeline | at most 300,000 cells | 396,498 (381,217 before the sums of `bw_ggu_mul` were written out) | `make synth-ggu-pipe` |
 | Layout at `MX_DIM=8`, `GGU_PIPES=8`, unit by unit | routed, no DRC violation, no negative slack at WC and BC, proved equal to the RTL | met in full by `bw_reg` (+178 ps setup at WC, +23 ps hold at BC), `bw_cmd` (+594, +20), `bw_wr` (+29, +20), `bw_dcache` (+105, +16) and `bw_mx_pe` (+456, +19); routed with no DRC violation and timing met but equivalence undecided for `bw_dma` (+74, +16) and `bw_ggu_pipe` (+240, +17); `bw_spm`, `bw_smp`, `bw_tile` and `bw_vec` not laid out (see known issues) | `make pnr-<unit>`, `make pnr-report` |
 | RTL line and branch coverage | 90% | every unit on its own tests, lowest `bw_mx` with 92.9% of lines and 91.6% of branches (the same figures for `bw_ggu`, `bw_mx`, `bw_smp` and `common` again on this release's flow); the top level, the merged figure and the cover points not measured (see known issues) | `make coverage-units`, `make coverage` |
@@ -204,9 +204,7 @@ with its reason. Failing top-level cases stay in the suite and are listed in
   multiply-adds to a stage of its own, as the MAC-array elements do, takes
   one more cycle of the sampler pipeline and was not done. The depth cache
   rounds in the same stage and meets the clock on this RTL (+208 ps, `make
-  synth-dcache`). `bw_vec` (+54 ps, `make synth-vec`) was taken at the full
-  period without the synthesis aim, a margin inside the spread of up to
-  180 ps between runs on the same RTL.
+  synth-dcache`).
 - The whole block at full size was synthesized by part on this RTL, not
   summed again. The `bw_ggu` part (`make synth-part-ggu`, 12.8 million
   cells) misses by 81 ps register to register inside the pipelines (27.9 ns

@@ -1815,8 +1815,11 @@ check at BC. Between registers the worst is +152 ps (``tile_first[0]`` into
 end of their arrays (below), with synthesis aiming at 0.88 of the period.
 It routes with no DRC violation and no unrouted net, and meets setup and
 hold at both corners (+74 ps setup at WC, +16 ps hold at BC, 208,888 cells,
-49,465 um2, 44.0 percent). Its routed netlist was not proved equal to the
-RTL on this machine (below), so the row reads "undecided".
+49,465 um2, 44.0 percent). A second run of ``make pnr-dma``, on four
+threads, gave the same figures. The routed netlist is proved equal to the
+synthesized one, but the proof of the synthesized netlist against the RTL
+has not run with the new check (below), so the row still reads
+"undecided".
 
 The processing element of ``bw_mx`` (``make pnr-mx_pe``) was synthesized
 with the aim of ``SYN_AIM``, unlike the three rows above it, and laid out on
@@ -1874,6 +1877,11 @@ the peak memory from the flow's logs, on a machine shared with other jobs:
      - 9.0
      - 2.3
      - 0.1
+   * - ``bw_dma``
+     - 1.0
+     - 8.4
+     - 3.1
+     - 0.2 (second job only)
 
 The hold slacks include the removal checks of the reset, and the setup
 slacks its recovery checks. Hold repair adds many buffers, because a short
@@ -1917,8 +1925,9 @@ read past the end. Its only unknown values are the x constants that the
 reference writes as the unused defaults of its parallel muxes, as for
 ``bw_reg`` and ``bw_cmd``.
 
-The routed netlist of this release was checked three times on two threads,
-on a machine at a load of about 20 on eight cores:
+The routed netlist of this release was first checked three times in one job
+against the RTL, on two threads, on a machine at a load of about 20 on eight
+cores:
 
 .. list-table::
    :header-rows: 1
@@ -1944,14 +1953,60 @@ on a machine at a load of about 20 on eight cores:
      - 1,314 s
      - undecided, the budget ran out
 
-With the reset named, the check no longer reported that it found no
-relation between the registers, but it still decided no compare point. The
-7-minute proof of the netlist before this release was taken with
-don't-care on a less loaded machine, and the same setting did not decide
-the new netlist here, so the routed ``bw_dma`` of this release has no proof
-and its row reads "undecided". The check stays with don't-care wherever the
-reference has an unknown value, and ``EQ_GOLDEN_X`` and ``EQ_RESET`` select
-the stricter settings (Tool flow, section "Layout and equivalence").
+Their logs were not kept. The synthesis stages lead from the RTL to the
+synthesized netlist, so against the routed netlist the checker has to
+account through them for every register that the router removed. A trial of
+the same job with its verbose log and a memory budget of 2 GB accounted for
+113 of the 512 bits of ``u_st.prev_word``. Then the stages passed the share
+of the memory budget that the checker gives them, the run started again
+without them, 512 register bits of the RTL stayed without a partner, and
+the budget ran out (no answer). The old job set no memory budget, so that
+share rested on what the checker chose on a shared machine. We take this to
+be why the three runs were undecided.
+
+``u_st.prev_word`` is dead in the RTL. On an odd beat the store walk shifts
+its two-word window by at least 65 bytes, so the low half, where
+``prev_word`` enters, never reaches ``w_data``. Synthesis keeps the register
+in a loop through its own hold logic, and the floorplan step of the router
+removes it together with that logic. The RTL is unchanged here.
+
+The check now runs two jobs (Tool flow, section "Layout and equivalence"),
+and the routed netlist counts as proved only if both pass. Both let the
+registers pair freely, start the netlist from any power-up state that the
+golden design can also take, compare every output and the pins of the eight
+macros, use no reset, and run on two threads with a memory budget of 8 GB
+and 30 minutes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Golden and candidate
+     - Unknown values of the golden
+     - Hints
+     - Result on ``bw_dma``
+   * - ``rtl_synth``
+     - RTL reference, synthesized netlist
+     - don't-care (the reference has one x finding, ``x Const``)
+     - synthesis stages
+     - not run: the shared machine did not free the 8 GB that it needs in
+       the time left
+   * - ``synth_routed``
+     - synthesized netlist, routed netlist
+     - free (the netlist has none)
+     - none
+     - proved in 13 s at 0.8 GB
+
+The ``synth_routed`` result was taken by hand with the job of ``make
+pnr-equiv-dma``, but with a memory budget of 2 GB and 10 minutes. It
+compared 1,566 output bits and the 2,136 pins of the eight macros. The
+synthesized netlist holds 38,149 register bits and the routed one 37,616,
+and the 533 without a partner are those that the router removed. Two trials
+of ``rtl_synth`` with the same 2 GB budget ran out of memory, once with all
+29 synthesis stages and once with six of them, so the job needs its 8 GB.
+
+``EQ_GOLDEN_X`` and ``EQ_RESET`` still select the stricter settings for both
+jobs.
 
 Gate level
 ~~~~~~~~~~
@@ -2128,17 +2183,22 @@ Not run
   from synthesis) was laid out once to the end after a first run had been
   stopped in global placement to free memory for other jobs. Every net is
   routed with no DRC violation from the router, setup is met at WC by
-  +240 ps and hold at BC by +17 ps. Buffering, the clock tree and repair took it to
-  471,591 cells, and its row is in the table above. The equivalence check
-  of the routed netlist ran with unknown values of the RTL as don't-care,
-  because reads in the SH rotation and the position chain can pass the end
-  of their arrays (``bw_ggu_wigner``, ``bw_ggu_shrot`` and
-  ``u_position.u_fma.fine_zeros``). It gave no answer (exit 2), because it
-  was stopped two minutes into its 30-minute budget to free memory for other
-  jobs on the shared machine, and it was not run again in the time left (``make pnr-equiv-ggu_pipe``).
+  +240 ps and hold at BC by +17 ps. Buffering, the clock tree and repair took
+  it to 471,591 cells, and its row is in the table above. The equivalence
+  check of that routed netlist, in one job with unknown values of the RTL as
+  don't-care (reads in the SH rotation and the position chain can pass the
+  end of their arrays in ``bw_ggu_wigner``, ``bw_ggu_shrot`` and
+  ``u_position.u_fma.fine_zeros``), was stopped two minutes into its
+  30-minute budget to free memory (exit 2). Nothing of that run was kept.
+  For this release ``make pnr-ggu_pipe`` was queued again on four threads,
+  but the shared machine did not give it the 7 GB of its layout in the time
+  left, so neither the layout nor the two jobs of ``make
+  pnr-equiv-ggu_pipe`` ran, and its row still reads "undecided". Its stages
+  will hold about 2.4 times the cells of ``bw_dma`` (241 MB of stages), so
+  synthesis may pack them with gzip, which the check now unpacks.
 * ``make pnr`` as a whole was not run. ``make pnr-report`` fails on the
-  undecided proofs of ``bw_dma`` and ``bw_ggu_pipe`` and on the missing
-  reports of the units without a layout.
+  proofs of ``bw_dma`` (first job not run) and ``bw_ggu_pipe`` (undecided)
+  and on the missing reports of the units without a layout.
 * The parts of ``bw_mx`` and ``bw_ggu`` around the repeated element have no
   layout target.
 * No top-level case has completed on the whole stitched netlist of the

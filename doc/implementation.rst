@@ -1761,7 +1761,7 @@ out here:
      - +16
      - 0
      - 0
-     - undecided
+     - proved
    * - ``bw_mx_pe``
      - 4,245
      - 552
@@ -1816,10 +1816,8 @@ end of their arrays (below), with synthesis aiming at 0.88 of the period.
 It routes with no DRC violation and no unrouted net, and meets setup and
 hold at both corners (+74 ps setup at WC, +16 ps hold at BC, 208,888 cells,
 49,465 um2, 44.0 percent). A second run of ``make pnr-dma``, on four
-threads, gave the same figures. The routed netlist is proved equal to the
-synthesized one, but the proof of the synthesized netlist against the RTL
-has not run with the new check (below), so the row still reads
-"undecided".
+threads, gave the same figures, and ``make pnr-equiv-dma`` proved its routed
+netlist equal to the RTL in two jobs (below).
 
 The processing element of ``bw_mx`` (``make pnr-mx_pe``) was synthesized
 with the aim of ``SYN_AIM``, unlike the three rows above it, and laid out on
@@ -1881,7 +1879,7 @@ the peak memory from the flow's logs, on a machine shared with other jobs:
      - 1.0
      - 8.4
      - 3.1
-     - 0.2 (second job only)
+     - 1.3
 
 The hold slacks include the removal checks of the reset, and the setup
 slacks its recovery checks. Hold repair adds many buffers, because a short
@@ -1989,21 +1987,22 @@ and 30 minutes:
      - RTL reference, synthesized netlist
      - don't-care (the reference has one x finding, ``x Const``)
      - synthesis stages
-     - not run: the shared machine did not free the 8 GB that it needs in
-       the time left
+     - proved in 66 s (101 s of CPU time) at 4.7 GB
    * - ``synth_routed``
      - synthesized netlist, routed netlist
      - free (the netlist has none)
      - none
      - proved in 13 s at 0.8 GB
 
-The ``synth_routed`` result was taken by hand with the job of ``make
-pnr-equiv-dma``, but with a memory budget of 2 GB and 10 minutes. It
-compared 1,566 output bits and the 2,136 pins of the eight macros. The
-synthesized netlist holds 38,149 register bits and the routed one 37,616,
-and the 533 without a partner are those that the router removed. Two trials
-of ``rtl_synth`` with the same 2 GB budget ran out of memory, once with all
-29 synthesis stages and once with six of them, so the job needs its 8 GB.
+Both results come from ``make pnr-equiv-dma`` on the routed netlist of the
+table, run with a budget of 20 minutes (``EQ_WALL_S=1200``). Each job
+compared 1,566 output bits and the 2,136 pins of the eight macros. In
+``rtl_synth`` the checker used the synthesis stages to the end, between
+42,270 register bits in the RTL and 38,149 in the synthesized netlist. In
+``synth_routed`` the 533 register bits without a partner are those that the
+router removed. Two earlier trials of ``rtl_synth`` with a
+memory budget of 2 GB ran out of memory, once with all 29 stages and once
+with six of them, so the job keeps its 8 GB.
 
 ``EQ_GOLDEN_X`` and ``EQ_RESET`` still select the stricter settings for both
 jobs.
@@ -2197,8 +2196,8 @@ Not run
   will hold about 2.4 times the cells of ``bw_dma`` (241 MB of stages), so
   synthesis may pack them with gzip, which the check now unpacks.
 * ``make pnr`` as a whole was not run. ``make pnr-report`` fails on the
-  proofs of ``bw_dma`` (first job not run) and ``bw_ggu_pipe`` (undecided)
-  and on the missing reports of the units without a layout.
+  undecided proof of ``bw_ggu_pipe`` and on the missing reports of the units
+  without a layout.
 * The parts of ``bw_mx`` and ``bw_ggu`` around the repeated element have no
   layout target.
 * No top-level case has completed on the whole stitched netlist of the

@@ -2021,72 +2021,118 @@ dropped, because each unit netlist is built at one size. The shell
 ``dv/gate/bw_top_gates.sv`` gives the glue the name and parameters of
 ``bw_top`` and stops a testbench built at another size. The top-level
 testbench then runs unchanged, without its bound checkers, which name RTL
-signals. The simulator uses the kit's functional cell models, our macro
-models and no timing, and every register starts unknown, so the case also
-shows that the block leaves reset from X. ``GATE_CASES`` (``fence_only`` by
-default) and ``GATE_RUNS`` (``60:1``) choose the cases and runs, and
+signals. The simulator uses lean cell models (below), our macro models and
+no timing, and every register starts unknown, so the case also shows that
+the block leaves reset from X. ``GATE_CASES`` (``fence_only`` by default)
+and ``GATE_RUNS`` (``60:1``) choose the cases and runs, and
 ``netlists.txt`` beside the logs lists the netlist of each unit.
 ``make gate-reset-top`` holds the inputs idle, asserts reset and checks that
 ``apb_pready``, ``apb_pslverr``, every AXI valid and ready and ``irq`` are
 known in reset and for 16 cycles after it, that no valid or ready and no
 interrupt is high in reset, and that no interrupt follows.
 
+The stitched targets run on cell models that ``dv/gate/cell_models.py``
+writes from the Liberty files of synthesis into ``build/gate/cells.v``.
+Each combinational output is one continuous assignment of its Liberty
+function, and each flip-flop or latch one always block that starts unknown.
+The kit's own models also carry the gates and notifiers of their timing
+checks, which stay in the design when timing is left out and add about
+40 percent to the simulator's memory. On the ``bw_spm``
+netlist of ``make gate-synth-spm`` (357,644 cells), ``make gate-reset-spm``
+peaks at 773 MB on the kit's models and at 554 MB on the lean ones. The
+clock-gating cells have a state table and get no model, so a netlist that
+used one would not compile. ``GATE_MODELS=kit`` runs the stitched targets on
+the kit's models.
+
+``make gate-cells`` checks every lean model against the kit's model of the
+same cell in the simulator. Each combinational cell is driven with every
+input value of 0, 1 and X, and each sequential cell with a random walk of
+400 steps, compared from the step at which the kit's model has left its
+unknown start. All 192 models agree (201,736 compares). The first version
+of the flip-flop with both set and reset (``DFFASRHQNx1``) missed that
+releasing one of them hands the state to the other at once, and the check
+caught it. The five unit netlists of ``make gate-reset`` synthesized at low
+effort pass their reset testbenches on both sets of models (``make
+gate-reset-<unit> GATE_NETLIST=build/gate/syn/<unit>/bw_<unit>.v``, with
+``GATE_CELLS=build/gate/cells.v`` for the lean ones).
+
+No layout was in the build folder of this run, so every unit came from
+``make gate-synth-<unit>`` at low effort:
+
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Netlist
+     - Kept modules
      - Cells
+     - Synthesis peak (GB)
    * - ``bw_ggu`` (8 pipelines)
-     - synthesized, low effort, ``bw_ggu_pipe`` kept
-     - 3,325,013
+     - ``bw_ggu_pipe`` kept
+     - 3,321,623
+     - 2.9
    * - ``bw_vec``
-     - synthesized, medium effort
-     - 1,330,621
+     -
+     - 1,371,469
+     - 3.9
    * - ``bw_tile``
-     - synthesized, low effort
+     -
      - 1,134,989
+     - 3.7
    * - ``bw_smp``
-     - synthesized, low effort
-     - 877,615
+     -
+     - 894,731
+     - 3.1
    * - ``bw_mx`` (8 by 8)
-     - synthesized, low effort, ``bw_mx_pe`` kept
-     - 445,280
+     - ``bw_mx_pe`` kept
+     - 461,245
+     - 0.8
    * - ``bw_spm``
-     - synthesized, low effort
+     -
      - 357,644
+     - 1.8
    * - ``bw_dma``
-     - routed (``make pnr-dma``)
-     - 208,888
+     -
+     - 163,147
+     - 0.7
    * - ``bw_dcache``
-     - synthesized, low effort
-     - 141,197
+     -
+     - 139,580
+     - 0.7
    * - ``bw_wr``
-     - synthesized, low effort
+     -
      - 129,053
+     - 0.8
    * - ``bw_cmd``
-     - synthesized, low effort
+     -
      - 59,654
+     - 0.4
    * - ``bw_reg``
-     - synthesized, low effort
+     -
      - 20,841
+     - 0.2
+   * - glue of ``bw_top``
+     - units as black boxes
+     - 15
+     - 0.2
 
-The stitched netlist has about 8.0 million cells. It compiles in the
-simulator with a peak of about 9 GB and runs in about 7.9 GB, and the
-machine, shared with other work, rarely had that much free. ``make
-gate-top`` with ``fence_only`` at 60 cycles of latency was started three
-times (two attempts each) and every attempt was stopped for lack of memory,
-five of them by our own guard and one by the kernel. In the first attempt
-the case reached the end of its job and its memory check (0 expected bytes,
-0 differ) before it was stopped, so its register and counter checks did not
-run, and no attempt printed a result. The rate in cycles per second was not
-measured, and ``make gate-reset-top`` was not run on the whole stitched
+The stitched netlist has 8,053,991 cells in 740 MB of netlist text. On the
+kit's models an earlier build of it compiled with a peak of about 9 GB and
+ran in about 7.9 GB, and every attempt of ``make gate-top`` on it was
+stopped for lack of memory before it printed a result. In a trial by hand
+with one and two copies of the ``bw_spm`` netlist in one simulation, a cell
+instance cost about 1.2 kB on the kit's models and 0.8 kB on the lean ones, and the
+simulator kept about three bytes for every byte of netlist text it read,
+so we expect about 8.5 GB for the stitched netlist on the lean models.
+``make gate-reset-top`` and ``make gate-top`` with ``fence_only`` were
+queued for that much memory, and the shared machine did not have it free
+before the end of this release, so neither has run on the whole stitched
 netlist.
 
-Two trials ran by hand, not through a make target, with the same glue,
-shell and testbench, but with ``bw_mx``, ``bw_vec``, ``bw_smp``, ``bw_tile``
-and ``bw_ggu`` as RTL at the layout size and the other six units as the
-netlists of the table (about one million cells):
+Two earlier trials ran by hand on the kit's models, not through a make
+target, with the same glue, shell and testbench, but with ``bw_mx``,
+``bw_vec``, ``bw_smp``, ``bw_tile`` and ``bw_ggu`` as RTL at the layout size
+and the other six units as netlists, ``bw_dma`` routed (about one million
+cells):
 
 * ``fence_only`` at 60 cycles of latency and backpressure seed 1 passed,
   with 92 checks and none failed, in 186 cycles and 48 seconds of wall time

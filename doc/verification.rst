@@ -708,11 +708,12 @@ already filled.
 Checks outside CI are ``make coverage`` (the same figures from a separate
 run), ``make accuracy``, ``make test-top-sweep``, ``make test-top-full``,
 the long top-level cases, the throughput targets, ``make synth``, ``make
-pnr``, ``make gate-reset``, ``make gate-top`` and ``make mutants`` over every unit.
+pnr``, ``make gate-reset``, ``make gate-cells``, ``make gate-top`` and ``make mutants`` over every unit.
 ``make gate-top`` runs top-level cases on the stitched netlists of the
-layout build under the synthesized glue, from unknown register contents,
-and has not completed a case on the whole netlist (Implementation, section "Stitched
-layout build").
+layout build under the synthesized glue, from unknown register contents, on
+lean cell models that ``make gate-cells`` compares with the kit's own. It
+has not completed a case on the whole netlist (Implementation, section
+"Stitched layout build").
 
 We measured CPU time (user plus system) on a machine shared with other jobs
 at a load of 30 to 55 on eight cores and with little free memory, so every

@@ -2047,7 +2047,7 @@ the kit's models.
 ``make gate-cells`` checks every lean model against the kit's model of the
 same cell in the simulator. Each combinational cell is driven with every
 input value of 0, 1 and X, and each sequential cell with a random walk of
-400 steps, compared from the step at which the kit's model has left its
+0 and 1 over 400 steps, compared from the step at which the kit's model has left its
 unknown start. All 192 models agree (201,736 compares). The first version
 of the flip-flop with both set and reset (``DFFASRHQNx1``) missed that
 releasing one of them hands the state to the other at once, and the check
@@ -2187,5 +2187,7 @@ Not run
   reports of the units without a layout.
 * The parts of ``bw_mx`` and ``bw_ggu`` around the repeated element have no
   layout target.
-* No top-level case has completed on the whole stitched netlist of the
-  layout build, for lack of memory on a shared machine (above).
+* Neither ``make gate-reset-top`` nor a case of ``make gate-top`` has run on
+  the whole stitched netlist of the layout build, for lack of memory on a
+  shared machine (above). The unit netlists and the lean cell models for it
+  are built and checked.

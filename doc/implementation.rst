@@ -1866,6 +1866,7 @@ multiply-adds that the chain places twice (``u_chain.u_f1`` and
 ``u_chain.u_f3``). Its row is from ``make pnr-vec_lanes_fma`` on four threads,
 with synthesis aiming at 0.88 of the period. It meets every target, and its
 routed netlist is proved equal to the RTL in 72 seconds at a peak of 3.5 GB.
+Its reference has no unknown value, so the check took no value as don't-care.
 Synthesis gave 143,267 cells, +124 ps between registers, -32 ps from the input
 ``b`` into the aligned addend of stage 1 (``s1_addend``) and +318 ps by the
 layout estimate. After routing, the worst setup path at WC is again an input

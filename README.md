@@ -178,7 +178,7 @@ aim say so.
 | FP operators alone at 384 MHz | no negative register-to-register slack | every operator met, before the synthesis aim: fused multiply-add +307 ps, multiplier +890, adder +558, FP16 multiply-add +282 (with the aim, after the deferred rounding), reciprocal +424, root +45, exponential +176, integer conversion +422 ps | `make synth-fp32-fma`, `make synth-fp`, `make synth-fp-mac` |
 | Units at 384 MHz | no negative register-to-register slack | met with the synthesis aim by `bw_mx` at `MX_DIM=8` (+26 ps, was -172), `bw_mx_pe` +257, `bw_tile` +95, `bw_ggu_pipe` +165, `bw_ggu_backproj` +125, `bw_ggu_extrinsic` +212 and `bw_dcache` +138, and by `bw_vec` at the full period (+54); missed by `bw_smp` (-80 ps on 34 endpoints in the third stage of the matching cost's `bw_fp16_mac`, on the RTL before the final multiply-add change, see known issues) | `make synth-<unit>` and the rows of `doc/implementation.rst` |
 | One Gaussian pipeline | at most 300,000 cells | 381,217 | `make synth-ggu-pipe` |
-| Layout at `MX_DIM=8`, `GGU_PIPES=8`, unit by unit | routed, no DRC violation, no negative slack at WC and BC, proved equal to the RTL | met in full by `bw_reg` (+178 ps setup at WC, +23 ps hold at BC), `bw_cmd` (+594, +20), `bw_wr` (+29, +20), `bw_dcache` (+105, +16) and `bw_mx_pe` (+456, +19); routed with no DRC violation and timing met but equivalence undecided for `bw_dma` (+74, +16) and `bw_ggu_pipe` (+240, +17); `bw_spm`, `bw_smp`, `bw_tile` and `bw_vec` not laid out (see known issues) | `make pnr-<unit>`, `make pnr-report` |
+| Layout at `MX_DIM=8`, `GGU_PIPES=8`, unit by unit | routed, no DRC violation, no negative slack at WC and BC, proved equal to the RTL | met in full by `bw_reg` (+178 ps setup at WC, +23 ps hold at BC), `bw_cmd` (+594, +20), `bw_wr` (+29, +20), `bw_dcache` (+105, +16), `bw_mx_pe` (+456, +19) and `bw_vec_lanes_fma`, the multiply-add lanes of `bw_vec` (+13, +18); routed with no DRC violation and timing met but equivalence undecided for `bw_dma` (+74, +16) and `bw_ggu_pipe` (+240, +17); `bw_spm`, `bw_smp` and `bw_tile` not laid out, and the rest of `bw_vec` without a target (see known issues) | `make pnr-<unit>`, `make pnr-report` |
 | RTL line and branch coverage | 90% | every unit on its own tests, lowest `bw_mx` with 92.9% of lines and 91.6% of branches (the same figures for `bw_ggu`, `bw_mx`, `bw_smp` and `common` again on this release's flow); the top level, the merged figure and the cover points not measured (see known issues) | `make coverage-units`, `make coverage` |
 | Long top-level cases at 200 and 400 cycles of latency | complete, bit-exact | `big_map` (4,387,713 and 4,445,735 cycles) and `t32_c256_d256` (6,377,196 and 6,830,252 cycles) pass at both; `e2e_medium` not completed (see known issues) | `make test-top-long` |
 | Whole block at full size | no negative register-to-register slack at 384 MHz | by part on this RTL: `bw_ggu` -48 ps (12.6 million cells, was -558 from one dispatcher register broadcast to 32 pipelines), `bw_mx` -5 ps on 3 drain endpoints (was -294 in the elements and -274 in the drain); the other parts from the last whole run, where `bw_smp` missed by 27 ps and the rest met; the whole block was not summed again | `make synth-part-ggu`, `make synth-part-mx`, `make synth` |
@@ -361,15 +361,18 @@ with its reason. Failing top-level cases stay in the suite and are listed in
   only the CPU time of its parts is known (`doc/coverage.rst`, section "Cost
   in CI"). The CPU time of the CI steps on eight cores is in the CI log.
 - Layout (`make pnr`) is incomplete. `bw_reg`, `bw_cmd`, `bw_wr`,
-  `bw_dcache` and `bw_mx_pe` meet every target and are proved equal to their
-  RTL. `bw_dma` and `bw_ggu_pipe` route with no DRC violation and meet setup
-  and hold, but their proofs ended undecided (three settings for `bw_dma`,
-  each 30 to 40 minutes, and one stopped run for `bw_ggu_pipe`). `bw_spm`
-  was stopped three times in global placement by the kernel for lack of
-  memory (4.3 to 5.2 GB), and `bw_smp`, `bw_tile` and `bw_vec` (0.85 to 1.33
-  million cells) were not started. So `make pnr` and `make pnr-report` fail.
-  The rest of `bw_mx` and `bw_ggu` around the repeated element has no
-  target, because it needs an abstract of the element.
+  `bw_dcache`, `bw_mx_pe` and `bw_vec_lanes_fma` meet every target and are
+  proved equal to their RTL. `bw_dma` and `bw_ggu_pipe` route with no DRC
+  violation and meet setup and hold, but their proofs ended undecided (three
+  settings for `bw_dma`, each 30 to 40 minutes, and one stopped run for
+  `bw_ggu_pipe`). `bw_spm` was stopped three times in global placement by
+  the kernel for lack of memory (4.3 to 5.2 GB), and `bw_smp` and `bw_tile`
+  (0.85 and 0.99 million cells) were not started. So `make pnr` and
+  `make pnr-report` fail. `bw_vec` (1.33 million cells) is too large for a
+  flat layout and is laid out as the 32 fused multiply-adds that its chain
+  places twice. The rest of `bw_mx`, `bw_ggu` and `bw_vec` around the
+  repeated element has no target, because it needs an abstract of the
+  element.
 - The equivalence checks treat an unknown value of the RTL as don't-care,
   leave registers free, let the reference start in any state and compare
   coarse cells, which is weaker than a register-to-register match. The reads

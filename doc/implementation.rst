@@ -2159,7 +2159,11 @@ Not run
   macros in fixed columns, was stopped after 10 minutes at 4.3 GB, and the
   third, with the low and high halves of each bank word in columns on either
   side, after 19 minutes at 5.2 GB. No layout was started after that,
-  because another one could not have ended in the time left.
+  because another one could not have ended in the time left. For the RTL of
+  this release ``make pnr-spm`` (four threads, 8 GB) waited two hours for
+  that much free memory on the shared machine, beside the CI and long
+  top-level runs, and was then withdrawn without starting, so ``bw_spm``
+  has no layout and no proof of a routed netlist.
 * ``bw_smp`` and ``bw_tile`` were not laid out on this RTL. They synthesize
   to 0.85 and 0.99 million cells, two to three times ``bw_spm``, so neither
   was started on the machine that could not hold the layout of ``bw_spm``.

@@ -366,13 +366,14 @@ with its reason. Failing top-level cases stay in the suite and are listed in
   violation and meet setup and hold, but their proofs ended undecided (three
   settings for `bw_dma`, each 30 to 40 minutes, and one stopped run for
   `bw_ggu_pipe`). `bw_spm` was stopped three times in global placement by
-  the kernel for lack of memory (4.3 to 5.2 GB), and `bw_smp` and `bw_tile`
-  (0.85 and 0.99 million cells) were not started. So `make pnr` and
-  `make pnr-report` fail. `bw_vec` (1.33 million cells) is too large for a
-  flat layout and is laid out as the 32 fused multiply-adds that its chain
-  places twice. The rest of `bw_mx`, `bw_ggu` and `bw_vec` around the
-  repeated element has no target, because it needs an abstract of the
-  element.
+  the kernel for lack of memory (4.3 to 5.2 GB), and on this RTL its layout
+  waited two hours for 8 GB of free memory on the shared machine and was not
+  started. `bw_smp` and `bw_tile` (0.85 and 0.99 million cells) were not
+  started. So `make pnr` and `make pnr-report` fail. `bw_vec` (1.33 million
+  cells) is too large for a flat layout and is laid out as the 32 fused
+  multiply-adds that its chain places twice. The rest of `bw_mx`, `bw_ggu`
+  and `bw_vec` around the repeated element has no target, because it needs
+  an abstract of the element.
 - The equivalence checks treat an unknown value of the RTL as don't-care,
   leave registers free, let the reference start in any state and compare
   coarse cells, which is weaker than a register-to-register match. The reads

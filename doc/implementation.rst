@@ -1619,12 +1619,24 @@ That is far past the 40,000 cells at which a layout is taken unit by unit, so
 * ``make pnr-<unit>`` synthesizes the unit at the parameters that ``bw_top``
   gives it at the layout size, runs the flow to the final layout, and proves
   the routed netlist equal to the RTL. The units are ``reg``, ``cmd``,
-  ``wr``, ``dma``, ``dcache``, ``spm``, ``smp``, ``tile`` and ``vec``.
+  ``wr``, ``dma``, ``dcache``, ``spm`` and ``vec``.
 * ``bw_mx`` and ``bw_ggu`` are laid out as their repeated element
   (``make pnr-mx_pe`` and ``make pnr-ggu_pipe``), because a flat layout of
   either would not finish within an hour. The rest of those two units (the
   drain, the issue logic, the pipeline scheduler) has no target yet, because
   it needs an abstract of the element to be placed around.
+* ``bw_tile`` and ``bw_smp`` are laid out as their repeated elements, the
+  probe lane ``bw_tile_lane`` (ten in a tile, ``make pnr-tile_lane``) and the
+  matching-cost dot product ``bw_smp_dot`` (``make pnr-smp_dot``). Their flat
+  netlists have 1.1 and 0.85 million cells. The layouts in the table below
+  peaked at 2.2 to 2.3 GB for 150,000 to 165,000 cells, and ``bw_spm`` passed
+  5.2 GB in global placement at 353,000, so a flat layout of either unit
+  would need more than the 9 GB that one layout job can be given. The rest of
+  ``bw_tile`` (the distance datapath, the serial sums, the position chains,
+  the tile program and the scheduler) and of ``bw_smp`` (the 32 sampler
+  channels, the homography, the tap cache and the control) has no layout
+  target. The sampler channels are written inline in ``bw_smp_exec`` and
+  are not a module that could be laid out alone.
 * ``make pnr`` runs every unit, one after the other, and then
   ``make pnr-report``. That runs ``syn/pnr_table.py``, which reads each
   unit's reports and writes the table below to ``build/pnr/table.rst``. A
@@ -1700,7 +1712,9 @@ Results
 Taken with ``make pnr-<unit>`` and ``make pnr-report`` on this RTL. The
 rows of ``bw_reg``, ``bw_cmd``, ``bw_wr``, ``bw_dcache``, ``bw_dma`` and
 ``bw_mx_pe`` were synthesized with the aim inside the clock (``SYN_AIM``), as
-``make synth-<unit>`` does, and laid out on two or three threads. The rows
+``make synth-<unit>`` does, and laid out on two or three threads.
+``bw_tile_lane`` and ``bw_smp_dot`` were synthesized the same way and laid
+out on four threads. The rows
 of the units that were not laid out read "not run" in the table and are left
 out here:
 
@@ -1770,6 +1784,28 @@ out here:
      - +30
      - +1300
      - +19
+     - 0
+     - 0
+     - proved
+   * - ``bw_tile_lane``
+     - 122,956
+     - 15,243
+     - 53.0
+     - -5
+     - +54
+     - +223
+     - +17
+     - 0
+     - 0
+     - proved
+   * - ``bw_smp_dot``
+     - 115,805
+     - 14,077
+     - 44.7
+     - +719
+     - +59
+     - +1148
+     - +17
      - 0
      - 0
      - proved
@@ -1843,6 +1879,33 @@ and a layout estimate of +205 ps, on a path from ``job_cfg[44]`` to
 stopped at the ring's second macro copy, which was never written, so
 synthesis had removed it.
 
+The probe lane of ``bw_tile`` (``make pnr-tile_lane``) routes with no DRC
+violation and no unrouted net, meets hold at BC by 17 ps, and its routed
+netlist is proved equal to the RTL. Setup at WC misses by 5 ps on a single
+kind of path, from ``rd_attr`` through the read-out select of the lane to
+``rd_data``. That path runs from input to output, so the port budgets of
+the unit alone leave it about 470 ps. In ``bw_tile`` the same select sits
+between registers of the tile program (``bw_tile_program``), where
+``make synth-tile`` meets the clock. Between registers the lane meets setup
+at WC by 292 ps, in the table stage of its exponential. Synthesis gives
+83,568 cells, +171 ps between registers and -55 ps on the same input to
+output path. A second layout with setup repair aiming 20 ps past zero
+(``SETUP_SLACK_MARGIN``) ended 9 ps short on that path, with 3,500 more
+cells, so the setting was not kept and the row is from the first layout.
+The proof takes unknown values of the reference as don't-care, because the
+operand and read-out selects can index past the 48 SH words and the 49
+accumulators (``sh[cmd_attr-1]`` and ``accum[rd_attr]``).
+
+The matching-cost dot product of ``bw_smp`` (``make pnr-smp_dot``) meets
+every target (+719 ps setup at WC, +17 ps hold at BC, no unrouted net, no
+DRC violation, proved equal). Synthesis gives 98,135 cells and +82 ps, on a path from the normalizing
+count to the result of a product (``s2_zeros`` to ``s3_y``). The 32
+products of the unit add no term, so synthesis ties 1,921 register bits of
+their addend path to constants. Laid out alone, the unit keeps its
+``en`` and ``in_valid`` inputs, which ``bw_smp_exec`` ties high, so its
+layout carries some enable logic that the sampler does not. The reference
+has no unknown value, so the proof leaves none free.
+
 The wall time of each step was read from the time stamps of its files, and
 the peak memory from the flow's logs, on a machine shared with other jobs:
 
@@ -1874,6 +1937,16 @@ the peak memory from the flow's logs, on a machine shared with other jobs:
      - 9.0
      - 2.3
      - 0.1
+   * - ``bw_tile_lane``
+     - 0.3
+     - 5.3
+     - 2.0
+     - under 1
+   * - ``bw_smp_dot``
+     - 0.5
+     - 3.1
+     - 1.5
+     - 0.8
 
 The hold slacks include the removal checks of the reset, and the setup
 slacks its recovery checks. Hold repair adds many buffers, because a short
@@ -2120,10 +2193,14 @@ Not run
   third, with the low and high halves of each bank word in columns on either
   side, after 19 minutes at 5.2 GB. No layout was started after that,
   because another one could not have ended in the time left.
-* ``bw_smp``, ``bw_tile`` and ``bw_vec`` were not laid out on this RTL.
-  They synthesize to 0.85 to 1.33 million cells, two to four times
-  ``bw_spm``, so none of them was started on the machine that could not hold
-  the layout of ``bw_spm``.
+* ``bw_vec`` was not laid out on this RTL. It synthesizes to 1.33 million
+  cells, about four times ``bw_spm``, so it was not started on the machine
+  that could not hold the layout of ``bw_spm``.
+* ``bw_tile`` and ``bw_smp`` have no flat layout. Only the probe lane and
+  the matching-cost dot product are laid out, and the rest of each unit has
+  no layout target (see "Layout").
+* The probe lane misses setup at WC by 5 ps on its input to output path
+  (``make pnr-tile_lane``), under the port budgets of the unit alone.
 * ``bw_ggu_pipe`` (``make pnr-ggu_pipe`` on two threads, 381,217 cells
   from synthesis) was laid out once to the end after a first run had been
   stopped in global placement to free memory for other jobs. Every net is

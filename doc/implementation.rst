@@ -1891,7 +1891,8 @@ at WC by 292 ps, in the table stage of its exponential. Synthesis gives
 83,568 cells, +171 ps between registers and -55 ps on the same input to
 output path. A second layout with setup repair aiming 20 ps past zero
 (``SETUP_SLACK_MARGIN``) ended 9 ps short on that path, with 3,500 more
-cells, so the setting was not kept and the row is from the first layout.
+cells, so the setting was not kept. The row is from the first layout, and
+a third run at its settings gave the same figures.
 The proof takes unknown values of the reference as don't-care, because the
 operand and read-out selects can index past the 48 SH words and the 49
 accumulators (``sh[cmd_attr-1]`` and ``accum[rd_attr]``).
@@ -1941,7 +1942,7 @@ the peak memory from the flow's logs, on a machine shared with other jobs:
      - 0.3
      - 5.3
      - 2.0
-     - under 1
+     - 0.8
    * - ``bw_smp_dot``
      - 0.5
      - 3.1

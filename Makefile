@@ -132,19 +132,16 @@ $(SYN_TOP)/glue/done: $(SYN_FLOW) rtl/top/bw_top.v
 	touch $@
 
 # LAYOUT: unit by unit at MX_DIM=8 and GGU_PIPES=8, each unit a layout of its own from one config and
-# SDC. The matrix array, the Gaussian pipelines and the vector unit are laid out as their repeated
-# element, because their flat layouts are far past what the router finishes in an hour. The small
-# units come first.
+# SDC. The matrix array, the Gaussian pipelines, the vector unit, the tile and the sampler are laid
+# out as their repeated element, because their flat layouts are far past what the router finishes
+# in an hour within the 9 GB that a layout job may take. The small units come first.
 PNR := $(BUILD)/pnr
-PNR_UNITS := reg cmd wr dma dcache spm smp tile mx_pe ggu_pipe vec_lanes_fma
+PNR_UNITS := reg cmd wr dma dcache spm mx_pe ggu_pipe vec_lanes_fma tile_lane smp_dot
 PNR_TOP_mx_pe := bw_mx_pe
 PNR_TOP_ggu_pipe := bw_ggu_pipe
 PNR_TOP_vec_lanes_fma := bw_vec_lanes_fma
 PNR_PARAMS_reg := MX_DIM=8 GGU_PIPES=8
 PNR_PARAMS_spm := $(SYN_PARAMS_spm)
-# bw_tile and bw_smp are laid out as the probe lane and the matching-cost dot product, because
-# neither flat layout fits the hour and the 9 GB that a layout job may take.
-PNR_UNITS := $(filter-out tile smp,$(PNR_UNITS)) tile_lane smp_dot
 PNR_TOP_tile_lane := bw_tile_lane
 PNR_TOP_smp_dot := bw_smp_dot
 .PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_UNITS))

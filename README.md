@@ -118,7 +118,8 @@ a 256-bit AXI4 master and one interrupt.
 | `make synth`, `make synth-<unit>`, `make synth-fp` | synthesis of the whole block at full size (bottom-up, by unit), of one unit, or of each FP operator alone |
 | `make pnr`, `make pnr-<unit>` | layout of each unit at `MX_DIM=8`, `GGU_PIPES=8`, with the equivalence check of the routed netlist, and the layout table (`make pnr-report`) |
 | `make gate-reset`, `make gate-reset-<unit>` | the synthesized (and, where laid out, routed) netlists of `bw_reg`, `bw_cmd`, `bw_wr`, `bw_dma` and `bw_spm`, and the stitched netlist of the layout build (`gate-reset-top`), leaving reset from unknown values |
-| `make gate-top` | top-level cases on the stitched netlist of the layout build (every unit's routed or synthesized netlist under the synthesized top-level glue) |
+| `make gate-top` | top-level cases on the stitched netlist of the layout build (every unit's routed or synthesized netlist under the synthesized top-level glue), on lean cell models (`GATE_MODELS=kit` for the kit's) |
+| `make gate-cells` | each lean cell model of the gate-level runs compared with the kit's own model in the simulator |
 | `make test-top-long` | the long top-level cases (`e2e_medium`, `t32_c256_d256`, `big_map`), one simulation and one cycle budget a run |
 
 CI runs `.ci/run`, which installs what is missing and calls `make lint`
@@ -178,7 +179,7 @@ aim say so.
 | FP operators alone at 384 MHz | no negative register-to-register slack | every operator met, before the synthesis aim: fused multiply-add +307 ps (+278 with the aim, after its exponent difference was written out), multiplier +890, adder +558, FP16 multiply-add +282 (with the aim, after the deferred rounding), reciprocal +424, root +45, exponential +176, integer conversion +422 ps | `make synth-fp32-fma`, `make synth-fp`, `make synth-fp-mac` |
 | Units at 384 MHz | no negative register-to-register slack | met with the synthesis aim by `bw_mx` at `MX_DIM=8` (+26 ps, was -172) and at `MX_DIM=32` (+50 ps, `make synth-part-mx`), `bw_mx_pe` +257, `bw_tile` +168, `bw_ggu_pipe` +190, `bw_ggu_backproj` +125, `bw_ggu_extrinsic` +212, `bw_dcache` +208 and `bw_vec` +244; missed by `bw_smp` (-54 ps on 4 endpoints in the third stage of the matching cost's `bw_fp16_mac`, +81 in an earlier run on this release, see known issues) | `make synth-<unit>` and the rows of `doc/implementation.rst` |
 | One Gaussian pipeline | at most 300,000 cells | 396,498 (381,217 before the sums of `bw_ggu_mul` were written out) | `make synth-ggu-pipe` |
-| Layout at `MX_DIM=8`, `GGU_PIPES=8`, unit by unit | routed, no DRC violation, no negative slack at WC and BC, proved equal to the RTL | met in full by `bw_reg` (+178 ps setup at WC, +23 ps hold at BC), `bw_cmd` (+594, +20), `bw_wr` (+29, +20), `bw_dma` (+74, +16), `bw_dcache` (+105, +16), `bw_mx_pe` (+456, +19) and `bw_vec_lanes_fma`, the multiply-add lanes of `bw_vec` (+13, +18); routed with no DRC violation and timing met but equivalence undecided for `bw_ggu_pipe` (+240, +17); `bw_spm`, `bw_smp` and `bw_tile` not laid out, and the rest of `bw_vec` without a target (see known issues) | `make pnr-<unit>`, `make pnr-report` |
+| Layout at `MX_DIM=8`, `GGU_PIPES=8`, unit by unit | routed, no DRC violation, no negative slack at WC and BC, proved equal to the RTL | met in full by `bw_reg` (+178 ps setup at WC, +23 ps hold at BC), `bw_cmd` (+594, +20), `bw_wr` (+29, +20), `bw_dma` (+74, +16), `bw_dcache` (+105, +16), `bw_mx_pe` (+456, +19), `bw_vec_lanes_fma`, the multiply-add lanes of `bw_vec` (+13, +18), and `bw_smp_dot`, the matching-cost dot product of `bw_smp` (+719, +17); routed and proved but 5 ps short of setup at WC on an input-to-output path for `bw_tile_lane`, the probe lane of `bw_tile` (-5, +17); routed with no DRC violation and timing met but equivalence undecided for `bw_ggu_pipe` (+240, +17); `bw_spm` not laid out, and the rest of `bw_vec`, `bw_tile` and `bw_smp` without a target (see known issues) | `make pnr-<unit>`, `make pnr-report` |
 | RTL line and branch coverage | 90% | every unit on its own tests, lowest `bw_mx` with 92.9% of lines and 91.6% of branches (the same figures for `bw_ggu`, `bw_mx`, `bw_smp` and `common` again on this release's flow); the top level, the merged figure and the cover points not measured (see known issues) | `make coverage-units`, `make coverage` |
 | Long top-level cases at 200 and 400 cycles of latency | complete, bit-exact | `big_map` (4,387,713 and 4,445,735 cycles) and `t32_c256_d256` (6,377,196 and 6,830,252 cycles) pass at both; `e2e_medium` not completed (see known issues) | `make test-top-long` |
 | Whole block at full size | no negative register-to-register slack at 384 MHz | by part on this RTL: `bw_ggu` -81 ps (12.8 million cells, was -558 from one dispatcher register broadcast to 32 pipelines and then -48), `bw_mx` +50 ps (was -294 in the elements and -274 in the drain); the other parts from the last whole run, where `bw_smp` missed by 27 ps and the rest met; the whole block was not summed again | `make synth-part-ggu`, `make synth-part-mx`, `make synth` |
@@ -364,38 +365,53 @@ with its reason. Failing top-level cases stay in the suite and are listed in
   average of 15 to 42 and lost its lint to the kernel for lack of memory, so
   only the CPU time of its parts is known (`doc/coverage.rst`, section "Cost
   in CI"). The CPU time of the CI steps on eight cores is in the CI log.
-- Layout (`make pnr`) is incomplete. `bw_reg`, `bw_cmd`, `bw_wr`,
-  `bw_dcache`, `bw_mx_pe` and `bw_vec_lanes_fma` meet every target and are
-  proved equal to their RTL. `bw_dma` and `bw_ggu_pipe` route with no DRC
-  violation and meet setup and hold, but their proofs ended undecided (three
-  settings for `bw_dma`, each 30 to 40 minutes, and one stopped run for
-  `bw_ggu_pipe`). `bw_spm` was stopped three times in global placement by
-  the kernel for lack of memory (4.3 to 5.2 GB), and on this RTL its layout
-  waited two hours for 8 GB of free memory on the shared machine and was not
-  started. `bw_smp` and `bw_tile` (0.85 and 0.99 million cells) were not
-  started. So `make pnr` and `make pnr-report` fail. `bw_vec` (1.33 million
-  cells) is too large for a flat layout and is laid out as the 32 fused
-  multiply-adds that its chain places twice. The rest of `bw_mx`, `bw_ggu`
-  and `bw_vec` around the repeated element has no target, because it needs
-  an abstract of the element.
+- Layout (`make pnr`) is incomplete, so `make pnr` and `make pnr-report`
+  fail. `bw_reg`, `bw_cmd`, `bw_wr`, `bw_dma`, `bw_dcache`, `bw_mx_pe`,
+  `bw_vec_lanes_fma` and `bw_smp_dot` meet every target and are proved equal
+  to their RTL. A routed netlist is checked in two proofs, the RTL against
+  the synthesized netlist with the synthesis stages as hints, then the
+  synthesized netlist against the routed one (`tools/README.rst`).
+  `bw_ggu_pipe` routes with no DRC violation and meets setup and hold, but
+  its proof ended undecided in an earlier run and was not repeated, for lack
+  of memory. `bw_tile_lane` is routed and proved but misses setup at WC by
+  5 ps from `rd_attr` to `rd_data`, an input-to-output path that the
+  unit-alone port budgets leave about 470 ps (between registers it meets by
+  292 ps), after two attempts. `bw_spm` was stopped three times in global
+  placement by the kernel for lack of memory (4.3 to 5.2 GB) in earlier runs,
+  and on this RTL its layout waited two hours for 8 GB of free memory on the
+  shared machine and was not started. `bw_vec`, `bw_tile` and `bw_smp` (1.33,
+  1.1 and 0.85 million cells) are too large for a flat layout within the
+  9 GB a layout job may take, so only their repeated elements are laid out:
+  the 32 fused multiply-adds that the vector chain places twice, the probe
+  lane of the tile, and the matching-cost dot product of the sampler. The
+  rest of `bw_mx`, `bw_ggu`, `bw_vec`, `bw_tile` and `bw_smp` around the
+  repeated element has no target, because it needs an abstract of the
+  element, and the sampler channels are written inline in `bw_smp_exec`,
+  not as a module.
+- `prev_word` (512 bits) of `bw_dma_st` never reaches an output, because on
+  odd beats the window shift drops the half it feeds. Synthesis keeps it and
+  the router removes it.
 - The equivalence checks treat an unknown value of the RTL as don't-care,
   leave registers free, let the reference start in any state and compare
-  coarse cells, which is weaker than a register-to-register match. The reads
+  coarse cells, which is weaker than a register-to-register match. The second proof of
+  each routed netlist (synthesized against routed) leaves unknown values free
+  and uses no hints. The reads
   past the end of a six-entry array in `bw_dma` are gone from its RTL, but
   indexed reads that can pass the end of an array remain in `bw_wr`,
   `bw_spm`, `bw_dcache`, `bw_smp`, `bw_tile`, `bw_vec`, `bw_ggu` (for
   example `bw_ggu_wigner`, `bw_ggu_shrot`, `pipe_fault`) and `bw_mx` (the
   drain's `scale_bias`), and `bw_ram_sp`. `make formal-dma` runs with two
   clients, so it never picks past the last client.
-- The stitched netlist of the layout build (`make gate-top`, 8.0 million
-  cells, `bw_dma` routed and the other units synthesized at low effort)
-  needs about 9 GB in the simulator, and no case has completed on it, for
-  lack of memory on the shared machine. A mixed build with the netlists of
-  `bw_reg`, `bw_cmd`, `bw_dma`, `bw_spm`, `bw_dcache` and `bw_wr` and the RTL
-  of the rest passes `fence_only` (92 checks) and the reset test from
-  unknown values. Reset from unknown values is simulated for the netlists of
-  `bw_reg`, `bw_cmd`, `bw_wr`, `bw_dma` and `bw_spm` (`make gate-reset`,
-  which now also builds the whole stitched netlist).
+- The stitched netlist of the layout build (`make gate-top`, `make
+  gate-reset-top`, 8.05 million cells, every unit synthesized at low effort)
+  runs on lean cell models written from the Liberty files, which `make
+  gate-cells` checks against the kit's models. It should need about 8.5 GB
+  in the simulator, and neither target has run on it, for lack of memory on
+  the shared machine. A mixed build with the netlists of `bw_reg`, `bw_cmd`,
+  `bw_dma`, `bw_spm`, `bw_dcache` and `bw_wr` and the RTL of the rest passed
+  `fence_only` and the reset test from unknown values on the kit's models.
+  Reset from unknown values passes for the netlists of `bw_reg`, `bw_cmd`,
+  `bw_wr`, `bw_dma` and `bw_spm` (`make gate-reset`) on both sets of models.
 - Hold repair adds 4,000 to 17,500 buffers per laid-out unit (up to about
   8 percent of its area), because short register-to-register paths need
   40 ps beyond the hold time (20 ps of uncertainty and a 20 ps margin).
@@ -412,8 +428,12 @@ with its reason. Failing top-level cases stay in the suite and are listed in
   two-state form (`tools/`), which took the simulation part of `compute_mix`
   from 54 to 31 CPU seconds with the same cycle count, memory dump and
   planted-fault result. A four-state `fence_only` from an unreset start
-  fires the `bw_fp32_chk` check "valid operands unknown" in `bw_smp.u_homo`,
-  which was not looked into.
-- Two `make test-top-cases` calls in one build folder overwrite each
-  other's batch logs, and a run whose log is lost can leave a pass result,
-  because assertion messages are found only in the log.
+  fires the `bw_fp32_chk` checks "valid operands unknown" and "valid result
+  unknown" on every cycle after reset in the six multiply-adds of
+  `bw_smp.u_homo` (`g_row[*].u_fma_y`, `g_row[*].u_q`), while the case
+  passes its 91 checks. The homography ties the input valid of its operators
+  high and qualifies its output with its own valid pipe, so the operators
+  carry the unknown job fields and tap registers on idle cycles, and no
+  result of those cycles is used. Driving each operator's input valid from
+  the homography's valid pipe at its stage removed the messages with the
+  same results in a trial, and that change is not in this release.

@@ -625,14 +625,61 @@ before any of them stopped. ``e2e_medium_part`` needs about 10.5 million
 MAC-active cycles at the layout size (from its expected counters), about as
 many as ``e2e_medium``, so it is in effect a long case.
 
+We then started the points 60:2, 200:2 and 400:1 on 119 cases, every sweep
+case but ``e2e_medium_part`` and the three long cases, one call a point and
+three calls at once, for example ``make test-top-sweep TOP_JOBS=1
+TOP_SWEEP_RUNS=60:2 TOP_CASES=...``. The three calls were stopped from
+outside after 12 minutes 44 seconds, before their summaries, and the shared
+memory lease did not let them start again before this release. We counted
+their runs by the runner's rule above. Nineteen runs of the list that each
+call had under way had written a pass result but had no log of their own,
+because the call stopped before it split its batch log. The old rule would
+have counted them as passes. We split their logs from the batch logs
+afterward, and each reached the end of its case with no failed check and no
+error line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Latency, seed
+     - Cases run
+     - Passed
+     - Failed
+     - Cycles of the cases
+   * - 60, 2
+     - 23 (12 clean), among them ``dcache_hits`` (602,253 cycles),
+       ``grid_small_k24`` and ``mx_wsync_parts``
+     - 23
+     - 0
+     - 825,115
+   * - 200, 2
+     - 20 (10 clean)
+     - 20
+     - 0
+     - 813,600
+   * - 400, 1
+     - 18 (9 clean)
+     - 18
+     - 0
+     - 870,672
+
+Each call ran one simulation at a time, at about 1,100 cycles a second of
+wall time with its compiles, on the machine at a load of about 19. The 19
+pairs of passing runs of the 12 clean cases wrote the same memory, compared
+with ``cmp`` on the kept files.
+
 Not run on this RTL:
 
-* every case at 60 cycles with seeds 2 and 3, at 200 cycles with seeds 2 and
-  3, and at 400 cycles with seeds 1 and 2;
+* every other case at 60 cycles with seed 2, at 200 cycles with seed 2 and
+  at 400 cycles with seed 1 (the points 60:3, 200:3 and 400:2 are outside
+  these runs and are not reported here);
 * the short list at 60 cycles with seed 1, except the four cases above, and
   at 400 cycles with seed 3 in this target (the short runs of ``make
   test-top-cases`` take 60 cycles with seed 2 and 400 cycles with seed 3,
   and were not part of these runs);
+* ``grid_small_tau_d_met`` and ``quat_at_thresh`` at any point, so the
+  equality of ``TAU_D`` and of ``QUAT_THRESH`` has not been simulated, and
+  neither case is on the short list of CI;
 * ``e2e_t32`` at 60 and 400 cycles;
 * ``e2e_medium_part`` and ``grid_v3_c128_d128`` at every point;
 * the long cases (``big_map``, ``e2e_medium``, ``t32_c256_d256``), which are

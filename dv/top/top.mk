@@ -26,7 +26,8 @@ TOP_ERROR_CASES := illegal_conv illegal_gemm illegal_norm illegal_activation ill
   faults_adjacent_ops faults_adjacent_range_first fetch_slverr_decoded fill_slverr fill_decerr \
   minimal_rejects_sh3 two_faults_range_axi two_faults_one_store faults_store_then_load \
   faults_adjacent_bilinear_first mx_wsync_load_decerr quat_inf quat_neg_inf gather_range \
-  gather_batch_range illegal_fence illegal_npix illegal_range_end emit_quat_slverr emit_range_decerr
+  gather_batch_range illegal_fence illegal_npix illegal_range_end emit_quat_slverr emit_range_decerr \
+  quat_at_thresh
 TOP_MODE_CASES := sh_near_zero sh_near_zero_camera sh_near_zero_d1 sh_near_zero_d2 sparse_l0 sparse_l1 \
   sparse_l1_border sparse_l0_t32 mx_deconv_k2 mx_deconv_k3 mx_deconv_k4 mx_deconv_int8 mx_weight_ring \
   mx_int8_gemm_layouts mx_scores_h1 mx_scores_h3 mx_scores_h8 mx_context_h3 mx_context_h8 mx_context_int8 \
@@ -38,7 +39,8 @@ TOP_SHORT_CASES := fence_only ring_wrap dma_roundtrip store_then_load illegal_op
   decide_paths decide_paths_minimal gaussian_directed minimal_rejects_sh2 e2e_small \
   $(TOP_ERROR_CASES) $(TOP_MODE_CASES) emit_write_decerr grid_small_k24 grid_minimal_sh0 \
   grid_minimal_t16 grid_minimal_t32 frame_twice frame_twice_lag stall_free fence_fields_ignored \
-  mx_drain_ties mx_int8_drain_ties stats_equal_probes vec_fused_random bilinear_projective_cost
+  mx_drain_ties mx_int8_drain_ties stats_equal_probes vec_fused_random bilinear_projective_cost \
+  grid_small_tau_d_met
 TOP_SHORT_RUNS := 60:2 400:3
 # The measurement cases run in their own targets.
 TOP_SWEEP_CASES = $(filter-out perf_%,$(CASE_NAMES))

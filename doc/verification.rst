@@ -57,7 +57,8 @@ Errors
        unit, raw rows)
    * - Degenerate quaternion
      - ``quat_zero``, ``quat_zero_thresh0``, ``quat_nan``, ``quat_inf``,
-       ``quat_neg_inf``
+       ``quat_neg_inf``, and ``quat_at_thresh`` (a norm exactly at
+       ``QUAT_THRESH``, not in the results below, see the sweep)
    * - Two faults in one operation
      - ``two_faults_one_op`` (SLVERR and DECERR on one load),
        ``two_faults_one_store``, ``two_faults_range_axi``,
@@ -668,6 +669,37 @@ wall time with its compiles, on the machine at a load of about 19. The 19
 pairs of passing runs of the 12 clean cases wrote the same memory, compared
 with ``cmp`` on the kept files.
 
+The two threshold cases ran later, in calls of their own at 200:2, 400:1
+and 400:3 (``make test-top-sweep TOP_JOBS=1 TOP_SWEEP_RUNS=400:3
+TOP_CASES="grid_small_tau_d_met quat_at_thresh"``). All six runs passed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Latency, seed
+     - ``grid_small_tau_d_met``
+     - ``quat_at_thresh`` with ``dma_roundtrip``
+     - Wall time of the call
+   * - 200, 2
+     - 43,803 cycles, 11,680 bytes equal to the model
+     - fault status equal to the model, then ``dma_roundtrip`` passed
+     - 49 s
+   * - 400, 1
+     - 46,075 cycles, the same
+     - the same
+     - 41 s
+   * - 400, 3
+     - 46,809 cycles, the same
+     - the same
+     - 35 s
+
+The tile counters of ``grid_small_tau_d_met`` (one L0, two L1 and one Full
+tile) equal the model's in every run, so the RTL takes Full at a deviation
+equal to ``TAU_D``, and ``quat_at_thresh`` faults on the quaternion whose
+norm equals ``QUAT_THRESH``. The written memory was the same at all three
+points. Each call, compile included, took under a minute, so both cases
+joined the short list of ``make test-top-cases``.
+
 Not run on this RTL:
 
 * every other case at 60 cycles with seed 2, at 200 cycles with seed 2 and
@@ -677,9 +709,8 @@ Not run on this RTL:
   at 400 cycles with seed 3 in this target (the short runs of ``make
   test-top-cases`` take 60 cycles with seed 2 and 400 cycles with seed 3,
   and were not part of these runs);
-* ``grid_small_tau_d_met`` and ``quat_at_thresh`` at any point, so the
-  equality of ``TAU_D`` and of ``QUAT_THRESH`` has not been simulated, and
-  neither case is on the short list of CI;
+* ``grid_small_tau_d_met`` and ``quat_at_thresh`` at 60 cycles with seed 2,
+  one of the two short runs of CI;
 * ``e2e_t32`` at 60 and 400 cycles;
 * ``e2e_medium_part`` and ``grid_v3_c128_d128`` at every point;
 * the long cases (``big_map``, ``e2e_medium``, ``t32_c256_d256``), which are

@@ -58,7 +58,7 @@ Errors
    * - Degenerate quaternion
      - ``quat_zero``, ``quat_zero_thresh0``, ``quat_nan``, ``quat_inf``,
        ``quat_neg_inf``, and ``quat_at_thresh`` (a norm exactly at
-       ``QUAT_THRESH``, not in the results below, see the sweep)
+       ``QUAT_THRESH``, added after the results below, see the sweep)
    * - Two faults in one operation
      - ``two_faults_one_op`` (SLVERR and DECERR on one load),
        ``two_faults_one_store``, ``two_faults_range_axi``,
@@ -669,9 +669,9 @@ wall time with its compiles, on the machine at a load of about 19. The 19
 pairs of passing runs of the 12 clean cases wrote the same memory, compared
 with ``cmp`` on the kept files.
 
-The two threshold cases ran later, in calls of their own at 200:2, 400:1
-and 400:3 (``make test-top-sweep TOP_JOBS=1 TOP_SWEEP_RUNS=400:3
-TOP_CASES="grid_small_tau_d_met quat_at_thresh"``). All six runs passed:
+The two threshold cases ran later, in calls of their own at 60:2, 200:2,
+400:1 and 400:3 (``make test-top-sweep TOP_JOBS=1 TOP_SWEEP_RUNS=400:3
+TOP_CASES="grid_small_tau_d_met quat_at_thresh"``). All eight runs passed:
 
 .. list-table::
    :header-rows: 1
@@ -680,9 +680,13 @@ TOP_CASES="grid_small_tau_d_met quat_at_thresh"``). All six runs passed:
      - ``grid_small_tau_d_met``
      - ``quat_at_thresh`` with ``dma_roundtrip``
      - Wall time of the call
-   * - 200, 2
-     - 43,803 cycles, 11,680 bytes equal to the model
+   * - 60, 2
+     - 42,386 cycles, 11,680 bytes equal to the model
      - fault status equal to the model, then ``dma_roundtrip`` passed
+     - 36 s
+   * - 200, 2
+     - 43,803 cycles, the same
+     - the same
      - 49 s
    * - 400, 1
      - 46,075 cycles, the same
@@ -696,7 +700,7 @@ TOP_CASES="grid_small_tau_d_met quat_at_thresh"``). All six runs passed:
 The tile counters of ``grid_small_tau_d_met`` (one L0, two L1 and one Full
 tile) equal the model's in every run, so the RTL takes Full at a deviation
 equal to ``TAU_D``, and ``quat_at_thresh`` faults on the quaternion whose
-norm equals ``QUAT_THRESH``. The written memory was the same at all three
+norm equals ``QUAT_THRESH``. The written memory was the same at all four
 points. Each call, compile included, took under a minute, so both cases
 joined the short list of ``make test-top-cases``.
 
@@ -709,8 +713,6 @@ Not run on this RTL:
   at 400 cycles with seed 3 in this target (the short runs of ``make
   test-top-cases`` take 60 cycles with seed 2 and 400 cycles with seed 3,
   and were not part of these runs);
-* ``grid_small_tau_d_met`` and ``quat_at_thresh`` at 60 cycles with seed 2,
-  one of the two short runs of CI;
 * ``e2e_t32`` at 60 and 400 cycles;
 * ``e2e_medium_part`` and ``grid_v3_c128_d128`` at every point;
 * the long cases (``big_map``, ``e2e_medium``, ``t32_c256_d256``), which are

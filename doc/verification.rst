@@ -631,7 +631,7 @@ case but ``e2e_medium_part`` and the three long cases, one call a point and
 three calls at once, for example ``make test-top-sweep TOP_JOBS=1
 TOP_SWEEP_RUNS=60:2 TOP_CASES=...``. The three calls were stopped from
 outside after 12 minutes 44 seconds, before their summaries, and the shared
-memory lease did not let them start again before this release. We counted
+memory lease let the later calls run only the two threshold cases below. We counted
 their runs by the runner's rule above. Nineteen runs of the list that each
 call had under way had written a pass result but had no log of their own,
 because the call stopped before it split its batch log. The old rule would

@@ -57,7 +57,8 @@ Errors
        unit, raw rows)
    * - Degenerate quaternion
      - ``quat_zero``, ``quat_zero_thresh0``, ``quat_nan``, ``quat_inf``,
-       ``quat_neg_inf``
+       ``quat_neg_inf``, and ``quat_at_thresh`` (a norm exactly at
+       ``QUAT_THRESH``, added after the results below, see the sweep)
    * - Two faults in one operation
      - ``two_faults_one_op`` (SLVERR and DECERR on one load),
        ``two_faults_one_store``, ``two_faults_range_axi``,
@@ -625,10 +626,89 @@ before any of them stopped. ``e2e_medium_part`` needs about 10.5 million
 MAC-active cycles at the layout size (from its expected counters), about as
 many as ``e2e_medium``, so it is in effect a long case.
 
+We then started the points 60:2, 200:2 and 400:1 on 119 cases, every sweep
+case but ``e2e_medium_part`` and the three long cases, one call a point and
+three calls at once, for example ``make test-top-sweep TOP_JOBS=1
+TOP_SWEEP_RUNS=60:2 TOP_CASES=...``. The three calls were stopped from
+outside after 12 minutes 44 seconds, before their summaries, and the shared
+memory lease let the later calls run only the two threshold cases below. We counted
+their runs by the runner's rule above. Nineteen runs of the list that each
+call had under way had written a pass result but had no log of their own,
+because the call stopped before it split its batch log. The old rule would
+have counted them as passes. We split their logs from the batch logs
+afterward, and each reached the end of its case with no failed check and no
+error line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Latency, seed
+     - Cases run
+     - Passed
+     - Failed
+     - Cycles of the cases
+   * - 60, 2
+     - 23 (12 clean), among them ``dcache_hits`` (602,253 cycles),
+       ``grid_small_k24`` and ``mx_wsync_parts``
+     - 23
+     - 0
+     - 825,115
+   * - 200, 2
+     - 20 (10 clean)
+     - 20
+     - 0
+     - 813,600
+   * - 400, 1
+     - 18 (9 clean)
+     - 18
+     - 0
+     - 870,672
+
+Each call ran one simulation at a time, at about 1,100 cycles a second of
+wall time with its compiles, on the machine at a load of about 19. The 19
+pairs of passing runs of the 12 clean cases wrote the same memory, compared
+with ``cmp`` on the kept files.
+
+The two threshold cases ran later, in calls of their own at 60:2, 200:2,
+400:1 and 400:3 (``make test-top-sweep TOP_JOBS=1 TOP_SWEEP_RUNS=400:3
+TOP_CASES="grid_small_tau_d_met quat_at_thresh"``). All eight runs passed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Latency, seed
+     - ``grid_small_tau_d_met``
+     - ``quat_at_thresh`` with ``dma_roundtrip``
+     - Wall time of the call
+   * - 60, 2
+     - 42,386 cycles, 11,680 bytes equal to the model
+     - fault status equal to the model, then ``dma_roundtrip`` passed
+     - 36 s
+   * - 200, 2
+     - 43,803 cycles, the same
+     - the same
+     - 49 s
+   * - 400, 1
+     - 46,075 cycles, the same
+     - the same
+     - 41 s
+   * - 400, 3
+     - 46,809 cycles, the same
+     - the same
+     - 35 s
+
+The tile counters of ``grid_small_tau_d_met`` (one L0, two L1 and one Full
+tile) equal the model's in every run, so the RTL takes Full at a deviation
+equal to ``TAU_D``, and ``quat_at_thresh`` faults on the quaternion whose
+norm equals ``QUAT_THRESH``. The written memory was the same at all four
+points. Each call, compile included, took under a minute, so both cases
+joined the short list of ``make test-top-cases``.
+
 Not run on this RTL:
 
-* every case at 60 cycles with seeds 2 and 3, at 200 cycles with seeds 2 and
-  3, and at 400 cycles with seeds 1 and 2;
+* every other case at 60 cycles with seed 2, at 200 cycles with seed 2 and
+  at 400 cycles with seed 1 (the points 60:3, 200:3 and 400:2 are outside
+  these runs and are not reported here);
 * the short list at 60 cycles with seed 1, except the four cases above, and
   at 400 cycles with seed 3 in this target (the short runs of ``make
   test-top-cases`` take 60 cycles with seed 2 and 400 cycles with seed 3,

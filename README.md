@@ -323,14 +323,17 @@ with its reason. Failing top-level cases stay in the suite and are listed in
   furthest run, `e2e_medium` at 200, reached 9 million cycles with no failed
   check before its restart. With one simulator thread the runs were more
   than ten times slower.
-- `make test-top-sweep` ran on this RTL only in parts, with no failure: 12
-  of the 14 sweep-only cases at 60:1 and at 400:3, with equal written memory
-  across the points, `e2e_t16_predicated`, `e2e_t32` and `grid_t4_c256` at
-  200:1, and every short-list case at 200:1 on the RTL before. Not run:
-  the pairs 60:2, 60:3, 200:2, 200:3, 400:1 and 400:2, `e2e_t32` at 60:1
+- `make test-top-sweep` ran only in parts, with no failure: 12 of the 14
+  sweep-only cases at 60:1 and at 400:3, `e2e_t16_predicated`, `e2e_t32` and
+  `grid_t4_c256` at 200:1, and 25, 22 and 20 cases at 60:2, 200:2 and 400:1,
+  with equal written memory across the points. Not run: the other cases at
+  60:2, 200:2 and 400:1, the points 60:3, 200:3 and 400:2, `e2e_t32` at 60:1
   and 400:3, and `e2e_medium_part` (about 10.5 million cycles, in effect a
-  long case) and `grid_v3_c128_d128` at any point. No case has a tile
-  statistic exactly at the depth threshold `TAU_D`.
+  long case) and `grid_v3_c128_d128` at any point. `grid_small_tau_d_met` (a
+  tile whose depth deviation is exactly `TAU_D`) and `quat_at_thresh` (a
+  quaternion norm exactly at `QUAT_THRESH`) pass at 60:2, 200:2, 400:1 and
+  400:3 and are on the CI short list. Two calls must not run the same case
+  at the same latency and seed at once, because they share its result files.
 - Coverage is not part of CI. Every unit test with coverage reaches at
   least 92.9 percent of its unit's lines and 91.6 percent of its branches
   (`bw_mx`, `make coverage-units`), but the top-level Verilator build with

@@ -43,10 +43,29 @@ coverage-run-%: $(PY)
 # jobs and the minimal build stay out of the list. Every top-level test still runs whole in the
 # team simulator through test-other.
 COV_TOP_BIN := $(COV_BUILD)/top/vl_default/bw_tb
-# Verilator makes as many C++ groups as build jobs by default. At the layout size two groups took
-# about 3.5 GB each to compile beside the 3.6 GB of Verilator itself, which the shared machine could
-# not hold, so the coverage build is cut into smaller groups.
-COV_TOP_GROUPS ?= 12
+# Verilator writes the C++ and exits before make compiles it, because under --build its front end
+# (4.0 GB) stayed resident beside the compilers. In 24 groups a compiler took at most 0.8 GB, where
+# the two default groups had taken about 3.5 GB each.
+COV_TOP_GROUPS ?= 24
+COV_TOP_JOBS ?= 2
+COV_TOP_SPLIT ?= 4000
+COV_TOP_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+COV_TOP_VL := verilator $(filter-out --binary,$(COV_VL_FLAGS)) --cc --exe --main -fno-inline \
+  -Wno-lint -Wno-style --timescale 1ns/1ps -Idv/tb --top-module bw_tb --output-groups $(COV_TOP_GROUPS) \
+  --output-split-cfuncs $(COV_TOP_SPLIT)
+
+.PHONY: coverage-build-top
+coverage-build-top: $(COV_TOP_BIN)
+$(COV_TOP_BIN): $(TOP_DEPS)
+	@rm -rf $(@D) && mkdir -p $(@D)
+	@TIMEFORMAT="coverage: top-level Verilator front end took %0R s, CPU %0U s user and %0S s system"; \
+	  time $(COV_TOP_VL) $(TOP_SIZE) -Mdir $(@D) -o bw_tb -f rtl/bw_default.f $(TOP_SVA) $(TOP_TB) > $(@D)/verilate.log 2>&1 \
+	  || { grep -m20 -A3 "%Error" $(@D)/verilate.log; exit 1; }
+	@echo "coverage: $$(cat $(@D)/*.cpp $(@D)/*.h | wc -c | awk '{printf "%.0f", $$1 / 1e6}') MB of C++"
+	@TIMEFORMAT="coverage: top-level C++ compile took %0R s, CPU %0U s user and %0S s system"; \
+	  time $(MAKE) --no-print-directory -C $(@D) -f Vbw_tb.mk -j $(COV_TOP_JOBS) $(COV_TOP_OPT) > $(@D)/compile.log 2>&1 \
+	  || { grep -m20 -B2 -A3 "error" $(@D)/compile.log; exit 1; }
+
 COV_TOP_CASES ?= fence_only ring_wrap dma_roundtrip store_then_load illegal_opcode bad_params \
   bad_params_lag lag_violation fetch_error_decoded fetch_error_after_end dma_read_decerr dma_write_slverr \
   dma_range_fault bilinear_range quat_zero quat_nan gaussian_directed decide_paths illegal_conv \
@@ -67,10 +86,8 @@ cov_top_cases = EXPLAIN="$(TOP_EXPLAIN)" RUN_FLAGS="$(VL_RUN_FLAGS)" KNOWN=$(TOP
 coverage-run-top: $(PY) $(COV_TOP_META)
 	@rm -rf $(COV_BUILD)/dat/top && mkdir -p $(COV_BUILD)/dat/top $(COV_BUILD)/log
 	@echo "coverage: building the top level with coverage, log in $(COV_BUILD)/log/top_build.log"
-	@TIMEFORMAT="coverage: top-level build took %0R s, CPU %0U s user and %0S s system"; \
-	  time $(MAKE) --no-print-directory $(COV_TOP_BIN) TOP_ENGINE=vl TOP_BUILD=$(COV_BUILD)/top \
-	  'VL_FLAGS=$(COV_VL_FLAGS) --output-groups $(COV_TOP_GROUPS)' > $(COV_BUILD)/log/top_build.log 2>&1 \
-	  || { grep -m20 -A3 "%Error" $(COV_BUILD)/log/top_build.log; echo "top-level build failed" > $(COV_BUILD)/dat/top/status.txt; exit 1; }
+	@$(MAKE) --no-print-directory $(COV_TOP_BIN) 2>&1 | tee $(COV_BUILD)/log/top_build.log; \
+	  test $${PIPESTATUS[0]} -eq 0 || { echo "top-level build failed" > $(COV_BUILD)/dat/top/status.txt; exit 1; }
 	@echo "coverage: running the top-level cases with coverage, logs in $(COV_BUILD)/log/top_*.log"
 	@TIMEFORMAT="coverage: top-level runs took %0R s, CPU %0U s user and %0S s system"; time { \
 	  status=""; log=$(COV_BUILD)/log/top_regs.log; \

@@ -71,9 +71,9 @@ COV_TOP_CASES ?= fence_only ring_wrap dma_roundtrip store_then_load illegal_opco
   dma_range_fault bilinear_range quat_zero quat_nan gaussian_directed decide_paths illegal_conv \
   illegal_path_emit gemm_range emit_range two_faults_one_op faults_adjacent_ops fill_slverr \
   emit_quat_slverr
-COV_TOP_RUNS ?= 60:2
-COV_TOP_SLOW_CASES ?= illegal_conv dma_read_decerr fetch_slverr_decoded
-COV_TOP_SLOW_RUNS ?= 400:3
+COV_TOP_RUNS ?= 60:1 60:2
+COV_TOP_SLOW_CASES ?= illegal_conv dma_read_decerr fetch_slverr_decoded dma_range_fault quat_nan
+COV_TOP_SLOW_RUNS ?= 200:1 400:3
 COV_TOP_META = $(foreach case,$(sort $(COV_TOP_CASES) $(COV_TOP_SLOW_CASES) dma_roundtrip),$(BUILD)/cases/$(case)/meta.txt)
 
 # $(call cov_top_cases,PART,RUNS,CASES): one list of cases on the coverage build
@@ -82,6 +82,12 @@ cov_top_cases = EXPLAIN="$(TOP_EXPLAIN)" RUN_FLAGS="$(VL_RUN_FLAGS)" KNOWN=$(TOP
 	$(BUILD)/cases $(COV_BUILD)/top/$(1) "$(2)" $(3) > $(COV_BUILD)/log/top_$(1).log 2>&1; \
 	line=$$(grep -E "^coverage-top-$(1): [0-9]+ passed, [0-9]+ failed" $(COV_BUILD)/log/top_$(1).log | tail -1); \
 	status="$$status$${status:+; }$${line:-coverage-top-$(1) did not finish}"
+
+# $(call cov_top_reset,NAME,SEED,ARGS): one run of the reset test, as in test-top-reset
+cov_top_reset = log=$(COV_BUILD)/log/top_reset_$(1).log; \
+	if $(COV_TOP_BIN) $(VL_RUN_FLAGS) +verilator+coverage+file+$$(mktemp -p $(COV_BUILD)/dat/top --suffix=.dat reset.XXXXXX) \
+	  +verilator+seed+$(2) +test=reset +seed=$(2) $(3) > $$log 2>&1 && grep -q "checks, 0 failed" $$log; \
+	then reset_pass=$$((reset_pass + 1)); else reset_fail=$$((reset_fail + 1)); fi
 
 coverage-run-top: $(PY) $(COV_TOP_META)
 	@rm -rf $(COV_BUILD)/dat/top && mkdir -p $(COV_BUILD)/dat/top $(COV_BUILD)/log
@@ -96,6 +102,13 @@ coverage-run-top: $(PY) $(COV_TOP_META)
 	  then status="coverage-top-regs: 1 passed, 0 failed"; else status="coverage-top-regs: 0 passed, 1 failed"; fi; \
 	  $(call cov_top_cases,cases,$(COV_TOP_RUNS),$(COV_TOP_CASES)); \
 	  $(call cov_top_cases,slow,$(COV_TOP_SLOW_RUNS),$(COV_TOP_SLOW_CASES)); \
+	  reset_pass=0; reset_fail=0; \
+	  $(call cov_top_reset,fetch,1,+latency=400); \
+	  $(call cov_top_reset,writes,2,+rd_latency=200 +wr_latency=400 +case=$(BUILD)/cases/$(TOP_RESET_CASE)); \
+	  $(call cov_top_reset,load,3,+latency=200 +reset_at=load +case=$(BUILD)/cases/$(TOP_RESET_CASE)); \
+	  $(call cov_top_reset,records,4,+latency=60 +reset_at=records +case=$(BUILD)/cases/$(TOP_RECORD_CASE)); \
+	  $(call cov_top_reset,gaussians,5,+latency=60 +reset_at=gaussians +case=$(BUILD)/cases/$(TOP_RECORD_CASE)); \
+	  status="$$status; coverage-top-reset: $$reset_pass passed, $$reset_fail failed"; \
 	  echo "$$status" | tee $(COV_BUILD)/dat/top/status.txt; }
 	@$(call cov_merge,$(COV_BUILD)/top.dat,$(COV_BUILD)/dat/top/*.dat)
 

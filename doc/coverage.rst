@@ -2,8 +2,8 @@ Coverage
 ========
 
 We measure line and branch coverage of the RTL with Verilator. CI does not
-run it yet, because the top-level build with coverage has not run to its
-end (below). Each unit test target is built with ``--coverage-line --coverage-user``
+run it, because the flow has not been shown to fit the two-core budget of
+CI (see "Cost in CI"). Each unit test target is built with ``--coverage-line --coverage-user``
 under ``build/cov/`` and runs unchanged, with the same sources and
 arguments, and every run writes its own data file. In the CI form of the flow
 (``make ci-checks``) these runs are the unit tests, so the unit tests are
@@ -96,26 +96,35 @@ data. Each test target prints its wall time and its CPU time.
 Top-level runs in Verilator
 ---------------------------
 
-Only the default build is built, because the two builds of the top level
-take several gigabytes each and the minimal build differs only in generate
-branches and constant selects. The unit tests of ``bw_dcache`` and
+Only the default build is built, because the minimal build differs only in
+generate branches and constant selects. The unit tests of ``bw_dcache`` and
 ``bw_tile`` build their minimal branches in Verilator, while the
 ``bw_ggu`` core without SH bands 2 and 3 runs only in the team simulator.
-At the layout size Verilator simulates a few hundred cycles a second, so
+
+The build runs in two steps (``make coverage-build-top``). Verilator writes
+the C++ and exits, and make then compiles it in 24 groups with two
+compilers (``COV_TOP_GROUPS``, ``COV_TOP_JOBS``). Under ``--build`` the
+front end stayed resident while its two default groups compiled, which took
+about 11 GB and did not finish on the shared machine. In two steps the
+front end peaks at 4.0 GB and each compiler at 0.8 GB.
+
+At the layout size Verilator simulates about 300 cycles per CPU second, so
 the list is kept short:
 
 * the register test (``+test=regs``),
 * the 26 fault and control cases of ``COV_TOP_CASES`` (``dv/cov/cov.mk``)
-  once each, at 60 cycles of latency and backpressure pattern 2, each fault
+  at 60 cycles of latency with backpressure patterns 1 and 2, each fault
   case followed by ``dma_roundtrip`` without a reset,
-* the fault cases of ``COV_TOP_SLOW_CASES`` once more at 400 cycles with
-  pattern 3, for the cover points of faults by latency.
+* the fault cases of ``COV_TOP_SLOW_CASES`` at 200 cycles with pattern 1
+  and at 400 cycles with pattern 3, for the cover points of faults by
+  latency,
+* the five runs of ``make test-top-reset``, for the reset cover points.
 
 Left out of the Verilator runs are the encoder jobs (``e2e_small`` alone runs
-for 601,232 cycles at 60 cycles of latency, over half an hour there), the
-cases of the minimal build, ``test-top-jobs`` and ``test-top-reset``. All of
-them run whole in the team simulator in the same CI run, and their RTL is
-covered by the unit tests.
+for 601,232 cycles at 60 cycles of latency, about 35 CPU minutes there), the
+cases of the minimal build and ``test-top-jobs``. All of them run whole in
+the team simulator in the same CI run, and their RTL is covered by the unit
+tests.
 
 Note that a run writes its data file only when the simulation ends without a
 failed check. A run stopped by a time-out, by a failure or by hand leaves no
@@ -124,77 +133,155 @@ coverage behind, and its failed case fails the report.
 Results
 -------
 
-Every unit has figures of its own tests, and each is above 90 percent of
-its lines and branches. The table comes from ``make coverage-units`` in an
-earlier run of the flow in a clean clone, on the RTL before the tile checker
-took its fault register from the PATH sequencer (a change of the checker
-only), read per unit with ``dv/cov/report.py``. In the two-core CI run of
-this release the units that finished under coverage (bw_ggu, bw_mx, bw_smp
-and common) gave the same figures. The top level, the merged figure and the
-cover points were not measured on this RTL, because the top-level build
-with coverage was stopped twice by a lack of memory on the shared machine
-(see "Cost in CI").
+The figures below come from ``make coverage-report`` over the data of
+``make coverage-units`` and ``make coverage-top`` on this RTL. Every unit
+test and every top-level run passed (the top level gave 75 passed, 0
+failed), and the report passed. The merged columns count the unit's files
+over every test, and the own columns over the unit's own tests alone.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
+     - Lines, merged
+     - Branches, merged
      - Own lines
      - Own branches
-     - Tests under coverage
    * - bw_cmd
-     - 99.2% (250/252)
+     - 99.6% (251/252)
      - 98.8% (159/161)
-     - 10 passed, 0 failed
+     - 99.2%
+     - 98.8%
    * - common
-     - 99.2% (1133/1142)
-     - 100.0% (1231/1231)
-     - 14 passed, 0 failed
+     - 99.3% (1140/1148)
+     - 100.0% (1241/1241)
+     - 99.2%
+     - 100.0%
    * - bw_dcache
      - 99.3% (140/141)
      - 95.8% (92/96)
-     - 5 passed, 0 failed
+     - 99.3%
+     - 95.8%
    * - bw_dma
-     - 100.0% (273/273)
-     - 99.6% (223/224)
-     - 40 passed, 0 failed, 2 known issues
+     - 100.0% (286/286)
+     - 99.6% (235/236)
+     - 100.0%
+     - 99.6%
    * - bw_ggu
-     - 99.7% (791/793)
-     - 96.6% (402/416)
-     - 17,641 passed, 0 failed
+     - 99.8% (875/877)
+     - 98.7% (471/477)
+     - 99.8%
+     - 98.3%
    * - bw_mx
-     - 92.9% (380/409)
-     - 91.6% (305/333)
-     - 27 passed, 0 failed
+     - 93.7% (384/410)
+     - 92.8% (309/333)
+     - 92.9%
+     - 91.6%
    * - bw_reg
      - 100.0% (92/92)
      - 98.7% (75/76)
-     - 4 passed, 0 failed
+     - 100.0%
+     - 98.7%
    * - bw_smp
-     - 99.2% (366/369)
-     - 94.2% (322/342)
-     - 5 passed, 0 failed
+     - 99.2% (377/380)
+     - 96.5% (330/342)
+     - 99.2%
+     - 96.2%
    * - bw_spm
      - 100.0% (33/33)
      - 100.0% (24/24)
-     - 4 passed, 0 failed
+     - 100.0%
+     - 100.0%
    * - bw_tile
      - 98.1% (684/697)
      - 96.5% (638/661)
-     - 52,784 passed, 0 failed
+     - 98.1%
+     - 96.5%
    * - bw_vec
      - 99.3% (845/851)
-     - 97.3% (641/659)
-     - 16 passed, 0 failed
+     - 97.6% (643/659)
+     - 99.3%
+     - 97.3%
    * - bw_wr
      - 100.0% (103/103)
      - 98.8% (79/80)
-     - 22 passed, 0 failed
+     - 100.0%
+     - 98.8%
+   * - All units
+     - 98.9% (5210/5270)
+     - 97.9% (4296/4386)
+     -
+     -
+
+The lowest unit is ``bw_mx`` with 93.7 percent of lines and 92.8 percent
+of branches. The top level adds points that no unit test builds, such as
+the parts of ``bw_ggu`` at eight pipelines, so a merged total can exceed
+the unit's own total.
+
+The only exclusion is ``rtl/top/bw_top.v``, as listed above. Ten files have
+no point at all. Eight of them (``bw_fp16_mac``, ``bw_mul_csa``,
+``bw_prefix_add``, ``bw_mx_array`` and the three ``bw_vec_lanes_*``
+modules) hold only instances and continuous assignments. The other two,
+``rtl/ggu/bw_ggu_queue.v`` and ``rtl/ggu/bw_ggu_round_fp.v``, are in the
+file list of the Gaussian unit but instantiated nowhere, so no test can
+reach them.
+
+The cover points hit 64 of 74 bins. The ten bins not hit are:
+
+* ``cg_axi_response``: a record write and a plain write answered with
+  DECERR, because no short-list case maps a write address to an
+  undecoded region,
+* ``cg_counter``: ``dc_lookups``, ``dc_hits`` and ``smp_slices``, because
+  the sampler and the depth cache run only in encoder jobs, which the
+  Verilator list leaves out,
+* ``cg_job``: no backpressure at any latency (the testbench draws none
+  outside the throughput targets), and light backpressure at 400 cycles.
 
 Cost in CI
 ----------
 
-CI must finish within 90 minutes on two cores. We ran the CI form of the
+CI must finish within 90 minutes on two cores. On this RTL we measured the
+parts of the coverage flow one at a time on six cores of the shared machine
+at a load average of about 10, so CPU times (user plus system) are the
+figures that count. The flow was not run as a whole on two cores.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Make target
+     - CPU time
+     - Wall time
+   * - Top-level build with coverage, Verilator front end
+     - ``make coverage-build-top``
+     - 194 s, 4.0 GB
+     - 200 s
+   * - Top-level build with coverage, C++ in 24 groups
+     - ``make coverage-build-top``
+     - 663 s, 0.8 GB per compiler
+     - 1,015 s, mostly with one compiler
+   * - Top-level runs with coverage (the register test, the two case lists
+       and five reset runs), three simulations at once
+     - ``make coverage-run-top``
+     - 746 s
+     - 857 s
+   * - The twelve unit tests with coverage
+     - ``make coverage-units``
+     - 4,265 s (``test-smp`` 1,103 s, ``test-vec`` 850 s, ``test-tile``
+       635 s)
+     - run one after the other
+   * - Merged report
+     - ``make coverage-report``
+     - under 10 s
+     -
+
+The top-level part adds about 27 CPU minutes to CI. The unit tests with
+coverage replace the unit tests of ``make test``, and their cost without
+coverage was not measured on this RTL, so only the top-level part is a
+known addition. The earlier figures below come from the CI form of the
+flow as it then was.
+
+We ran the CI form of the
 coverage flow (``.ci/run`` as it then was) under
 ``taskset -c 0,1`` in a clean clone with an empty HOME, on the shared
 machine at a load average of 25 to 33 on its eight cores, so wall times are

@@ -128,8 +128,7 @@ mutants-ci`, each with as many jobs as the cores the run may use, and prints
 the wall and CPU time of each step. The top-level cases of CI are the short
 list of `dv/top/top.mk` at two latencies and two backpressure seeds. CI
 leaves out `make coverage` (and the CI form of it, `make ci-checks` and
-`make coverage-report`, whose top-level Verilator build has not yet run to
-its end), `make accuracy`, the top-level throughput targets, `make
+`make coverage-report`), `make accuracy`, the top-level throughput targets, `make
 test-top-sweep` (every case at three latencies and three seeds, including the
 sweep-only cases), `make test-top-full`, `make test-top-long`, `make synth`,
 `make pnr` and the gate-level tests (`make gate-reset`, `make gate-top`). The
@@ -179,7 +178,7 @@ aim say so.
 | Units at 384 MHz | no negative register-to-register slack | met with the synthesis aim by `bw_mx` at `MX_DIM=8` (+26 ps, was -172), `bw_mx_pe` +257, `bw_tile` +95, `bw_ggu_pipe` +165, `bw_ggu_backproj` +125, `bw_ggu_extrinsic` +212 and `bw_dcache` +138, and by `bw_vec` at the full period (+54); missed by `bw_smp` (-80 ps on 34 endpoints in the third stage of the matching cost's `bw_fp16_mac`, on the RTL before the final multiply-add change, see known issues) | `make synth-<unit>` and the rows of `doc/implementation.rst` |
 | One Gaussian pipeline | at most 300,000 cells | 381,217 | `make synth-ggu-pipe` |
 | Layout at `MX_DIM=8`, `GGU_PIPES=8`, unit by unit | routed, no DRC violation, no negative slack at WC and BC, proved equal to the RTL | met in full by `bw_reg` (+178 ps setup at WC, +23 ps hold at BC), `bw_cmd` (+594, +20), `bw_wr` (+29, +20), `bw_dcache` (+105, +16) and `bw_mx_pe` (+456, +19); routed with no DRC violation and timing met but equivalence undecided for `bw_dma` (+74, +16) and `bw_ggu_pipe` (+240, +17); `bw_spm`, `bw_smp`, `bw_tile` and `bw_vec` not laid out (see known issues) | `make pnr-<unit>`, `make pnr-report` |
-| RTL line and branch coverage | 90% | every unit on its own tests, lowest `bw_mx` with 92.9% of lines and 91.6% of branches (the same figures for `bw_ggu`, `bw_mx`, `bw_smp` and `common` again on this release's flow); the top level, the merged figure and the cover points not measured (see known issues) | `make coverage-units`, `make coverage` |
+| RTL line and branch coverage | 90% | 98.9% of lines and 97.9% of branches merged over the unit and top-level tests, every unit above 90% (lowest `bw_mx`, 93.7% and 92.8%); 64 of 74 cover bins hit | `make coverage` (`make coverage-units`, `make coverage-top`, `make coverage-report`) |
 | Long top-level cases at 200 and 400 cycles of latency | complete, bit-exact | `big_map` (4,387,713 and 4,445,735 cycles) and `t32_c256_d256` (6,377,196 and 6,830,252 cycles) pass at both; `e2e_medium` not completed (see known issues) | `make test-top-long` |
 | Whole block at full size | no negative register-to-register slack at 384 MHz | by part on this RTL: `bw_ggu` -48 ps (12.6 million cells, was -558 from one dispatcher register broadcast to 32 pipelines), `bw_mx` -5 ps on 3 drain endpoints (was -294 in the elements and -274 in the drain); the other parts from the last whole run, where `bw_smp` missed by 27 ps and the rest met; the whole block was not summed again | `make synth-part-ggu`, `make synth-part-mx`, `make synth` |
 
@@ -326,13 +325,13 @@ with its reason. Failing top-level cases stay in the suite and are listed in
   and 400:3, and `e2e_medium_part` (about 10.5 million cycles, in effect a
   long case) and `grid_v3_c128_d128` at any point. No case has a tile
   statistic exactly at the depth threshold `TAU_D`.
-- Coverage is not part of CI. Every unit test with coverage reaches at
-  least 92.9 percent of its unit's lines and 91.6 percent of its branches
-  (`bw_mx`, `make coverage-units`), but the top-level Verilator build with
-  coverage (about 11 GB with Verilator's default grouping, 404 MB of C++ at
-  the layout size) has not run to its end on the shared machine, so the top
-  level, the merged figure and the cover points are not measured, and
-  `make ci-checks` and `make coverage-report` have not run in full.
+- Coverage is not part of CI, because its cost on two cores has not been
+  shown to fit the budget. Its top-level part alone (build and runs) takes
+  about 27 CPU minutes (`doc/coverage.rst`, section "Cost in CI"). Ten
+  cover bins are not hit, because the Verilator list leaves out the encoder
+  jobs and no case gets a DECERR on a write or runs without backpressure.
+  `rtl/ggu/bw_ggu_queue.v` and `rtl/ggu/bw_ggu_round_fp.v` are in the
+  Gaussian unit's file list but instantiated nowhere.
 - No clean Verilator run of `e2e_small` exists on this RTL, because the
   top-level Verilator build did not finish on the shared machine. The
   `bw_mx` checker `a_idle_quiet`, which fired once in an earlier Verilator

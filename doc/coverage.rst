@@ -413,11 +413,38 @@ variable first. Verilator's ``$sscanf`` returns -1 rather than the count of
 items read when a line ends before the format, so the counter file of every
 case was rejected. Each line kind is now read with its own format.
 
-With both fixed, ``fence_only`` passes in Verilator (91 checks, 0 failed),
-and ``e2e_small`` at 60 cycles of latency with backpressure seed 2 ran to
-its end in 601,232 cycles with all 188,480 expected bytes equal to the
-model's. That run used the build before the second fix, so its two counter
-lines were rejected. The ``bw_mx`` checker ``a_idle_quiet``, which fired
-once in an earlier Verilator run of ``e2e_small``, did not fire in that run,
-in a run at 400 cycles with seed 3 that was stopped past 600,000 cycles, or
-in a run at 60 cycles with seed 1 stopped at 200,000 cycles.
+With both fixed, ``fence_only`` passes in Verilator (91 checks, 0 failed).
+
+On this RTL ``e2e_small`` ran to its end in the plain Verilator build at the
+layout size (the default build of ``TOP_ENGINE=vl``), three runs at once
+through ``dv/tb/run_cases.sh``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Latency and seed
+     - Result
+     - Cycles
+     - CPU time
+   * - 60, seed 1
+     - 187 checks, 0 failed, 188,480 bytes equal to the model's
+     - 591,676
+     - 1,992 s
+   * - 60, seed 2
+     - 187 checks, 0 failed, 188,480 bytes equal to the model's
+     - 593,926
+     - 2,007 s
+   * - 400, seed 3
+     - still running past 600,000 cycles with no failed check when this
+       was written
+     -
+     -
+
+The two finished runs wrote the same memory. The seed sets both the
+backpressure pattern and Verilator's random start values
+(``+verilator+seed``). The ``bw_mx`` checker ``a_idle_quiet``, which fired
+once in an earlier Verilator run of ``e2e_small`` with an unrecorded seed,
+fired in none of these runs, so its first report stays unexplained.
+
+The plain build took 254 s and 3.96 GB in Verilator's front end and 659 s
+and 3.56 GB to compile its four C++ groups with one compiler.

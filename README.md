@@ -327,18 +327,18 @@ with its reason. Failing top-level cases stay in the suite and are listed in
   statistic exactly at the depth threshold `TAU_D`.
 - Coverage is not part of CI, because its cost on two cores has not been
   shown to fit the budget. Its top-level part alone (build and runs) takes
-  about 27 CPU minutes (`doc/coverage.rst`, section "Cost in CI"). Ten
+  about 27 CPU minutes (Coverage, section "Cost in CI"). Ten
   cover bins are not hit, because the Verilator list leaves out the encoder
   jobs and no case gets a DECERR on a write or runs without backpressure.
   `rtl/ggu/bw_ggu_queue.v` and `rtl/ggu/bw_ggu_round_fp.v` are in the
   Gaussian unit's file list but instantiated nowhere.
-- No clean Verilator run of `e2e_small` exists on this RTL, because the
-  top-level Verilator build did not finish on the shared machine. The
-  `bw_mx` checker `a_idle_quiet`, which fired once in an earlier Verilator
-  run of `e2e_small` with an unrecorded seed, did not fire in three later
-  Verilator runs nor in six simulator runs from random start states (seeds
-  1 to 6, all bit-exact and equal to each other), so its first report stays
-  unexplained.
+- `e2e_small` passes in Verilator at 60 cycles of latency with seeds 1 and
+  2 (187 checks, 0 failed, the same memory as the model). The `bw_mx`
+  checker `a_idle_quiet`, which fired once in an earlier Verilator run of
+  `e2e_small` with an unrecorded seed, fired in none of these runs nor in
+  six simulator runs from random start states, so its first report stays
+  unexplained. The runs are listed in Coverage, section "Testbench
+  faults found in Verilator".
 - The stall counter is checked exactly only as zero on `fence_only` and
   `stall_free`, and otherwise against lower bounds, because its count
   depends on timing. The busy-cycle counter is checked against the cycles

@@ -76,6 +76,8 @@ Running it
      - Every unit test with coverage.
    * - ``make coverage-top``
      - The top-level build with coverage and its list of cases.
+   * - ``make coverage-build-top``
+     - The top-level build with coverage alone.
    * - ``make test-other``
      - The tests of ``make test`` that the two targets above do not run:
        the model's self-tests, the multiply-add vectors of the Gaussian

@@ -333,7 +333,8 @@ with its reason. Failing top-level cases stay in the suite and are listed in
   `rtl/ggu/bw_ggu_queue.v` and `rtl/ggu/bw_ggu_round_fp.v` are in the
   Gaussian unit's file list but instantiated nowhere.
 - `e2e_small` passes in Verilator at 60 cycles of latency with seeds 1 and
-  2 (187 checks, 0 failed, the same memory as the model). The `bw_mx`
+  2 and at 400 cycles with seed 3 (187 checks, 0 failed, the same memory as
+  the model). The `bw_mx`
   checker `a_idle_quiet`, which fired once in an earlier Verilator run of
   `e2e_small` with an unrecorded seed, fired in none of these runs nor in
   six simulator runs from random start states, so its first report stays

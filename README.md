@@ -175,19 +175,11 @@ aim say so.
 | DMA loads on two streams | no head-of-line blocking | four 1 KB loads on one stream retire by cycle 705 (60 cycles of latency) and 1,126 (400) while a 64 KB load on another stream runs to 2,734 and 3,165 | `make test-dma` |
 | Record write rate against min(32, 4096 / (latency + 16)) B per cycle | reported against the bound | 15.26, 11.53 and 6.65 B per cycle at 60, 200 and 400 cycles (48, 61 and 68 percent of the bound) | `make perf-records-top` |
 | Scratchpad grant bound | stated bound | 23 cycles with fifteen lanes on one bank; proved at 4 lanes and 2 banks | `make test-spm`, `make formal-spm` |
-<<<<<<< HEAD
 | FP operators alone at 384 MHz | no negative register-to-register slack | every operator met, before the synthesis aim: fused multiply-add +307 ps (+278 with the aim, after its exponent difference was written out), multiplier +890, adder +558, FP16 multiply-add +282 (with the aim, after the deferred rounding), reciprocal +424, root +45, exponential +176, integer conversion +422 ps | `make synth-fp32-fma`, `make synth-fp`, `make synth-fp-mac` |
 | Units at 384 MHz | no negative register-to-register slack | met with the synthesis aim by `bw_mx` at `MX_DIM=8` (+26 ps, was -172) and at `MX_DIM=32` (+50 ps, `make synth-part-mx`), `bw_mx_pe` +257, `bw_tile` +168, `bw_ggu_pipe` +190, `bw_ggu_backproj` +125, `bw_ggu_extrinsic` +212, `bw_dcache` +208 and `bw_vec` +244; missed by `bw_smp` (-54 ps on 4 endpoints in the third stage of the matching cost's `bw_fp16_mac`, +81 in an earlier run on this release, see known issues) | `make synth-<unit>` and the rows of `doc/implementation.rst` |
 | One Gaussian pipeline | at most 300,000 cells | 396,498 (381,217 before the sums of `bw_ggu_mul` were written out) | `make synth-ggu-pipe` |
 | Layout at `MX_DIM=8`, `GGU_PIPES=8`, unit by unit | routed, no DRC violation, no negative slack at WC and BC, proved equal to the RTL | met in full by `bw_reg` (+178 ps setup at WC, +23 ps hold at BC), `bw_cmd` (+594, +20), `bw_wr` (+29, +20), `bw_dma` (+74, +16), `bw_dcache` (+105, +16), `bw_mx_pe` (+456, +19), `bw_vec_lanes_fma`, the multiply-add lanes of `bw_vec` (+13, +18), and `bw_smp_dot`, the matching-cost dot product of `bw_smp` (+719, +17); routed and proved but 5 ps short of setup at WC on an input-to-output path for `bw_tile_lane`, the probe lane of `bw_tile` (-5, +17); routed with no DRC violation and timing met but equivalence undecided for `bw_ggu_pipe` (+240, +17); `bw_spm` not laid out, and the rest of `bw_vec`, `bw_tile` and `bw_smp` without a target (see known issues) | `make pnr-<unit>`, `make pnr-report` |
-| RTL line and branch coverage | 90% | every unit on its own tests, lowest `bw_mx` with 92.9% of lines and 91.6% of branches (the same figures for `bw_ggu`, `bw_mx`, `bw_smp` and `common` again on this release's flow); the top level, the merged figure and the cover points not measured (see known issues) | `make coverage-units`, `make coverage` |
-=======
-| FP operators alone at 384 MHz | no negative register-to-register slack | every operator met, before the synthesis aim: fused multiply-add +307 ps, multiplier +890, adder +558, FP16 multiply-add +282 (with the aim, after the deferred rounding), reciprocal +424, root +45, exponential +176, integer conversion +422 ps | `make synth-fp32-fma`, `make synth-fp`, `make synth-fp-mac` |
-| Units at 384 MHz | no negative register-to-register slack | met with the synthesis aim by `bw_mx` at `MX_DIM=8` (+26 ps, was -172), `bw_mx_pe` +257, `bw_tile` +95, `bw_ggu_pipe` +165, `bw_ggu_backproj` +125, `bw_ggu_extrinsic` +212 and `bw_dcache` +138, and by `bw_vec` at the full period (+54); missed by `bw_smp` (-80 ps on 34 endpoints in the third stage of the matching cost's `bw_fp16_mac`, on the RTL before the final multiply-add change, see known issues) | `make synth-<unit>` and the rows of `doc/implementation.rst` |
-| One Gaussian pipeline | at most 300,000 cells | 381,217 | `make synth-ggu-pipe` |
-| Layout at `MX_DIM=8`, `GGU_PIPES=8`, unit by unit | routed, no DRC violation, no negative slack at WC and BC, proved equal to the RTL | met in full by `bw_reg` (+178 ps setup at WC, +23 ps hold at BC), `bw_cmd` (+594, +20), `bw_wr` (+29, +20), `bw_dcache` (+105, +16) and `bw_mx_pe` (+456, +19); routed with no DRC violation and timing met but equivalence undecided for `bw_dma` (+74, +16) and `bw_ggu_pipe` (+240, +17); `bw_spm`, `bw_smp`, `bw_tile` and `bw_vec` not laid out (see known issues) | `make pnr-<unit>`, `make pnr-report` |
 | RTL line and branch coverage | 90% | 98.9% of lines and 97.9% of branches merged over the unit and top-level tests, every unit above 90% (lowest `bw_mx`, 93.7% and 92.8%); 64 of 74 cover bins hit | `make coverage` (`make coverage-units`, `make coverage-top`, `make coverage-report`) |
->>>>>>> cov
 | Long top-level cases at 200 and 400 cycles of latency | complete, bit-exact | `big_map` (4,387,713 and 4,445,735 cycles) and `t32_c256_d256` (6,377,196 and 6,830,252 cycles) pass at both; `e2e_medium` not completed (see known issues) | `make test-top-long` |
 | Whole block at full size | no negative register-to-register slack at 384 MHz | by part on this RTL: `bw_ggu` -81 ps (12.8 million cells, was -558 from one dispatcher register broadcast to 32 pipelines and then -48), `bw_mx` +50 ps (was -294 in the elements and -274 in the drain); the other parts from the last whole run, where `bw_smp` missed by 27 ps and the rest met; the whole block was not summed again | `make synth-part-ggu`, `make synth-part-mx`, `make synth` |
 
@@ -336,36 +328,17 @@ with its reason. Failing top-level cases stay in the suite and are listed in
   with equal written memory across the points. Not run: the other cases at
   60:2, 200:2 and 400:1, the points 60:3, 200:3 and 400:2, `e2e_t32` at 60:1
   and 400:3, and `e2e_medium_part` (about 10.5 million cycles, in effect a
-<<<<<<< HEAD
   long case) and `grid_v3_c128_d128` at any point. `grid_small_tau_d_met` (a
   tile whose depth deviation is exactly `TAU_D`) and `quat_at_thresh` (a
   quaternion norm exactly at `QUAT_THRESH`) pass at 60:2, 200:2, 400:1 and
   400:3 and are on the CI short list. Two calls must not run the same case
   at the same latency and seed at once, because they share its result files.
-- Coverage is not part of CI. Every unit test with coverage reaches at
-  least 92.9 percent of its unit's lines and 91.6 percent of its branches
-  (`bw_mx`, `make coverage-units`), but the top-level Verilator build with
-  coverage (about 11 GB with Verilator's default grouping, 404 MB of C++ at
-  the layout size) has not run to its end on the shared machine, so the top
-  level, the merged figure and the cover points are not measured, and
-  `make ci-checks` and `make coverage-report` have not run in full.
-- No clean Verilator run of `e2e_small` exists on this RTL, because the
-  top-level Verilator build did not finish on the shared machine. The
-  `bw_mx` checker `a_idle_quiet`, which fired once in an earlier Verilator
-  run of `e2e_small` with an unrecorded seed, did not fire in three later
-  Verilator runs nor in six simulator runs from random start states (seeds
-  1 to 6, all bit-exact and equal to each other), so its first report stays
-  unexplained.
-=======
-  long case) and `grid_v3_c128_d128` at any point. No case has a tile
   statistic exactly at the depth threshold `TAU_D`.
 - Coverage is not part of CI, because its cost on two cores has not been
   shown to fit the budget. Its top-level part alone (build and runs) takes
   about 27 CPU minutes (Coverage, section "Cost in CI"). Ten
   cover bins are not hit, because the Verilator list leaves out the encoder
   jobs and no case gets a DECERR on a write or runs without backpressure.
-  `rtl/ggu/bw_ggu_queue.v` and `rtl/ggu/bw_ggu_round_fp.v` are in the
-  Gaussian unit's file list but instantiated nowhere.
 - `e2e_small` passes in Verilator at 60 cycles of latency with seeds 1 and
   2 and at 400 cycles with seed 3 (187 checks, 0 failed, the same memory as
   the model). The `bw_mx`
@@ -374,7 +347,6 @@ with its reason. Failing top-level cases stay in the suite and are listed in
   six simulator runs from random start states, so its first report stays
   unexplained. The runs are listed in Coverage, section "Testbench
   faults found in Verilator".
->>>>>>> cov
 - The stall counter is checked exactly only as zero on `fence_only` and
   `stall_free`, and otherwise against lower bounds, because its count
   depends on timing. The busy-cycle counter is checked against the cycles

@@ -220,13 +220,13 @@ of branches. The top level adds points that no unit test builds, such as
 the parts of ``bw_ggu`` at eight pipelines, so a merged total can exceed
 the unit's own total.
 
-The only exclusion is ``rtl/top/bw_top.v``, as listed above. Ten files have
-no point at all. Eight of them (``bw_fp16_mac``, ``bw_mul_csa``,
-``bw_prefix_add``, ``bw_mx_array`` and the three ``bw_vec_lanes_*``
-modules) hold only instances and continuous assignments. The other two,
-``rtl/ggu/bw_ggu_queue.v`` and ``rtl/ggu/bw_ggu_round_fp.v``, are in the
-file list of the Gaussian unit but instantiated nowhere, so no test can
-reach them.
+The only exclusion is ``rtl/top/bw_top.v``, as listed above. The files
+with no point at all (``bw_fp16_mac``, ``bw_mul_csa``, ``bw_prefix_add``,
+``bw_mx_array`` and the three ``bw_vec_lanes_*`` modules) hold only
+instances and continuous assignments. Two more, ``bw_ggu_queue`` and
+``bw_ggu_round_fp``, were in the file list of the Gaussian unit but
+instantiated nowhere. The measurement found them, and they were deleted
+after it.
 
 The cover points hit 64 of 74 bins. The ten bins not hit are:
 

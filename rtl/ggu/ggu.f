@@ -1,6 +1,5 @@
 rtl/ggu/bw_ggu_align.v
 rtl/ggu/bw_ggu_pack.v
-rtl/ggu/bw_ggu_round_fp.v
 rtl/ggu/bw_ggu_to_e.v
 rtl/ggu/bw_ggu_efma.v
 rtl/ggu/bw_ggu_e48_round.v
@@ -22,6 +21,5 @@ rtl/ggu/bw_ggu_wigner.v
 rtl/ggu/bw_ggu_shrot.v
 rtl/ggu/bw_ggu_pipe.v
 rtl/ggu/bw_ggu_core.v
-rtl/ggu/bw_ggu_queue.v
 rtl/ggu/bw_ggu_pair_queue.v
 rtl/ggu/bw_ggu.v

@@ -290,6 +290,22 @@ task check_port_counters(string what, string dir = "");
   apb_read(REG_PERF_STALLS, data);
   check(data <= busy, $sformatf("%s: stall counter %0d above busy %0d", what, data, busy));
   if (dir != "") check_perf_file(what, dir);
+  check_counters_hold(what);
+endtask
+
+// The counters count only while BUSY, so each must read the same again a while after the job.
+localparam int COUNTER_HOLD_CYCLES = 64;
+
+task check_counters_hold(string what);
+  logic [31:0] held[BW_PERF_N];
+  logic [31:0] data;
+  for (int i = 0; i < BW_PERF_N; i++) apb_read(REG_PERF_BUSY + 12'(4 * i), held[i]);
+  cycles(COUNTER_HOLD_CYCLES);
+  for (int i = 0; i < BW_PERF_N; i++) begin
+    apb_read(REG_PERF_BUSY + 12'(4 * i), data);
+    check(data === held[i], $sformatf("%s: counter %03h went from %0d to %0d while idle", what,
+                                        REG_PERF_BUSY + 12'(4 * i), held[i], data));
+  end
 endtask
 
 // Counts that depend on the array size, and lower bounds of the stall counter set by waits

@@ -190,7 +190,21 @@ exceptions are the stall counter, checked exactly only as zero on
 ``fence_only`` and ``stall_free`` and against a lower bound on three cases,
 and the busy counter, which has no model count. The record stream
 ``perf_records`` also printed every counter in ``make perf-records-top``,
-and its retired instructions, Gaussians and records equal the model's.
+and its retired instructions, Gaussians and records equal the model's. At
+full size the measurement cases check the MAC-active cycles of ``perf_mx``
+(294,912) and ``perf_mx_ring`` (147,456) and the slices of ``perf_smp``
+(393,216) against the model, so the numerator of each throughput figure is
+the model's count.
+
+After the counter checks of every job the testbench reads all 14 counters,
+waits 64 cycles and reads them again, and each must hold its value, because
+the counters count only while BUSY. Without this a counter that went on
+counting after the job would pass, since the busy bound is taken at the first
+read. We checked that it fails by calling it while a job runs
+(``dma_roundtrip``: the busy, retired, read-beat and stall counters moved),
+and it passed on ``dma_roundtrip`` at 60 cycles with seed 2 and on
+``dma_read_slverr`` followed by ``dma_roundtrip`` at 400 cycles with seed 3.
+It was added after the sweep runs below, which ran without it.
 
 Results
 -------
@@ -586,7 +600,8 @@ many as ``e2e_medium``, so it is in effect a long case.
 Not run on this RTL:
 
 * every case at 60 cycles with seeds 2 and 3, at 200 cycles with seeds 2 and
-  3, and at 400 cycles with seeds 1 and 2;
+  3, and at 400 cycles with seeds 1 and 2, except 81 cases at 60 cycles with
+  seed 3 and at 400 cycles with seed 2 (below);
 * the short list at 60 cycles with seed 1, except the four cases above, and
   at 400 cycles with seed 3 in this target (the short runs of ``make
   test-top-cases`` take 60 cycles with seed 2 and 400 cycles with seed 3,
@@ -609,20 +624,61 @@ the RTL before the fused multiply-add, passed 89 runs of 53 cases.
      - Bound min(32, 4096 / (latency + 16))
      - Cycles of the run
    * - 60
-     - 15.26 B per cycle (201,408 bytes in 13,196 cycles)
+     - 15.23 B per cycle (201,408 bytes in 13,226 cycles)
      - 32.00 B per cycle (48 percent)
-     - 18,424
+     - 18,456
    * - 200
-     - 11.53 B per cycle (201,408 bytes in 17,469 cycles)
+     - 11.51 B per cycle (201,408 bytes in 17,499 cycles)
      - 18.96 B per cycle (61 percent)
-     - 22,899
+     - 22,931
    * - 400
-     - 6.65 B per cycle (201,408 bytes in 30,269 cycles)
+     - 6.65 B per cycle (201,408 bytes in 30,299 cycles)
      - 9.85 B per cycle (68 percent)
-     - 37,984
+     - 38,016
 
 Each of the three jobs wrote 200,864 bytes equal to the model's and passed
-all of its 163 checks. The rates equal those of the earlier RTL.
+all of its 163 checks. Every record phase took 30 cycles more than on the RTL
+before the MAC-array elements deferred their rounding (15.26, 11.53 and 6.65
+B per cycle), and the percentages of the bound are unchanged.
+
+We also ran two of the missing points, 60 cycles with seed 3 and 400 cycles
+with seed 2, on this RTL. Each call of ``make test-top-sweep`` took about 27
+cases with ``TOP_JOBS=1``, because the machine's memory was shared with
+synthesis and layout jobs. Only three calls a point ran before the release,
+so each point holds 81 of the 117 cases outside the measurement cases,
+``e2e_medium_part`` and the long cases:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Latency, seed
+     - Cases
+     - Result
+     - Wall time
+   * - 60, 3
+     - 81
+     - 81 passed, 0 failed, the memory of the 39 clean cases equal to that of
+       their other passing runs
+     - 1,020 s
+   * - 400, 2
+     - 81
+     - 81 passed, 0 failed, the memory of the 39 clean cases equal to that of
+       their other passing runs
+     - 1,082 s
+
+Not run at these two points are the 26 short cases of the fourth call
+(``bilinear_cost``, ``compute_mix``, ``dma_read_decerr``,
+``dma_write_decerr``, ``emit_range_decerr``, ``faults_adjacent_ops``,
+``fence_only``, ``fill_decerr``, ``gather_batch_range``,
+``grid_minimal_sh0``, ``grid_small_k24``, ``illegal_activation``,
+``illegal_dma_store``, ``illegal_npix``, ``illegal_path_emit``,
+``lag_violation``, ``mx_context_h8``, ``mx_deconv_k3``,
+``mx_int8_conv_edge_sb``, ``mx_scores_h3``, ``mx_wsync_cold``, ``quat_nan``,
+``ring_wrap``, ``sh_near_zero_d2``, ``sparse_l1_border`` and
+``two_faults_one_op``) and the ten sweep-only cases ``grid_v4_c64_d64``,
+``grid_wide_d256``, ``grid_256``, ``e2e_t16_predicated``, ``e2e_small``,
+``grid_t4_c256``, ``dcache_hits``, ``e2e_t32``, ``e2e_small_minimal`` and
+``grid_v3_c128_d128``. The point at 200 cycles with seed 3 was not run.
 
 Cover points
 ------------

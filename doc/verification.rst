@@ -641,6 +641,27 @@ all of its 163 checks. Every record phase took 30 cycles more than on the RTL
 before the MAC-array elements deferred their rounding (15.26, 11.53 and 6.65
 B per cycle), and the percentages of the bound are unchanged.
 
+The MAC-array measurements ran on this RTL at full size at 200 cycles of
+latency, each job with every byte equal to the model's and all 116 checks
+passed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Requirement
+     - Measured
+   * - ``make perf-mx-top``
+     - at least 0.90
+     - 0.924 (294,912 MAC-active of 319,207 busy cycles)
+   * - ``make perf-mx-ring-top``
+     - at least 0.90
+     - 0.915 (147,456 of 161,184, cold ring start)
+
+Each took five cycles (``perf_mx``) or one cycle (``perf_mx_ring``) more than
+on the RTL before the MAC-array elements deferred their rounding. ``make
+perf-smp-top`` and the unit-level ``make perf-mx`` were not run again.
+
 We also ran two of the missing points, 60 cycles with seed 3 and 400 cycles
 with seed 2, on this RTL. Each call of ``make test-top-sweep`` took about 27
 cases with ``TOP_JOBS=1``, because the machine's memory was shared with

@@ -133,7 +133,7 @@ yet.
      - Two buffer banks alternate between fill and read, the fill stage
        transposes pixel words and produces the shifted words, and weights and
        activations come on separate lanes.
-     - ``make perf-mx-top`` (0.912 at full size with DMA streaming at 200 cycles of latency; 0.915 for the weight-ring program with a cold ring start in ``make perf-mx-ring-top``) and ``make perf-mx`` at unit level
+     - ``make perf-mx-top`` (0.924 at full size with DMA streaming at 200 cycles of latency; 0.915 for the weight-ring program with a cold ring start in ``make perf-mx-ring-top``) and ``make perf-mx`` at unit level
    * - 17
      - A degree-3 Gaussian needs about 116 bytes of attributes and the
        Gaussian unit has one 64-byte lane, so it cannot pass 0.55 Gaussians

@@ -260,10 +260,10 @@ rather than slow. A run is given as case, latency, seed and budget, for
 example ``make test-top-long TOP_LONG_RUNS=e2e_medium:200:2:200000000``, and
 runs started by separate make calls leave each other's summaries alone.
 
-We ran them in the simulator with its default threads, two at a time, on
-the shared machine at a load of 25 to 35 on eight cores, on the RTL of main
-at aa5def6, before the last changes to ``bw_dma``, ``bw_ggu``, ``bw_smp``,
-``bw_mx_drain`` and ``bw_dcache_cam``:
+On the final RTL of this release every run passes, with no failed check and
+every expected byte equal to the model. We ran ``e2e_medium`` two at a time
+and the other two cases four at a time, in the simulator with its default
+threads:
 
 .. list-table::
    :header-rows: 1
@@ -271,95 +271,69 @@ at aa5def6, before the last changes to ``bw_dma``, ``bw_ggu``, ``bw_smp``,
    * - Case
      - Latency, seed
      - MAC-active cycles (model)
-     - Result
+     - Cycles
+     - Checks
    * - ``e2e_medium``
      - 200, 2
      - 10,747,904
-     - 9,000,000 cycles in 64 minutes with no failed check, then
-       restarted by the simulator, and stopped
-   * - ``t32_c256_d256``
-     - 200, 2
-     - 524,288
-     - 3,000,000 cycles in 49 minutes with no failed check, then restarted
-       in the same second as ``e2e_medium``, and stopped
+     - 13,558,112
+     - 235
+   * - ``e2e_medium``
+     - 400, 3
+     - 10,747,904
+     - 13,912,439
+     - 235
    * - ``big_map``
      - 200, 1
      - 3,942,400
-     - 1,000,000 cycles in 10.5 minutes, then stopped to free memory on the
-       machine, because at that speed it could not have ended in time
-   * - ``e2e_medium``, ``t32_c256_d256``, ``big_map``
-     - 400, 3
-     -
-     - not started, for lack of time
-
-All six runs were started again on main at 973444c, five or six at once,
-and stopped after 15 to 20 minutes because that tree lacks the final
-``bw_mx`` element. By then ``e2e_medium`` had passed 3,000,000 cycles at 400
-cycles of latency and 1,000,000 at 200, ``big_map`` 1,000,000 at both
-latencies, and ``t32_c256_d256`` had not reached 1,000,000 at either, with no
-failed check and no restart. No long case has completed on any of these
-trees, so none has a measured cycle count.
-Memory is compared at the end of the job, so a stopped run without a failed
-check says little.
-
-On the final RTL of this release, ``big_map`` and ``t32_c256_d256`` were
-started again at 200 and 400 cycles of latency, four runs at once
-(``make test-top-long`` with ``TOP_LONG_RUNS`` set to those four and
-``TOP_JOBS=4``). ``big_map`` passes at both latencies, with 187 checks and
-none failed, and all 1,577,056 expected bytes equal to the model at both.
-Both cases ran at about 2,700 cycles a second:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Case
-     - Latency, seed
-     - Cycles
-     - Read and write bursts
-   * - ``big_map``
-     - 200, 1
      - 4,387,713
-     - 4,828 and 3,089
+     - 187
    * - ``big_map``
      - 400, 3
+     - 3,942,400
      - 4,445,735
-     - 4,828 and 3,089
+     - 187
    * - ``t32_c256_d256``
      - 200, 2
+     - 524,288
      - 6,377,196
-     - 233,667 and 824
+     - 189
    * - ``t32_c256_d256``
      - 400, 3
+     - 524,288
      - 6,830,252
-     - 233,667 and 824
+     - 189
 
-``t32_c256_d256`` passes at both latencies as well, with 189 checks and
-none failed and all 401,568 expected bytes equal to the model. ``e2e_medium``
-was started again at 200 cycles of latency only after these four had ended,
-and at about 2,500 cycles a second it could not end before this release.
+Each case wrote the same memory at both latencies, and ``e2e_medium`` (49,159
+read and 5,564 write bursts) the same as its two runs on the RTL before the
+last three changes below. Every case gave the same cycle counts on both
+trees. ``e2e_medium`` ran at about 5,700 cycles a second, and with four runs
+at once ``big_map`` at about 3,600 and ``t32_c256_d256`` at about 3,000.
 
-The restarts are faults of the simulator itself, not of the design, and its
-message is quoted in ``tools/README.rst``. Both runs restarted in the same
-second although they had started 15 minutes apart, and two other runs on the
-machine restarted with them. A third restart, of ``e2e_small``,
-came within seconds of an out-of-memory kill of another process. Each
-restart fell at a moment when the shared machine had run out of memory,
-although four earlier out-of-memory kills left the runs going, so the
-trigger lies in the state of the machine rather than in the simulation. A
-restarted run drops one of the simulator's optimisations and starts anew,
-printing nothing until it passes the point where it stopped. The
-``e2e_small`` run restarted after 300,000 cycles and still ended three
-minutes later, with every byte equal to the model. The long runs printed
-nothing in the three minutes after their restarts and were stopped, so while
-the machine is short of memory a run of several million cycles cannot be
-counted on to end.
+The last three RTL changes of the release rewrite an adder in place and keep
+every register and every result: the exponent difference of ``bw_fp32_fma``
+and the sum stage of ``bw_ggu_mul`` are written out as a 3:2 tree and a
+prefix add, and ``bw_int32_to_fp32`` with its count stage counts leading
+zeros on the differences of neighbouring bits and forms the complement
+behind the count register. We checked each against the RTL before it with
+Yosys's equivalence passes (``equiv_make``, ``equiv_simple``,
+``equiv_induct``). ``bw_fp32_fma``, ``bw_int32_to_fp32`` without the count
+stage and ``bw_ggu_mul`` at five of its six parameter sets in the block are
+proved equal. The set of ``bw_ggu_local`` (50 by 49 bits in pieces of 17)
+was still open after 50 minutes and was stopped. ``bw_int32_to_fp32`` with
+the count stage keeps the complement in another form, so its registers do
+not match by name, and a bounded check of ten cycles from equal start
+states found no difference. The check has no make target. Apart from the
+CI short list, ``e2e_medium`` and the runs of the table, the top-level runs
+outside CI in this release ran on the RTL before these changes.
 
-With its default threads the simulator ran the top level at 2,000 to 2,800
-cycles a second (``e2e_medium`` printed a progress line every 6 to 8.5
-minutes), and ``t32_c256_d256`` at about 1,000. With one thread
-(``SIM_THREADS=1``) ``e2e_small`` did not reach its first 100,000 cycles in
-8.5 minutes, against 3 minutes with the default threads, so one thread is no
-remedy.
+Earlier trees ran these cases on a shared machine that often ran out of
+memory. The simulator then restarted runs from cycle 0 after a fault of its
+own ("starting anew", quoted in ``tools/README.rst``), and a run of several
+million cycles could not be counted on to end. No run restarted in this
+release. With one simulator thread (``SIM_THREADS=1``) ``e2e_small`` did not
+reach its first 100,000 cycles in 8.5 minutes, against 3 minutes with the
+default threads, so one thread is no remedy.
 
 Start states and ``a_idle_quiet``
 ---------------------------------

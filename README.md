@@ -25,6 +25,18 @@ a 256-bit AXI4 master and one interrupt.
       bw_spm: 448 KB scratchpad, 28 banks, 15 lanes, aging arbiters
 ```
 
+## Release
+
+This is release 1.0. Every feature below is built and runs at the top
+level, and the long top-level cases (`e2e_medium`, `t32_c256_d256`,
+`big_map`) complete at 200 and 400 cycles of memory latency with every
+written byte equal to the reference model. No data corruption or hang is
+known. The release does not meet every target: `bw_smp` and the
+full-size `bw_ggu` miss 384 MHz in synthesis, one Gaussian pipeline is over
+its cell budget, coverage is measured but not part of CI, and the layout and
+gate-level flows cover part of the block. Each miss is in the known issues at the end, with its best
+figure.
+
 ## Features
 
 - Instruction ring in system memory, fetched in bursts of up to 16 beats into
@@ -127,7 +139,14 @@ CI runs `.ci/run`, which installs what is missing and calls `make lint`
 formal` and `make mutants-proof` in one call, then `make elab` and `make
 mutants-ci`, each with as many jobs as the cores the run may use, and prints
 the wall and CPU time of each step. The top-level cases of CI are the short
-list of `dv/top/top.mk` at two latencies and two backpressure seeds. CI
+list of `dv/top/top.mk` at two latencies and two backpressure seeds.
+Restricted to two cores (`taskset -c 0,1`), `.ci/run` passed in 58.5
+minutes from a clean clone with an empty home folder: 945 s for the lint,
+2,221 s for the tests, proofs and mutant proofs, 12 s for the synthesis
+read and 319 s for the mutants, with a peak of 10.9 GB in the lint. That
+run was on this release's RTL before the two threshold cases and the
+counter hold check joined the short list, which added 5 of 259 top-level
+runs. CI
 leaves out `make coverage` (and the CI form of it, `make ci-checks` and
 `make coverage-report`), `make accuracy`, the top-level throughput targets, `make
 test-top-sweep` (every case at three latencies and three seeds, including the
@@ -159,8 +178,8 @@ aim say so.
 
 | Target | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
-| MAC array active fraction, 3x3 FP16 128 to 128, 32x32 outputs | at least 0.90 at 200 cycles of memory latency | 0.924 (294,912 active of 319,202 cycles) at full size, input rows and weights streamed into the scratchpad by DMA at 200 cycles of latency, weights of each output-channel group loaded once | `make perf-mx-top` |
-| Same layer, one CONV per four-row band over all output groups with the weights streaming through the weight ring | at least 0.90 | 0.915 (147,456 active of 161,183 cycles, cold ring start) | `make perf-mx-ring-top` |
+| MAC array active fraction, 3x3 FP16 128 to 128, 32x32 outputs | at least 0.90 at 200 cycles of memory latency | 0.924 (294,912 active of 319,207 cycles) at full size, input rows and weights streamed into the scratchpad by DMA at 200 cycles of latency, weights of each output-channel group loaded once | `make perf-mx-top` |
+| Same layer, one CONV per four-row band over all output groups with the weights streaming through the weight ring | at least 0.90 | 0.915 (147,456 active of 161,184 cycles, cold ring start) | `make perf-mx-ring-top` |
 | Same layer at unit level | | 0.969 with the data resident in a scratchpad model, on the RTL before the fused multiply-add | `make perf-mx` |
 | One-word GEMM passes at `MX_DIM=8` | | 0.979 | `make perf-mx-gemm` |
 | Sampler slices per cycle, 128 hypotheses, 4 views, 128 channels | at least 0.9 | 0.959 (row sweep) and 0.958 (column sweep) at unit level with line fills at 200 cycles of latency; 0.912 with the depth cache on and hitting (K = 32, R = 8, the hashed case of seed 5; seeds 1 to 10 give 0.858 to 0.912); 0.982 in sample mode | `make perf-smp` |
@@ -173,14 +192,14 @@ aim say so.
 | SH error against float64 | within 4 FP16 ulp | 0.50 ulp largest over the conversions for coefficient magnitudes up to 2^8 and over the directed near-zero set; 0.63 ulp on the representatives of the cases; up to 63.7 ulp on the directed representatives whose SH cancel at magnitudes of 2^8, within the specification's bound (see known issues) | `make accuracy` |
 | DMA read streaming | 32 B per cycle up to 400 cycles of latency | 1.00 beat per cycle from 60 to 400 cycles, in order, in random order and interleaved by ID; 0.847 at 400 cycles with every beat interleaved | `make test-dma` |
 | DMA loads on two streams | no head-of-line blocking | four 1 KB loads on one stream retire by cycle 705 (60 cycles of latency) and 1,126 (400) while a 64 KB load on another stream runs to 2,734 and 3,165 | `make test-dma` |
-| Record write rate against min(32, 4096 / (latency + 16)) B per cycle | reported against the bound | 15.26, 11.53 and 6.65 B per cycle at 60, 200 and 400 cycles (48, 61 and 68 percent of the bound) | `make perf-records-top` |
+| Record write rate against min(32, 4096 / (latency + 16)) B per cycle | reported against the bound | 15.23, 11.51 and 6.65 B per cycle at 60, 200 and 400 cycles (48, 61 and 68 percent of the bound) | `make perf-records-top` |
 | Scratchpad grant bound | stated bound | 23 cycles with fifteen lanes on one bank; proved at 4 lanes and 2 banks | `make test-spm`, `make formal-spm` |
 | FP operators alone at 384 MHz | no negative register-to-register slack | every operator met, before the synthesis aim: fused multiply-add +307 ps (+278 with the aim, after its exponent difference was written out), multiplier +890, adder +558, FP16 multiply-add +282 (with the aim, after the deferred rounding), reciprocal +424, root +45, exponential +176, integer conversion +422 ps | `make synth-fp32-fma`, `make synth-fp`, `make synth-fp-mac` |
 | Units at 384 MHz | no negative register-to-register slack | met with the synthesis aim by `bw_mx` at `MX_DIM=8` (+26 ps, was -172) and at `MX_DIM=32` (+50 ps, `make synth-part-mx`), `bw_mx_pe` +257, `bw_tile` +168, `bw_ggu_pipe` +190, `bw_ggu_backproj` +125, `bw_ggu_extrinsic` +212, `bw_dcache` +208 and `bw_vec` +244; missed by `bw_smp` (-54 ps on 4 endpoints in the third stage of the matching cost's `bw_fp16_mac`, +81 in an earlier run on this release, see known issues) | `make synth-<unit>` and the rows of `doc/implementation.rst` |
 | One Gaussian pipeline | at most 300,000 cells | 396,498 (381,217 before the sums of `bw_ggu_mul` were written out) | `make synth-ggu-pipe` |
 | Layout at `MX_DIM=8`, `GGU_PIPES=8`, unit by unit | routed, no DRC violation, no negative slack at WC and BC, proved equal to the RTL | met in full by `bw_reg` (+178 ps setup at WC, +23 ps hold at BC), `bw_cmd` (+594, +20), `bw_wr` (+29, +20), `bw_dma` (+74, +16), `bw_dcache` (+105, +16), `bw_mx_pe` (+456, +19), `bw_vec_lanes_fma`, the multiply-add lanes of `bw_vec` (+13, +18), and `bw_smp_dot`, the matching-cost dot product of `bw_smp` (+719, +17); routed and proved but 5 ps short of setup at WC on an input-to-output path for `bw_tile_lane`, the probe lane of `bw_tile` (-5, +17); routed with no DRC violation and timing met but equivalence undecided for `bw_ggu_pipe` (+240, +17); `bw_spm` not laid out, and the rest of `bw_vec`, `bw_tile` and `bw_smp` without a target (see known issues) | `make pnr-<unit>`, `make pnr-report` |
 | RTL line and branch coverage | 90% | 98.9% of lines and 97.9% of branches merged over the unit and top-level tests, every unit above 90% (lowest `bw_mx`, 93.7% and 92.8%); 64 of 74 cover bins hit | `make coverage` (`make coverage-units`, `make coverage-top`, `make coverage-report`) |
-| Long top-level cases at 200 and 400 cycles of latency | complete, bit-exact | `big_map` (4,387,713 and 4,445,735 cycles) and `t32_c256_d256` (6,377,196 and 6,830,252 cycles) pass at both; `e2e_medium` not completed (see known issues) | `make test-top-long` |
+| Long top-level cases at 200 and 400 cycles of latency | complete, bit-exact | `e2e_medium` (13,558,112 and 13,912,439 cycles), `big_map` (4,387,713 and 4,445,735) and `t32_c256_d256` (6,377,196 and 6,830,252) pass at both on this RTL | `make test-top-long` |
 | Whole block at full size | no negative register-to-register slack at 384 MHz | by part on this RTL: `bw_ggu` -81 ps (12.8 million cells, was -558 from one dispatcher register broadcast to 32 pipelines and then -48), `bw_mx` +50 ps (was -294 in the elements and -274 in the drain); the other parts from the last whole run, where `bw_smp` missed by 27 ps and the rest met; the whole block was not summed again | `make synth-part-ggu`, `make synth-part-mx`, `make synth` |
 
 The accuracy figures are taken on the reference model's records. The RTL
@@ -289,10 +308,9 @@ with its reason. Failing top-level cases stay in the suite and are listed in
   feature banks (`make perf-smp-top`). The BILINEAR page states the rule,
   and nothing in the RTL warns of it.
 - `make perf-mx` at full size was not run again after the drain became
-  fused and `bw_fp16_mac` was restructured, and `make perf-mx-top`, `make
-  perf-mx-ring-top` and `make perf-records-top` were not run again after the
-  MAC-array elements deferred their rounding and the drain's integer
-  conversion took one more cycle. Their figures are from the RTL before.
+  fused and `bw_fp16_mac` was restructured, and `make perf-smp-top` was not
+  run again after the MAC-array elements deferred their rounding. Their
+  figures are from the RTL before.
 - One-word GEMM passes at `MX_DIM=32` stall on the drain of the previous
   pass, because its 128 entries take about as long as the pass. A
   deconvolution runs one output row of one parity class at a time and uses
@@ -312,16 +330,14 @@ with its reason. Failing top-level cases stay in the suite and are listed in
   bursts due is 0.847 beats per cycle (`make test-dma`, listed there as
   known), because 32 outstanding reads cannot cover the latency plus the
   spread.
-- `e2e_medium` at 200 and 400 cycles of latency has not completed on any
-  tree (`make test-top-long`), so no release is claimed. `big_map` and
-  `t32_c256_d256` pass at both on this RTL, every expected byte equal to the
-  model. On a shared machine the simulator ran the top level
-  at 2,000 to 2,800 cycles a second (about 1,000 for `t32_c256_d256`), and
-  it restarted runs from cycle 0 after an internal fault of its own
-  ("starting anew"), every time when the machine had run out of memory. The
-  furthest run, `e2e_medium` at 200, reached 9 million cycles with no failed
-  check before its restart. With one simulator thread the runs were more
-  than ten times slower.
+- The top-level runs outside CI, apart from the long cases and the CI
+  short list, ran on the RTL before its last three changes, which rewrite
+  an adder in place in `bw_fp32_fma`, `bw_ggu_mul` and `bw_int32_to_fp32`.
+  Each change was checked equal to the RTL before it by Yosys's
+  equivalence passes, but `bw_ggu_mul` at the parameters of
+  `bw_ggu_local` (50 by 49 bits) was still open after 50 minutes, and the
+  integer conversion with its count stage was checked for ten cycles only
+  (Verification, section "Long cases"). The check has no make target.
 - `make test-top-sweep` ran only in parts, with no failure: 12 of the 14
   sweep-only cases at 60:1 and at 400:3, `e2e_t16_predicated`, `e2e_t32` and
   `grid_t4_c256` at 200:1, and 25, 22 and 20 cases at 60:2, 200:2 and 400:1,
@@ -335,8 +351,10 @@ with its reason. Failing top-level cases stay in the suite and are listed in
   at the same latency and seed at once, because they share its result files.
   statistic exactly at the depth threshold `TAU_D`.
 - Coverage is not part of CI, because its cost on two cores has not been
-  shown to fit the budget. Its top-level part alone (build and runs) takes
-  about 27 CPU minutes (Coverage, section "Cost in CI"). Ten
+  measured in full. Its top-level part alone (build and runs) takes about
+  27 CPU minutes and the unit tests with coverage 71 CPU minutes (Coverage,
+  section "Cost in CI"), against 58.5 minutes of wall time for the whole of
+  `.ci/run` on two cores without coverage. Ten
   cover bins are not hit, because the Verilator list leaves out the encoder
   jobs and no case gets a DECERR on a write or runs without backpressure.
 - `e2e_small` passes in Verilator at 60 cycles of latency with seeds 1 and
@@ -362,11 +380,6 @@ with its reason. Failing top-level cases stay in the suite and are listed in
   kill its row, and were not run again against the whole unit test. M03 left the table because its line
   is gone. Rows of code rewritten in earlier releases that left the table
   were not replaced by new draws.
-- `.ci/run` restricted to two cores has not been shown to finish within 90
-  minutes. A two-core run (`taskset -c 0,1`) shared the machine at a load
-  average of 15 to 42 and lost its lint to the kernel for lack of memory, so
-  only the CPU time of its parts is known (`doc/coverage.rst`, section "Cost
-  in CI"). The CPU time of the CI steps on eight cores is in the CI log.
 - Layout (`make pnr`) is incomplete, so `make pnr` and `make pnr-report`
   fail. `bw_reg`, `bw_cmd`, `bw_wr`, `bw_dma`, `bw_dcache`, `bw_mx_pe`,
   `bw_vec_lanes_fma` and `bw_smp_dot` meet every target and are proved equal

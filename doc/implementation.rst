@@ -2122,11 +2122,36 @@ stopped for lack of memory before it printed a result. In a trial by hand
 with one and two copies of the ``bw_spm`` netlist in one simulation, a cell
 instance cost about 1.2 kB on the kit's models and 0.8 kB on the lean ones, and the
 simulator kept about three bytes for every byte of netlist text it read,
-so we expect about 8.5 GB for the stitched netlist on the lean models.
-``make gate-reset-top`` and ``make gate-top`` with ``fence_only`` were
-queued for that much memory, and the shared machine did not have it free
-before the end of this release, so neither has run on the whole stitched
-netlist.
+so we expected about 8.5 GB for the stitched netlist on the lean models.
+Both targets ran to the end on the lean models and stayed below that
+figure. Times are wall times with the compile, on the shared machine, and
+memory is the peak resident size of the make call:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Result
+     - Time (s)
+     - Peak (GB)
+   * - ``make gate-reset-top``
+     - passed
+     - 11
+     - 5.9
+   * - ``make gate-top GATE_CASES=fence_only`` (60 cycles of latency,
+       backpressure seed 1)
+     - passed, 92 checks, none failed, 186 cycles
+     - 22
+     - 7.0
+
+In the reset run ``apb_pready``, ``apb_pslverr``, every AXI valid and ready
+and ``irq`` were known in reset and for 16 cycles after release, no valid,
+ready or interrupt was high in reset, and no interrupt followed. With the
+reset pin of the ``ready_q`` register of ``bw_reg`` tied off in a copy of
+its netlist, the same testbench on the stitched build failed on
+``apb_pready`` unknown in reset, as it should. This run was made by hand
+with the command of ``make gate-reset-top`` and the copy in place of the
+``bw_reg`` netlist.
 
 Two earlier trials ran by hand on the kit's models, not through a make
 target, with the same glue, shell and testbench, but with ``bw_mx``,
@@ -2187,7 +2212,6 @@ Not run
   reports of the units without a layout.
 * The parts of ``bw_mx`` and ``bw_ggu`` around the repeated element have no
   layout target.
-* Neither ``make gate-reset-top`` nor a case of ``make gate-top`` has run on
-  the whole stitched netlist of the layout build, for lack of memory on a
-  shared machine (above). The unit netlists and the lean cell models for it
-  are built and checked.
+* ``fence_only`` is the only case of ``make gate-top`` that has run on the
+  whole stitched netlist, and neither stitched target has run on the kit's
+  cell models (``GATE_MODELS=kit``).

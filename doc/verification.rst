@@ -888,8 +888,9 @@ pnr``, ``make gate-reset``, ``make gate-cells``, ``make gate-top`` and ``make mu
 ``make gate-top`` runs top-level cases on the stitched netlists of the
 layout build under the synthesized glue, from unknown register contents, on
 lean cell models that ``make gate-cells`` compares with the kit's own. On
-the whole netlist ``fence_only`` passed in it, and so did ``make
-gate-reset-top`` (Implementation, section "Stitched layout build").
+the whole netlist ``fence_only``, ``dma_roundtrip``, ``gaussian_directed``
+and ``stall_free`` passed in it at 60 cycles of latency with seed 1, and so
+did ``make gate-reset-top`` (Implementation, section "Stitched layout build").
 
 We measured CPU time (user plus system) on a machine shared with other jobs
 at a load of 30 to 55 on eight cores and with little free memory, so every

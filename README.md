@@ -27,15 +27,15 @@ a 256-bit AXI4 master and one interrupt.
 
 ## Release
 
-This is release 1.0. Every feature below is built and runs at the top
-level, and the long top-level cases (`e2e_medium`, `t32_c256_d256`,
-`big_map`) complete at 200 and 400 cycles of memory latency with every
-written byte equal to the reference model. No data corruption or hang is
-known. The release does not meet every target: `bw_smp` and the
-full-size `bw_ggu` miss 384 MHz in synthesis, one Gaussian pipeline is over
-its cell budget, coverage is measured but not part of CI, the layout flow covers part of
-the block, and the gate-level runs cover four short cases and reset. Each miss is in the known issues at the end, with its best
-figure.
+This is release 1.0. Every feature below is built and runs at the top level,
+and the long top-level cases (`e2e_medium`, `t32_c256_d256`, `big_map`)
+complete at 200 and 400 cycles of memory latency with every written byte
+equal to the reference model. No data corruption or hang is known. The
+release does not meet every target: `bw_smp` and the full-size `bw_ggu` miss
+384 MHz in synthesis, one Gaussian pipeline is over its cell budget,
+coverage is measured but not part of CI, the layout flow covers part of the
+block, and the gate-level runs cover four short cases and reset. Each miss
+is in the known issues at the end, with its best figure.
 
 ## Features
 
@@ -421,12 +421,12 @@ with its reason. Failing top-level cases stay in the suite and are listed in
   synthesized at low effort) runs on lean cell models written from the
   Liberty files, which `make gate-cells` checks against the kit's models.
   On it `make gate-reset-top` passes (reset from unknown values, every
-  control output known, 5.9 GB) and `make gate-top` passes `fence_only` (92
-  checks, 7.0 GB), `dma_roundtrip`, `gaussian_directed` and `stall_free`
-  (`GATE_CASES`), all at 60 cycles of latency. Neither target has run on it with the kit's
-  models. Reset from unknown values also passes for the netlists of
-  `bw_reg`, `bw_cmd`, `bw_wr`, `bw_dma` and `bw_spm` (`make gate-reset`) on
-  both sets of models.
+  control output known, 5.9 GB) and `make gate-top` passes `fence_only`
+  (92 checks, 7.0 GB), `dma_roundtrip`, `gaussian_directed` and
+  `stall_free` (`GATE_CASES`), all at 60 cycles of latency. Neither target
+  has run on it with the kit's models. Reset from unknown values also
+  passes for the netlists of `bw_reg`, `bw_cmd`, `bw_wr`, `bw_dma` and
+  `bw_spm` (`make gate-reset`) on both sets of models.
 - Hold repair adds 4,000 to 17,500 buffers per laid-out unit (up to about
   8 percent of its area), because short register-to-register paths need
   40 ps beyond the hold time (20 ps of uncertainty and a 20 ps margin).

@@ -308,9 +308,8 @@ with its reason. Failing top-level cases stay in the suite and are listed in
   feature banks (`make perf-smp-top`). The BILINEAR page states the rule,
   and nothing in the RTL warns of it.
 - `make perf-mx` at full size was not run again after the drain became
-  fused and `bw_fp16_mac` was restructured, and `make perf-smp-top` was not
-  run again after the MAC-array elements deferred their rounding. Their
-  figures are from the RTL before.
+  fused and `bw_fp16_mac` was restructured. Its figure is from the RTL
+  before.
 - One-word GEMM passes at `MX_DIM=32` stall on the drain of the previous
   pass, because its 128 entries take about as long as the pass. A
   deconvolution runs one output row of one parity class at a time and uses

@@ -1692,9 +1692,10 @@ placer leaves them where they are:
 With the halves split, global placement reached a lower weighted wire
 length than under the automatic placer (1.38e7 against 1.58e7 um at its
 60th step). With both macros of a bank word in one column it reached
-2.00e7 um. None of
-these layouts got past global placement (below), so the arrangement has no
-routed result yet.
+2.00e7 um. The layout of this release got through global placement with
+the halves split (final wire length 2.04e7 um, with the timing and routing
+weights taken out), but its global routing was far over capacity and the
+arrangement has no routed result yet (Not run, below).
 
 Results
 ~~~~~~~
@@ -2148,22 +2149,46 @@ Not run
   with the element kept as a module. ``bw_ggu``
   as a whole was not synthesized alone, and ``bw_reg`` and the top-level
   glue have no figure at low effort.
-* ``bw_spm`` has no layout on this RTL. Its synthesis in ``make pnr-spm``
-  (15 lanes, with the aim) gave 353,234 cells, +791 ps between registers and
-  -7 ps from ``lane_req_addr`` to ``lane_req_ready`` under the unit-alone
-  port budget, with a layout estimate of +33 ps. Three layouts of that
-  netlist were started on three threads, and the kernel's out-of-memory
-  killer stopped each of them in global placement, on a machine whose other
-  jobs left 0 to 8 GB free. The first, with the automatic macro placer, was
-  stopped 8 minutes into global placement at 4.4 GB. The second, with the
-  macros in fixed columns, was stopped after 10 minutes at 4.3 GB, and the
-  third, with the low and high halves of each bank word in columns on either
-  side, after 19 minutes at 5.2 GB. No layout was started after that,
-  because another one could not have ended in the time left. For the RTL of
-  this release ``make pnr-spm`` (four threads, 8 GB) waited two hours for
-  that much free memory on the shared machine, beside the CI and long
-  top-level runs, and was then withdrawn without starting, so ``bw_spm``
-  has no layout and no proof of a routed netlist.
+* ``bw_spm`` has no completed layout on this RTL. Its synthesis in ``make
+  pnr-spm`` (15 lanes, with the aim) gave 353,234 cells, +791 ps between
+  registers and -7 ps from ``lane_req_addr`` to ``lane_req_ready`` under the
+  unit-alone port budget, with a layout estimate of +33 ps. Three earlier
+  layouts on three threads were stopped by the kernel's out-of-memory killer
+  in global placement, at 4.3 to 5.2 GB, on a machine whose other jobs left
+  0 to 8 GB free. On this RTL ``make pnr-spm`` ran on four threads with 8 GB
+  reserved. Synthesis took 0.6 minutes and global placement 13.7 minutes at
+  a peak of 5.5 GB, on a 723 um square die with the macros in the columns
+  above. Placement and the clock tree completed (1,692 clock buffers and
+  129,706 hold buffers, 778,504 instances with taps). Global routing began 29
+  minutes into the run with an overflow of 10.1 million tracks on 1.53
+  million gcell edges, still had 6.9 million after 9 of its 30 extra
+  iterations, and was stopped there, 41 minutes into the run.
+  No routed netlist exists, so ``make pnr-equiv-spm`` was not run.
+* The clock tree of ``bw_spm`` has 1,692 buffers in 15 levels and a latency
+  of 809 to 836 ps at WC, over five times that of the routed ``bw_reg``
+  (155 ps), on a die of 723 um a side. The port budgets of the constraints
+  count from the clock root and stand for a tree of the latency of the other
+  units, so on this die they fail in both directions:
+
+  * Hold. The minimum input delay is 60 ps, so before repair 20,398
+    endpoints missed hold, the worst by 690 ps from ``lane_req_wdata`` into
+    ``g_bank[1].cmd_wdata[170]``. Each write-data bit of a lane fans out to
+    all 28 banks. Hold repair after the clock tree stopped at its limit of
+    129,706 inserted buffers, and the report after the clock tree still
+    shows -527 ps at WC from ``lane_req_addr[142]`` into
+    ``g_response[10].bank_pipe[0][4]`` and -357 ps for the removal of
+    ``u_arb.older[196]`` from ``rst_n``.
+  * Setup. A path from a register to an output starts 809 ps or more after
+    the clock root and must arrive 40 percent of the cycle before the next
+    edge.
+    The report after the clock tree shows -412 ps at WC from
+    ``g_bank[1].cmd_wstrb[51]`` to ``lane_req_ready[10]``, and a total of
+    -10,542 ps. With ideal clocks the placed netlist had missed by 744 ps
+    from ``lane_req_addr[105]`` into ``g_bank[7].cmd_wdata[478]``, a path
+    that the tree's latency at the capturing register then relieved.
+
+  The constraints were not changed for this unit. The clock-tree step took
+  13.0 minutes at a peak of 8.5 GB.
 * ``bw_smp`` and ``bw_tile`` were not laid out on this RTL. They synthesize
   to 0.85 and 0.99 million cells, two to three times ``bw_spm``, so neither
   was started on the machine that could not hold the layout of ``bw_spm``.

@@ -6,7 +6,7 @@ instruction ring in system memory. It reads weights, features and instructions
 and writes features and Gaussian records through one AXI4 master. This document
 specifies everything that can be seen at those ports, fully enough that a
 reference model and tests can be written from it alone. The arithmetic of every
-operation is in the arithmetic specification (doc/arithmetic.rst).
+operation is in the arithmetic specification.
 
 Ports
 -----
@@ -56,8 +56,8 @@ released synchronously to ``clk`` by the SoC.
    * - ``apb_pready``
      - out
      - 1
-     - high outside reset, so every access takes two cycles; read data is
-       sampled in the setup phase
+     - high from the first rising edge of ``clk`` after ``rst_n`` rises, so
+       every access takes two cycles; read data is sampled in the setup phase
    * - ``apb_pslverr``
      - out
      - 1
@@ -105,7 +105,8 @@ Every register is 32 bits. Reads of write-only bits return zero. An access to
 an address that is not listed completes with ``apb_pslverr`` high, and a write
 to it has no effect. Registers marked *job* are copied into a shadow bank when
 a job starts, and the running job sees only the shadow copy, so they can be
-rewritten for the next job while one runs.
+rewritten for the next job while one runs. A read of a job register returns
+the value last written, not the running job's shadow copy.
 
 .. list-table::
    :header-rows: 1
@@ -309,13 +310,17 @@ The counters are 32 bits, saturate, and count only while BUSY.
    * - 0x084
      - instructions retired
    * - 0x088
-     - MAC array active cycles
+     - MAC array active cycles: cycles in which the array steps one pair index
+       of its operands, 128 for each group of a pass, the bubbles past a
+       context GEMM's ``TAIL`` included
    * - 0x08C
-     - sampler 32-channel slices
+     - sampler 32-channel slices: every slice of every hypothesis of the
+       pixel's set in every sampled view, inside the map or not, in both modes
    * - 0x090
      - Gaussians converted
    * - 0x094
-     - depth-cache lookups
+     - depth-cache lookups, the non-null ones only, in every build (each one a
+       miss in the minimal build)
    * - 0x098
      - depth-cache hits
    * - 0x09C
@@ -343,6 +348,11 @@ entry at or past the tail, so software can append while a job runs. The job
 ends at a FENCE with the END flag, once every earlier operation and every write
 response is done: BUSY clears, DONE and ``IRQ_STATUS[0]`` are set, and
 ``RING_HEAD`` points after the FENCE.
+
+A read that follows the APB write of START sees BUSY set. BUSY clears in the
+cycle in which DONE or a fault bit is set, together with ``FAULT_INDEX`` and
+``IRQ_STATUS``, so no read sees BUSY clear without DONE or a fault bit, or
+sees DONE or a fault bit beside a stale ``FAULT_INDEX`` or ``IRQ_STATUS``.
 
 Instruction format
 ------------------
@@ -451,9 +461,11 @@ The opcodes are:
      - EMIT writes (records and tables)
 
 Any other opcode, a nonzero reserved field, a range outside the scratchpad, a
-class-specific field outside its legal values, or a BILINEAR that breaks the
-lag rule is an illegal instruction. The command processor checks the common
-fields, the opcode, the lag rule and the DMA class's own fields at decode. The
+write range that overlaps a read range of the same operation, a
+class-specific field outside its legal values, a BILINEAR that breaks the lag
+rule or a REDUCE that breaks the commit rule is an illegal instruction. The
+command processor checks the common fields, the opcode, the overlap, the lag
+and commit rules and the DMA class's own fields at decode. The
 class-specific fields are specified in the sections that follow this one, and
 for every other class the unit that executes it checks them when the
 operation starts. An operation found illegal there
@@ -519,7 +531,8 @@ Requests that meet
    * - two operations on disjoint ranges
      - order free, results identical
    * - one operation reading and writing overlapping scratchpad ranges
-     - illegal instruction, except where a class section allows it
+     - illegal instruction, except where a class section allows it (EMIT,
+       whose ``W`` is only read)
    * - two requesters on one scratchpad bank
      - order free (aging arbitration), because they touch disjoint ranges
    * - APB write to a job register while a job runs
@@ -528,6 +541,11 @@ Requests that meet
      - entries up to the new tail become readable
    * - START while busy
      - ignored
+   * - START, or a write to ``RING_HEAD``, in the cycle in which the job ends
+     - taken or ignored (order free); a START that is taken runs its job whole
+   * - W1C of a ``STATUS`` or ``IRQ_STATUS`` bit in the cycle in which the
+       block sets the same bit
+     - the bit stays set
    * - a depth commit and a lookup on one cache entry
      - resolved by sequence number (see the depth cache)
 
@@ -574,7 +592,8 @@ Reset
 -----
 
 While ``rst_n`` is low, ``apb_pready``, ``axi_rready`` and ``axi_bready`` are
-low and every valid output is low. All registers return to their reset values.
+low and every valid output is low. The three ready outputs are high from the
+first rising edge of ``clk`` after ``rst_n`` rises. All registers return to their reset values.
 The first APB access after ``rst_n`` rises completes normally. The block keeps
 no record of AXI transactions cut by a reset, so the system must complete or
 discard them in the fabric before releasing ``rst_n``: a write burst cut

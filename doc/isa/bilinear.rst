@@ -116,8 +116,8 @@ fractions are ``fu = u - x0`` and ``fw = w - y0`` as FP32 subtractions (one
 rounding, so ``fu`` can round up to 1.0 for a tiny negative ``u``). Then
 
 * ``gu = 1 - fu``, ``gw = 1 - fw``
-* ``h00 = gu gw``, ``h10 = fu gw``, ``h01 = gu fw``, ``h11 = fu fw``, each
-  rounded to FP16 (RNE)
+* ``h00 = gu gw``, ``h10 = fu gw``, ``h01 = gu fw``, ``h11 = fu fw``, each an
+  FP32 product (RNE) then rounded to FP16 (RNE), so two roundings
 
 Neighbour ``(x0 + dx, y0 + dy)`` for ``dx, dy`` in {0, 1} supplies the FP16
 channel value ``f`` with the same two-digit suffix (``f10`` is ``(x0 + 1,
@@ -133,7 +133,11 @@ when ``q_2 > 0`` is false (a point behind the camera, or NaN) or ``u`` or
 where ``fma32(h, f, c)`` is the exact FP16 product ``h f`` added to the FP32
 ``c`` with one rounding. The product of two FP16 values is exact in FP32, so
 this equals ``fma`` on the widened operands. A zero neighbour is still added, so a ``-0``
-product becomes ``+0``.
+product becomes ``+0``. A point whose four neighbours are all zero (an invalid
+point, or no neighbour inside the map, including an infinite or NaN ``u`` or
+``w`` and a finite one of any magnitude) samples as +0 in every channel, so
+in cost mode such a view adds nothing to the score but the exact products of
+``+0`` below.
 
 Hypothesis set
 ^^^^^^^^^^^^^^

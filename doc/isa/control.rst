@@ -74,7 +74,11 @@ An instruction is illegal at decode when any of these holds:
 * it is neither a SET nor a FENCE, and ``NPIX`` is above 64;
 * it is neither a SET nor a FENCE, and a range with a nonzero length has base
   plus length above 7,168;
+* it is a CONV, GEMM, NORM, ACTIVATION, REDUCE, BILINEAR or PATH.GATHER whose
+  ``W`` range overlaps its ``RA`` or ``RB`` range (both of nonzero length and
+  sharing at least one word);
 * it is a BILINEAR that breaks the lag rule below;
+* it is a REDUCE that breaks the commit rule below;
 * it breaks one of the weight ring rules below.
 
 Other encodings of the class-specific fields are checked by the unit that runs
@@ -95,6 +99,17 @@ with ``SEQF`` and ``NPIX`` greater than zero. Its last lookup is
 ``n_last - LAG >= commits``, because lookup ``n_last`` would wait for a commit
 that no earlier operation makes. For example, with ``LAG`` at 64 a first batch
 of 64 lookups is legal, and a second batch before any commit is illegal.
+
+Commit rule. Let ``lookups`` and ``commits`` be the counters before a REDUCE
+with ``SEQF`` and ``NPIX`` greater than zero. Its last commit is
+``m_last = commits + NPIX - 1``. Commit ``m`` is applied before lookup
+``m + LAG``, so the lookups of earlier operations free the queue of every
+commit numbered below ``lookups - LAG``, and the queue holds 256 commits. The
+REDUCE is illegal when ``m_last >= 256 + max(0, lookups - LAG)``, because its
+last commit would wait for room that only later lookups make, and issue is in
+order. For example, at the start of a frame four REDUCEs of 64 commits each
+are legal before any lookup, and a fifth is illegal. Both rules hold in every
+build and for skipped operations.
 
 Weight ring rules. The weight ring handshake of the MAC array pairs ring loads
 (DMA loads with ``WSYNC``) with ring CONVs (CONVs with ``WSYNC``) by program

@@ -109,9 +109,15 @@ Lookups and commits are numbered from 0 at the start of a frame, each in
 program order. With ``L`` the ``LAG`` register, lookup ``n`` sees exactly the
 commits numbered ``n - L`` or lower. Commit ``m`` is applied after lookup
 ``m + L - 1`` and before lookup ``m + L``, and lookup ``n`` waits until commit
-``n - L`` has arrived. Commits that arrive early wait in a queue of 256. The
-outcome depends only on the program and its data, whatever the timing of the
-two streams.
+``n - L`` has arrived. Commits that arrive early wait in a queue of 256
+commits, which the commit rule of the command processor keeps from
+overflowing. The outcome depends only on the program and its data, whatever
+the timing of the two streams.
+
+While a fault is pending, the cache takes every commit and drops it, so an
+older REDUCE always retires and the fault is reported. The weight ring counts
+every slot as loaded for the same reason. The cache contents of an aborted
+job do not matter, because every job starts with the cache invalidated.
 
 A null lookup advances the lookup number and touches nothing, and its window
 is a miss. Job start and frame start invalidate every entry, drop every
@@ -121,8 +127,8 @@ Minimal build
 ^^^^^^^^^^^^^
 
 Without the cache every lookup misses and every commit is dropped. The
-numbering, the handshakes and the decode rule on the lag stay, so a program
-runs unchanged and searches every hypothesis.
+numbering, the handshakes and the decode rules on the lag and the commits
+stay, so a program runs unchanged and searches every hypothesis.
 
 Throughput
 ^^^^^^^^^^

@@ -172,8 +172,8 @@ Up to 32 read bursts and 8 write bursts are outstanding. The read buffer holds
 keeps it until its last beat is delivered, but its ID is free again as soon as
 its last beat arrives. Bursts that arrive ahead of an older burst of the same
 client wait in the buffer without holding back further reads. Because room is
-reserved before the address is sent, ``rready`` stays high outside reset and a
-slow client never stalls another one.
+reserved before the address is sent, ``rready`` is high from the first rising edge
+of ``clk`` after ``rst_n`` rises and a slow client never stalls another one.
 
 Read streaming is one beat per cycle as long as the 32 outstanding bursts cover
 the latency. When the memory interleaves the beats of every due burst, an ID

@@ -113,7 +113,9 @@ tile's DECIDE runs as Full. It reads and writes no scratchpad range.
      - reserved
      - must be zero
 
-A tile outside the map is an illegal instruction.
+A tile outside the map is an illegal instruction. A skipped BEGIN is not
+checked against the map, only its reserved field. The tile path is Full from
+START until the job's first BEGIN.
 
 PATH.GATHER
 ^^^^^^^^^^^
@@ -227,7 +229,12 @@ conversion. Pixel i goes to the
 Gaussian unit with its queue coordinates, its depth, the address of its raw
 row and its pixel-table slot, and its record goes to the writer in queue
 order. When ``LAST`` is set, a tile end (tile index t in ``wr_in_aux``
-[15:0], w h in [26:16]) follows the batch. Every EMIT then ends with a flush,
+[15:0], w h in [26:16]) follows the batch. ``LAST`` may end a tile before
+every pixel is converted. The pixel-table entries of the pixels not converted
+are not written, and the tile table counts the records written. The
+invariants (one record or one alias per pixel) hold for a tile whose pixels
+are each converted once, and an EMIT of a batch already converted converts
+it again. Every EMIT then ends with a flush,
 and it retires when the writer reports that every write of the flush has its
 response.
 

@@ -37,12 +37,24 @@ class bw_tb_apb;
     $display("[%0t] FAIL %s", $time, message);
   endfunction
 
+  // An idle of -1 starts the setup phase at the next falling edge. Any other value must be
+  // given at a falling edge with the bus idle, such as the one at which the last transfer
+  // returned, and that many idle cycles pass first, so 0 gives a back-to-back transfer.
   task access (input bit write, input logic [11:0] addr, input logic [31:0] wdata,
-               input logic [3:0] strb, output logic [31:0] rdata, output logic slverr);
+               input logic [3:0] strb, output logic [31:0] rdata, output logic slverr,
+               input int idle = -1);
     int wait_cycles = 0;
     bit waited;
     accesses++;
-    @(negedge vif.clk);
+    if (idle < 0) begin
+      @(negedge vif.clk);
+    end else begin
+      checks++;
+      if (vif.clk !== 1'b0 || vif.psel !== 1'b0)
+        fail($sformatf("APB access to %03h with %0d idle cycles not started at an idle falling edge",
+                       addr, idle));
+      repeat (idle) @(negedge vif.clk);
+    end
     vif.psel = 1'b1;
     vif.penable = 1'b0;
     vif.pwrite = write;
@@ -68,17 +80,17 @@ class bw_tb_apb;
     vif.penable = 1'b0;
   endtask
 
-  task write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb = 4'hF);
+  task write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb = 4'hF, int idle = -1);
     logic [31:0] unused;
     logic slverr;
-    access (1, addr, data, strb, unused, slverr);
+    access (1, addr, data, strb, unused, slverr, idle);
     checks++;
     if (slverr !== 1'b0) fail($sformatf("APB write %03h = %08h: pslverr %b", addr, data, slverr));
   endtask
 
-  task read(logic [11:0] addr, output logic [31:0] data);
+  task read(input logic [11:0] addr, output logic [31:0] data, input int idle = -1);
     logic slverr;
-    access (0, addr, 32'h0, 4'h0, data, slverr);
+    access (0, addr, 32'h0, 4'h0, data, slverr, idle);
     checks++;
     if (slverr !== 1'b0) fail($sformatf("APB read %03h: pslverr %b", addr, slverr));
   endtask

@@ -81,12 +81,12 @@ class bw_tb_env;
     apb.access(write, addr, wdata, strb, rdata, slverr);
   endtask
 
-  task apb_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb = 4'hF);
-    apb.write(addr, data, strb);
+  task apb_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb = 4'hF, int idle = -1);
+    apb.write(addr, data, strb, idle);
   endtask
 
-  task apb_read(logic [11:0] addr, output logic [31:0] data);
-    apb.read(addr, data);
+  task apb_read(input logic [11:0] addr, output logic [31:0] data, input int idle = -1);
+    apb.read(addr, data, idle);
   endtask
 
   task apb_expect(logic [11:0] addr, logic [31:0] want, logic [31:0] mask = '1, string what = "");

@@ -178,12 +178,14 @@ class bw_tb_env;
 
   `include "bw_tb_regs.svh"
   `include "bw_tb_jobs.svh"
+  `include "bw_tb_status.svh"
   `include "bw_tb_case.svh"
 
   task run();
     case (test_name)
       "regs":  test_regs();
       "jobs":  test_jobs();
+      "status": test_status();
       "reset": test_reset();
       "case":  test_case();
       "cases": test_cases();

@@ -123,6 +123,8 @@ test-top-jobs: $(TOP_DEFAULT) $(TOP_MINIMAL) $(call top_case_meta,$(TOP_SHADOW_C
 	run jobs_default $(TOP_DEFAULT) $(VL_RUN_FLAGS) +verilator+seed+1 +test=jobs +seed=1 +latency=60; \
 	run jobs_slow $(TOP_DEFAULT) $(VL_RUN_FLAGS) +verilator+seed+2 +test=jobs +seed=2 +latency=400; \
 	run jobs_minimal $(TOP_MINIMAL) $(VL_RUN_FLAGS) +verilator+seed+3 +test=jobs +seed=3 +latency=200; \
+	run status_default $(TOP_DEFAULT) $(VL_RUN_FLAGS) +verilator+seed+5 +test=status +seed=5 +latency=60; \
+	run status_minimal $(TOP_MINIMAL) $(VL_RUN_FLAGS) +verilator+seed+6 +test=status +seed=6 +latency=100; \
 	run shadow $(TOP_DEFAULT) $(VL_RUN_FLAGS) +verilator+seed+4 +test=case +seed=4 +latency=200 \
 	  +case=$(BUILD)/cases/$(TOP_SHADOW_CASE) +scribble=1; \
 	summary test-top-jobs

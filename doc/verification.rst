@@ -112,6 +112,59 @@ before it. After the reset the whole case runs again and must pass.
    * - Gaussian pipelines busy (a few cycles after the first record address)
      - ``gaussian_directed`` at 60 cycles
 
+STATUS around START and the job end
+-----------------------------------
+
+The runs ``status_default`` (default build, 60 cycles of memory latency) and
+``status_minimal`` (minimal build, 100 cycles) of ``make test-top-jobs`` check
+what software sees of ``STATUS`` in the cycles next to START and to the end of
+a job. Their APB transfers can follow each other back to back, with the setup
+phase of one in the cycle after the access phase of the one before. Each job
+is one of three short programs:
+
+* a FENCE with END,
+* three SETs and a FENCE with END,
+* three SETs and an unknown opcode, which faults at the fourth entry.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Check
+   * - Read after START
+     - ``STATUS`` is read after 0, 1, 2 and 3 idle cycles following the START
+       write and must read BUSY alone. The fetch alone takes the memory
+       latency, so the job is still running.
+   * - Reads to the end
+     - ``STATUS`` is read back to back from the START write until the end bit
+       shows, for each program under ``IRQ_ENABLE`` values 3, 1 and 2. Every
+       read must be BUSY alone or the final value, BUSY clear with DONE or the
+       fault bit.
+   * - Registers at the end
+     - ``FAULT_INDEX`` and ``IRQ_STATUS`` are read back to back after the read
+       that shows the end and must already hold the final values. After each
+       of the three reads ``irq`` must equal the OR of ``IRQ_STATUS &
+       IRQ_ENABLE``. The same values and ``RING_HEAD`` are read again 20
+       cycles later.
+   * - START after the end
+     - A faulting job placed after a FENCE with END is started with the setup
+       phase of its START in the first cycle with ``irq`` high, and in a
+       second job right after the reads that show the end. It must read BUSY
+       (with the first job's DONE) at once and end with its own fault.
+   * - START while busy
+     - A second START follows the first back to back, in the first cycle of
+       BUSY. The busy-cycle count read right after it and the retired count at
+       the end must equal those of a job whose START is followed by an
+       ``IRQ_ENABLE`` write.
+
+A wrong value that lasts one cycle is seen only by a read whose setup phase
+falls in that cycle, so we run the reads to the end twice, the second time
+with the first read one cycle later. Both runs fail on this RTL, and are
+listed in the known failures. The read right after the START write returns
+zero, and at the end of each program one back-to-back read returns zero
+between BUSY and DONE or the fault bit. Reads after 1 to 3 idle cycles show
+BUSY.
+
 Counters
 --------
 

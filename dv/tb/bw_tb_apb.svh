@@ -51,7 +51,7 @@ class bw_tb_apb;
     end else begin
       checks++;
       if (vif.clk !== 1'b0 || vif.psel !== 1'b0)
-        fail($sformatf("APB access to %03h with %0d idle cycles not started at an idle falling edge",
+        fail($sformatf("APB access to %03h after %0d idle cycles not given at an idle falling edge",
                        addr, idle));
       repeat (idle) @(negedge vif.clk);
     end

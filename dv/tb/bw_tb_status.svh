@@ -171,7 +171,7 @@ endtask
 task status_start_while_busy();
   status_job_t job;
   logic [31:0] index_before;
-  logic [31:0] reference;
+  logic [31:0] one_start_count;
   logic [31:0] count;
   logic [31:0] retired[2];
   string what;
@@ -184,9 +184,10 @@ task status_start_while_busy();
     else apb_write(REG_IRQ_ENABLE, 32'h3, 4'hF, 0);
     apb_read(REG_PERF_BUSY, count, 0);
     if (twice)
-      check(count == reference, $sformatf(
-            "START at the first busy cycle: busy count %0d, %0d with one START", count, reference));
-    else reference = count;
+      check(count == one_start_count, $sformatf(
+            "START at the first busy cycle: busy count %0d, %0d with one START", count,
+            one_start_count));
+    else one_start_count = count;
     check(count > 0, $sformatf("%s: busy count %0d", what, count));
     watch_status(what, job, 0, 0, 0, index_before, 32'h3);
     check_status_settled(what, job, 0, 0, index_before);

@@ -176,6 +176,7 @@ module bw_tb #(
       end else begin
         if ($isunknown(ctl.irq)) env.fail("irq is unknown");
         if (!ctl.irq && irq_last && apb_write_age > 2) env.fail("irq fell without an APB write");
+        if (ctl.irq && !irq_last) env.irq_rise_edge = env.cycle - 1;
         irq_last <= ctl.irq;
       end
 

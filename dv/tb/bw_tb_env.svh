@@ -19,6 +19,7 @@ class bw_tb_env;
   int checks = 0;
   int failures = 0;
   longint cycle = 0;
+  longint irq_rise_edge = -1;  // clock edge after which irq last rose, counted as cycle
   bit finished = 0;
 
   // RING

@@ -198,6 +198,101 @@ task status_start_while_busy();
         retired[0]));
 endtask
 
+// Ring of a FENCE with END and then a job that faults, the second run only by a second START
+task prepare_start_pair(output status_job_t first, output status_job_t second);
+  new_ring(40'h00_0600_8000, 32);
+  first = put_status_job(JOB_FENCE, 0);
+  second = put_status_job(JOB_SETS_ILLEGAL, first.next);
+  set_ring(ring_base, ring_size, 0, second.next);
+  clear_status();
+  apb_write(REG_IRQ_ENABLE, 32'h1);
+endtask
+
+// The monitor notes the rise at the next rising edge, so we read it a quarter period later
+task wait_irq_edge(string what, longint start_edge, output longint rise_edge);
+  int waited = 0;
+  while (!ctl.irq && waited < job_timeout) begin
+    @(negedge ctl.clk);
+    waited++;
+  end
+  @(posedge ctl.clk);
+  #(half_period / 2);
+  rise_edge = irq_rise_edge;
+  check(ctl.irq === 1'b1 && rise_edge >= start_edge, $sformatf(
+        "%s: no interrupt within %0d cycles of START", what, waited));
+endtask
+
+// A second START is written so that its access phase ends from two cycles before to two cycles
+// after the edge at which irq rises, aimed from a first job without backpressure. BUSY and
+// IRQ_STATUS change at one edge, so the START must be ignored when its access phase ends
+// before the irq edge and taken when it ends after it. At the irq edge itself either is allowed,
+// because irq may follow IRQ_STATUS by a register.
+task status_start_sweep();
+  status_job_t first;
+  status_job_t second;
+  logic [31:0] status;
+  logic [31:0] head;
+  logic [31:0] index_before;
+  longint start_edge;
+  longint end_edge;
+  longint access_edge;
+  int end_offset;
+  int offset;
+  int stall_percent = mem.stall_percent;
+  bit taken;
+  bit any_taken = 0;
+  bit hit_before = 0;
+  bit hit_after = 0;
+  string what;
+
+  mem.stall_percent = 0;
+  prepare_start_pair(first, second);
+  apb_read(REG_FAULT_INDEX, index_before);
+  start_job();
+  start_edge = cycle;
+  wait_irq_edge("START sweep, aiming job", start_edge, end_edge);
+  end_offset = int'(end_edge - start_edge);
+  check_status_settled("START sweep, aiming job", first, 0, 0, index_before);
+
+  for (int delta = -2; delta <= 2; delta++) begin
+    prepare_start_pair(first, second);
+    start_job();
+    start_edge = cycle;
+    apb_write(REG_CTRL, 32'h1, 4'hF, end_offset + delta - 2);
+    access_edge = cycle;
+    wait_irq_edge("START sweep", start_edge, end_edge);
+    offset = int'(access_edge - end_edge);
+    what = $sformatf("second START ending %0d cycles from the irq edge", offset);
+
+    // final state, once any second job has ended
+    do apb_read(REG_STATUS, status); while (status[0] === 1'b1);
+    cycles(1000);
+    do apb_read(REG_STATUS, status); while (status[0] === 1'b1);
+    apb_read(REG_RING_HEAD, head);
+    taken = (status & STATUS_MASK) == (STATUS_DONE | second.end_bit);
+    if (taken) begin
+      apb_expect(REG_IRQ_STATUS, 32'h3, 32'h3, {what, ": IRQ_STATUS"});
+      apb_expect(REG_FAULT_INDEX, second.fault_index, 32'hFFFF, {what, ": FAULT_INDEX"});
+      check_value(head, second.head_after, 32'hFFFF, {what, ": RING_HEAD"});
+    end else begin
+      check_value(status, STATUS_DONE, STATUS_MASK, {what, ": STATUS"});
+      apb_expect(REG_IRQ_STATUS, 32'h1, 32'h3, {what, ": IRQ_STATUS"});
+      check_value(head, first.head_after, 32'hFFFF, {what, ": RING_HEAD"});
+    end
+    check(!(offset < 0 && taken), {what, ": taken while busy"});
+    check(!(offset > 0 && !taken), {what, ": ignored after the end"});
+    check(!(any_taken && !taken), {what, ": ignored, but taken at an earlier offset"});
+    $display("[%0d] %s: %s", cycle, what, taken ? "taken" : "ignored");
+    any_taken |= taken;
+    if (offset == -1) hit_before = 1;
+    if (offset == 1) hit_after = 1;
+  end
+  check(hit_before && hit_after, $sformatf(
+        "START sweep did not reach one cycle on each side of the irq edge (%0d cycles aimed)",
+        end_offset));
+  mem.stall_percent = stall_percent;
+endtask
+
 task test_status();
   reset_release(4, 1);
 
@@ -219,5 +314,6 @@ task test_status();
   status_restart(1);
   status_restart(0);
   status_start_while_busy();
+  status_start_sweep();
   clear_status();
 endtask

@@ -156,6 +156,14 @@ is one of three short programs:
        BUSY. The busy-cycle count read right after it and the retired count at
        the end must equal those of a job whose START is followed by an
        ``IRQ_ENABLE`` write.
+   * - START at the end edge
+     - Without backpressure, a second START is written so that its access
+       phase ends from 2 cycles before to 2 cycles after the clock edge at
+       which ``irq`` rises, aimed from a first job of the same ring. It must
+       be ignored before that edge and taken after it, and a later START is
+       never ignored when an earlier one was taken. At the edge itself either
+       outcome passes, because ``irq`` may be registered after
+       ``IRQ_STATUS``.
 
 A wrong value that lasts one cycle is seen only by a read whose setup phase
 falls in that cycle, so we run the reads to the end twice, the second time

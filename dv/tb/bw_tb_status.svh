@@ -208,6 +208,15 @@ task prepare_start_pair(output status_job_t first, output status_job_t second);
   apb_write(REG_IRQ_ENABLE, 32'h1);
 endtask
 
+task read_until_idle(string what, output logic [31:0] status);
+  int reads = 0;
+  do begin
+    apb_read(REG_STATUS, status);
+    reads++;
+  end while (status[0] !== 1'b0 && reads < STATUS_READ_LIMIT);
+  check(status[0] === 1'b0, $sformatf("%s: still busy after %0d STATUS reads", what, reads));
+endtask
+
 // The monitor notes the rise at the next rising edge, so we read it a quarter period later
 task wait_irq_edge(string what, longint start_edge, output longint rise_edge);
   int waited = 0;
@@ -265,9 +274,9 @@ task status_start_sweep();
     what = $sformatf("second START ending %0d cycles from the irq edge", offset);
 
     // final state, once any second job has ended
-    do apb_read(REG_STATUS, status); while (status[0] === 1'b1);
+    read_until_idle(what, status);
     cycles(1000);
-    do apb_read(REG_STATUS, status); while (status[0] === 1'b1);
+    read_until_idle(what, status);
     apb_read(REG_RING_HEAD, head);
     taken = (status & STATUS_MASK) == (STATUS_DONE | second.end_bit);
     if (taken) begin

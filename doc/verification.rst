@@ -149,7 +149,7 @@ is one of three short programs:
    * - START after the end
      - A faulting job placed after a FENCE with END is started with the setup
        phase of its START in the first cycle with ``irq`` high, and in a
-       second job right after the reads that show the end. It must read BUSY
+       second run right after the reads that show the end. It must read BUSY
        (with the first job's DONE) at once and end with its own fault.
    * - START while busy
      - A second START follows the first back to back, in the first cycle of
@@ -171,7 +171,8 @@ with the first read one cycle later. Both runs fail on this RTL, and are
 listed in the known failures. The read right after the START write returns
 zero, and at the end of each program one back-to-back read returns zero
 between BUSY and DONE or the fault bit. Reads after 1 to 3 idle cycles show
-BUSY.
+BUSY. In the sweep a START that ends at the ``irq`` edge is taken, and the
+others follow the rule above.
 
 Counters
 --------

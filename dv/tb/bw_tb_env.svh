@@ -19,6 +19,7 @@ class bw_tb_env;
   int checks = 0;
   int failures = 0;
   longint cycle = 0;
+  longint irq_rise_edge = -1;  // clock edge after which irq last rose, counted as cycle
   bit finished = 0;
 
   // RING
@@ -81,12 +82,12 @@ class bw_tb_env;
     apb.access(write, addr, wdata, strb, rdata, slverr);
   endtask
 
-  task apb_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb = 4'hF);
-    apb.write(addr, data, strb);
+  task apb_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb = 4'hF, int idle = -1);
+    apb.write(addr, data, strb, idle);
   endtask
 
-  task apb_read(logic [11:0] addr, output logic [31:0] data);
-    apb.read(addr, data);
+  task apb_read(input logic [11:0] addr, output logic [31:0] data, input int idle = -1);
+    apb.read(addr, data, idle);
   endtask
 
   task apb_expect(logic [11:0] addr, logic [31:0] want, logic [31:0] mask = '1, string what = "");
@@ -178,12 +179,14 @@ class bw_tb_env;
 
   `include "bw_tb_regs.svh"
   `include "bw_tb_jobs.svh"
+  `include "bw_tb_status.svh"
   `include "bw_tb_case.svh"
 
   task run();
     case (test_name)
       "regs":  test_regs();
       "jobs":  test_jobs();
+      "status": test_status();
       "reset": test_reset();
       "case":  test_case();
       "cases": test_cases();

@@ -183,9 +183,10 @@ module bw_reg #(
   reg [31:0] irq_status;
   reg [31:0] status_sticky;
   reg [15:0] fault_index;
+  reg job_busy;
 
   wire write_ctrl = write_access & (word_addr == BW_REG_CTRL);
-  wire start_req = write_ctrl & apb_pstrb[0] & apb_pwdata[0] & ~cmd_busy & ~job_start;
+  wire start_req = write_ctrl & apb_pstrb[0] & apb_pwdata[0] & ~job_busy;
   wire write_status = write_access & (word_addr == BW_REG_STATUS);
   wire write_irq_status = write_access & (word_addr == BW_REG_IRQ_STATUS);
 
@@ -203,12 +204,13 @@ module bw_reg #(
       irq_status <= 32'd0;
       status_sticky <= 32'd0;
       fault_index <= 16'd0;
+      job_busy <= 1'b0;
       ring_head_wr_valid <= 1'b0;
       ring_head_wr_data <= 16'd0;
       job_start <= 1'b0;
     end else begin
       job_start <= start_req;
-      ring_head_wr_valid <= write_access & (word_addr == BW_REG_RING_HEAD) & ~cmd_busy;
+      ring_head_wr_valid <= write_access & (word_addr == BW_REG_RING_HEAD) & ~job_busy;
       if (write_access & (word_addr == BW_REG_RING_HEAD)) ring_head_wr_data <= head_merged[15:0];
 
       if (write_access) begin
@@ -233,6 +235,12 @@ module bw_reg #(
       irq_status <= ((write_irq_status ? irq_status & ~write_bits : irq_status) | irq_set)
           & 32'h0000_0003;
       if (cmd_fault) fault_index <= cmd_fault_index;
+
+      // BUSY is kept here, not taken from the command processor, because that
+      // leaves idle two edges after the START write and returns to idle one edge
+      // before done or fault reaches the status bits.
+      if (start_req) job_busy <= 1'b1;
+      else if (cmd_done || cmd_fault) job_busy <= 1'b0;
     end
   end
 
@@ -318,7 +326,7 @@ module bw_reg #(
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) perf_count[gi] <= 32'd0;
         else if (start_req) perf_count[gi] <= 32'd0;
-        else if (cmd_busy) perf_count[gi] <= sum[32] ? 32'hFFFF_FFFF : sum[31:0];
+        else if (job_busy) perf_count[gi] <= sum[32] ? 32'hFFFF_FFFF : sum[31:0];
       end
     end
   endgenerate
@@ -339,7 +347,7 @@ module bw_reg #(
       BW_REG_ID: read_value = BW_REG_ID_VALUE;
       BW_REG_VERSION: read_value = BW_REG_VERSION_VALUE;
       BW_REG_BUILD: read_value = build_word;
-      BW_REG_STATUS: read_value = status_sticky | {31'd0, cmd_busy};
+      BW_REG_STATUS: read_value = status_sticky | {31'd0, job_busy};
       BW_REG_FAULT_INDEX: read_value = {16'd0, fault_index};
       BW_REG_IRQ_ENABLE: read_value = irq_enable;
       BW_REG_IRQ_STATUS: read_value = irq_status;
@@ -369,7 +377,9 @@ module bw_reg #(
     end
   end
 
-  // PROTECTION AND BYTE ADDRESS UNUSED
-  wire unused_ok = &{1'b0, apb_pprot, apb_paddr[1:0], perf_offset[9:4], head_merged[31:16]};
+  // PROTECTION, BYTE ADDRESS AND COMMAND BUSY UNUSED
+  wire unused_ok = &{
+    1'b0, cmd_busy, apb_pprot, apb_paddr[1:0], perf_offset[9:4], head_merged[31:16]
+  };
 
 endmodule

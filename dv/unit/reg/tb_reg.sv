@@ -176,10 +176,11 @@ module tb_reg;
   // ============================================================
   // APB TASKS
   // ============================================================
-  // Inputs change at the falling edge, so the slave samples them cleanly.
+  // Inputs change at the falling edge, so the slave samples them cleanly. A chained
+  // access starts in the cycle after the previous access phase, with no idle cycle.
   task automatic apb_access(bit write, bit [11:0] addr, bit [31:0] wdata, bit [3:0] strb,
-                            output bit [31:0] rdata, output bit err);
-    @(negedge clk);
+                            output bit [31:0] rdata, output bit err, input bit chain = 0);
+    if (!chain) @(negedge clk);
     apb_psel = 1;
     apb_penable = 0;
     apb_pwrite = write;
@@ -199,11 +200,11 @@ module tb_reg;
     apb_paddr = $urandom;
   endtask
 
-  task automatic apb_write(bit [11:0] addr, bit [31:0] data, bit [3:0] strb = 4'hF);
+  task automatic apb_write(bit [11:0] addr, bit [31:0] data, bit [3:0] strb = 4'hF, bit chain = 0);
     bit [31:0] r;
     bit err;
     bit mapped = map.exists(addr);
-    apb_access(1, addr, data, strb, r, err);
+    apb_access(1, addr, data, strb, r, err, chain);
     if (err != !mapped) fail($sformatf("write %h: pslverr %0d", addr, err));
     if (mapped) begin
       bit [31:0] m = map[addr].mask & strobe_mask(strb);
@@ -215,11 +216,17 @@ module tb_reg;
     end
   endtask
 
-  task automatic apb_check(bit [11:0] addr);
+  task automatic apb_read(bit [11:0] addr, output bit [31:0] data, input bit chain = 0);
+    bit err;
+    apb_access(0, addr, 0, 0, data, err, chain);
+    if (err) fail($sformatf("read %h: pslverr", addr));
+  endtask
+
+  task automatic apb_check(bit [11:0] addr, bit chain = 0);
     bit [31:0] r;
     bit err;
     bit [31:0] expected;
-    apb_access(0, addr, 0, 0, r, err);
+    apb_access(0, addr, 0, 0, r, err, chain);
     if (!map.exists(addr)) begin
       if (!err) fail($sformatf("read %h: no pslverr on an unmapped address", addr));
       return;
@@ -227,11 +234,8 @@ module tb_reg;
     if (err) fail($sformatf("read %h: pslverr", addr));
     expected = (map[addr].access == WO) ? 32'd0 : value[addr];
     if (addr == 'h03C) expected = {16'd0, cmd_head};
-    if (addr == 'h014) expected = value[addr] | {31'd0, cmd_busy};
-    if (addr >= 'h080 && addr < 'h080 + 4 * BW_PERF_N) begin
-      if (cmd_busy) return;  // counting while read
-      expected = perf_model[(addr-'h080)/4];
-    end
+    if (addr == 'h014) expected = value[addr] | {31'd0, setup_busy};
+    if (addr >= 'h080 && addr < 'h080 + 4 * BW_PERF_N) expected = setup_perf[(addr-'h080)/4];
     if (r !== expected) fail($sformatf("read %h: %h, expected %h", addr, r, expected));
   endtask
 
@@ -247,23 +251,69 @@ module tb_reg;
   bit [15:0] head_data;
   bit [BW_JOB_W-1:0] cfg_at_start;
 
+  // BUSY model: set by an accepted START write, cleared in the edge that sets
+  // DONE or a fault bit. A read returns the state of its setup edge.
+  bit busy_model = 0;
+  int job_ends = 0;
+  bit start_expected = 0;
+  bit head_expected = 0;
+  bit setup_busy;
+  int setup_ends;
+  bit [31:0] setup_perf[BW_PERF_N];
+
+  wire apb_write_access = apb_psel && apb_penable && apb_pwrite && apb_pready;
+  wire start_write = apb_write_access && apb_paddr == 'h010 && apb_pstrb[0] && apb_pwdata[0];
+  wire head_write = apb_write_access && apb_paddr == 'h03C;
+
+  // Command processor: leaves idle on job_start and returns in the edge that
+  // raises done or fault (in the pulse tasks).
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (!rst_n) cmd_busy <= 0;
+    else if (job_start) cmd_busy <= 1;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      busy_model = 0;
+      start_expected = 0;
+      head_expected = 0;
+      foreach (perf_model[i]) perf_model[i] = 0;
+    end else begin
+      if (apb_psel && !apb_penable) begin
+        setup_busy = busy_model;
+        setup_ends = job_ends;
+        setup_perf = perf_model;
+      end
+
+      if (job_start !== start_expected)
+        fail($sformatf("job_start %b, expected %b", job_start, start_expected));
+      if (ring_head_wr_valid !== head_expected)
+        fail($sformatf("ring_head_wr_valid %b, expected %b", ring_head_wr_valid, head_expected));
       if (job_start) begin
         start_pulses++;
         cfg_at_start = job_cfg;
-        foreach (perf_model[i]) perf_model[i] = 0;
       end
       if (ring_head_wr_valid) begin
         head_pulses++;
         head_data = ring_head_wr_data;
       end
-      if (cmd_busy) begin
+
+      if (busy_model) begin
         for (int i = 0; i < BW_PERF_N; i++) begin
           automatic longint sum = perf_model[i] + (i == 0 ? 1 : perf_inc[2*i+:2]);
           perf_model[i] = sum > 32'hFFFFFFFF ? 32'hFFFFFFFF : 32'(sum);
         end
       end
+
+      start_expected = start_write && !busy_model;
+      head_expected  = head_write && !busy_model;
+      if (start_expected) begin
+        busy_model = 1;
+        foreach (perf_model[i]) perf_model[i] = 0;
+      end else if (cmd_done || cmd_fault) begin
+        busy_model = 0;
+      end
+      if (cmd_done || cmd_fault) job_ends++;
       if (irq !== |(value['h020][1:0] & value['h01C][1:0]) && !cmd_done && !cmd_fault && !$past(
               cmd_done
           ) && !$past(
@@ -275,6 +325,7 @@ module tb_reg;
 
   task automatic pulse_done();
     cmd_done <= 1;
+    cmd_busy <= 0;
     @(posedge clk);
     cmd_done <= 0;
     value['h014][1] = 1;
@@ -283,6 +334,7 @@ module tb_reg;
 
   task automatic pulse_fault(bit [4:0] code, bit [15:0] index);
     cmd_fault <= 1;
+    cmd_busy <= 0;
     cmd_fault_code <= code;
     cmd_fault_index <= index;
     @(posedge clk);
@@ -384,9 +436,7 @@ module tb_reg;
     if (start_pulses != 1) fail("START while idle gave no job_start");
     if (cfg_at_start !== expected_cfg()) fail("shadow bank differs from the registers");
     if (job_cfg !== expected_cfg()) fail("job_cfg differs after START");
-    cmd_busy <= 1;
     head_pulses = 0;
-    @(posedge clk);
     begin
       automatic bit [BW_JOB_W-1:0] held = job_cfg;
       for (int n = 0; n < 60; n++) apb_write(12'('h100 + 4 * $urandom_range(9)), $urandom);
@@ -400,8 +450,7 @@ module tb_reg;
       apb_check('h014);
       check_all();
     end
-    cmd_busy <= 0;
-    @(posedge clk);
+    pulse_done();
     apb_write('h010, 32'h0, 4'h1);  // START bit clear: nothing
     apb_write('h010, 32'h1, 4'h2);  // START without its byte strobe: nothing
     repeat (2) @(posedge clk);
@@ -409,6 +458,7 @@ module tb_reg;
     apb_write('h010, 32'h1);
     repeat (2) @(posedge clk);
     if (start_pulses != 2 || job_cfg !== expected_cfg()) fail("second START did not shadow");
+    pulse_done();
     finish_test("shadow_bank", e);
 
     // RING_HEAD writes while idle, with strobes
@@ -467,13 +517,12 @@ module tb_reg;
     // performance counters: counted while busy, cleared at START
     e = errors;
     apb_write('h010, 32'h1);
-    repeat (2) @(posedge clk);
-    cmd_busy <= 1;
     for (int n = 0; n < 500; n++) begin
       perf_inc <= {$urandom, $urandom};
       @(posedge clk);
     end
-    cmd_busy <= 0;
+    check_all();  // counting while read
+    pulse_done();
     perf_inc <= 0;
     repeat (2) @(posedge clk);
     check_all();
@@ -484,7 +533,90 @@ module tb_reg;
     apb_write('h010, 32'h1);
     repeat (2) @(posedge clk);
     check_all();
+    pulse_done();
     finish_test("perf_counters", e);
+
+    // BUSY seen by a read right after the START write
+    e = errors;
+    apb_write('h014, 32'hFFFF_FFFF);
+    apb_write('h020, 32'h3);
+    for (int gap = 0; gap < 4; gap++) begin
+      bit [31:0] r;
+      apb_write('h010, 32'h1);
+      repeat (gap) @(negedge clk);
+      apb_read('h014, r, 1);
+      if (r !== 32'h1) fail($sformatf("STATUS %h read %0d idle cycles after START", r, gap));
+      pulse_done();
+      apb_write('h014, 32'h2);
+      apb_write('h020, 32'h1);
+    end
+    finish_test("busy_from_start", e);
+
+    // STATUS, IRQ_STATUS, FAULT_INDEX and the busy counter read back to back
+    // across the end of a job, at every phase of the read
+    e = errors;
+    for (int n = 0; n < 32; n++) begin
+      automatic bit fault_end = n[0];
+      automatic int delay = n / 2;
+      automatic bit [15:0] old_index = value['h018][15:0];
+      automatic bit [15:0] new_index = 16'($urandom);
+      automatic bit [4:0] code = 5'b1 << $urandom_range(4);
+      automatic bit [11:0] order[4] = '{'h014, 'h020, 'h018, 'h080};
+      automatic int ends_before;
+      apb_write('h010, 32'h1);
+      ends_before = job_ends;
+      fork
+        for (int k = 0; k < 24; k++) begin
+          automatic bit [11:0] a = order[k%4];
+          automatic bit [31:0] r;
+          automatic bit [31:0] expected;
+          automatic bit ended;
+          apb_read(a, r, 1);
+          ended = setup_ends != ends_before;
+          case (a)
+            'h014:   expected = !ended ? 32'h1 : fault_end ? {23'd0, code, 4'd0} : 32'h2;
+            'h020:   expected = !ended ? 32'h0 : fault_end ? 32'h2 : 32'h1;
+            'h018:   expected = {16'd0, ended && fault_end ? new_index : old_index};
+            default: expected = setup_perf[0];
+          endcase
+          if (r[0] == 1'b0 && r[8:1] == 8'd0 && a == 'h014)
+            fail($sformatf("STATUS read with neither BUSY nor DONE nor a fault bit (job %0d)", n));
+          if (r !== expected)
+            fail($sformatf("job %0d: read %h gave %h, expected %h", n, a, r, expected));
+        end
+        begin
+          repeat (4 + delay) @(negedge clk);
+          if (fault_end) pulse_fault(code, new_index);
+          else pulse_done();
+        end
+      join
+      apb_write('h014, 32'hFFFF_FFFF);
+      apb_write('h020, 32'h3);
+    end
+    finish_test("status_at_job_end", e);
+
+    // START and RING_HEAD writes in every cycle of a job, up to and past its end
+    e = errors;
+    for (int delay = 0; delay < 6; delay++) begin
+      automatic int pulses_before = start_pulses;
+      apb_write('h010, 32'h1);
+      fork
+        for (int k = 0; k < 8; k++) begin
+          if (k % 2 == 0) apb_write('h010, 32'h1, 4'hF, 1);
+          else apb_write('h03C, 32'h0, 4'hF, 1);
+        end
+        begin
+          repeat (4 + delay) @(negedge clk);
+          pulse_done();
+        end
+      join
+      repeat (2) @(posedge clk);
+      if (start_pulses - pulses_before < 2) fail("no START taken after the job ended");
+      if (busy_model) pulse_done();
+      apb_write('h014, 32'h2);
+      apb_write('h020, 32'h1);
+    end
+    finish_test("start_while_busy", e);
 
     // reset in the middle of an access, then an access right after reset
     e = errors;

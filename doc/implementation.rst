@@ -276,6 +276,13 @@ constraints as ``make synth``:
      - +173
      - +434
      - +61
+   * - ``bw_reg``
+     - 20,732
+     - 5,727
+     - 3,483
+     - +1,044
+     - +150
+     - +318
    * - ``bw_dma``
      - 159,998
      - 38,149
@@ -389,6 +396,13 @@ meets the clock (+26 ps, in the add of the elements' second stage) after the
 changes described below. The
 other rows were taken at the full period, and the paragraphs below describe
 those runs, the ``bw_mx`` run at the full period included (-340 ps).
+
+The ``bw_reg`` row was taken with ``make synth-reg`` and the synthesis aim,
+after BUSY moved into the register block. The BUSY register is the one
+register it has more than its part of the whole-block table, which was
+synthesized before that change. Its worst input path runs from the counter
+events (``perf_inc``) into the performance counters under the unit-alone
+port budget.
 
 The ``bw_smp`` row was taken with ``make synth-smp`` on the RTL of this
 release. Its only failing register-to-register paths (-54 ps, 4 endpoints)

@@ -26,11 +26,17 @@ module bw_tile_chk (
     input wire [ 31:0] wr_in_aux,
     input wire [  2:0] inflight,
     input wire         sparse,
+    input wire         job_start,
     input wire         tile_begin,
+    input wire [  4:0] state,
+    input wire [127:0] instr,
     input wire [  4:0] fault,
     input wire [ 10:0] tile_area,
     input wire [  3:0] probe_count
 );
+
+  `include "bw_defs.vh"
+  `include "bw_tile.vh"
 
   default clocking cb @(posedge clk);
   endclocking
@@ -62,29 +68,70 @@ module bw_tile_chk (
   assert property (gout_ready && !sparse |-> wr_in_ready)
   else $error("result taken without the writer taking it");
 
-  // ONE ENTRY PER PIXEL
-  // Every pixel of a tile gets its own record or exactly one alias, unless a
-  // range violation dropped some of them.
-  reg  [11:0] entries;
-  reg         dropped;
-  wire        entry = wr_in_valid && wr_in_ready && (wr_in_kind == 2'd0 || wr_in_kind == 2'd1);
-  wire        tile_end = wr_in_valid && wr_in_ready && (wr_in_kind == 2'd2);
+  // PIXEL ENTRIES OF A TILE
+  // A tile may end before all its pixels are converted and may convert a
+  // batch twice, so the entries are counted against the tile's own EMITs.
+  // A Full pixel gets a record and an absorbed pixel an alias. Probes get
+  // their representatives only at the sparse LAST. A range violation drops
+  // entries and excuses the tile.
+  reg [4:0] state_before;
+  reg [15:0] entries;
+  reg [15:0] promised;  // entries the EMITs so far must write
+  reg [15:0] converted;  // pixels named by the EMITs, repeats included
+  reg [15:0] batches_seen;
+  reg repeated;
+  reg dropped;
+
+  wire entry = wr_in_valid && wr_in_ready && (wr_in_kind == 2'd0 || wr_in_kind == 2'd1);
+  wire tile_end = wr_in_valid && wr_in_ready && (wr_in_kind == 2'd2);
+  wire [6:0] npix = instr[BW_I_NPIX+:7];
+  wire [3:0] batch = instr[BW_I_OPS+:4];
+  wire last = instr[BW_I_OPS+5];
+
+  // An EMIT that converts leaves idle for one of these states.
+  wire emit_begins = state_before == BW_TILE_ST_IDLE && (state == BW_TILE_ST_EMIT ||
+      state == BW_TILE_ST_SPARSE_WAIT || state == BW_TILE_ST_ABSORB);
+
+  wire [15:0] emit_entries = {9'd0, npix} - ((sparse && batch == 4'd0) ? {12'd0, probe_count} : 16'd0)
+      + ((sparse && last) ? {12'd0, probe_count} : 16'd0);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) state_before <= BW_TILE_ST_IDLE;
+    else state_before <= state;
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      entries <= 12'd0;
+      entries <= 16'd0;
+      promised <= 16'd0;
+      converted <= 16'd0;
+      batches_seen <= 16'd0;
+      repeated <= 1'b0;
       dropped <= 1'b0;
-    end else if (tile_begin || tile_end || abort) begin
-      entries <= 12'd0;
+    end else if (tile_begin || tile_end || abort || job_start) begin
+      entries <= 16'd0;
+      promised <= 16'd0;
+      converted <= 16'd0;
+      batches_seen <= 16'd0;
+      repeated <= 1'b0;
       dropped <= 1'b0;
     end else begin
-      entries <= entries + {11'd0, entry};
+      entries <= entries + {15'd0, entry};
+      if (emit_begins) begin
+        promised <= promised + emit_entries;
+        converted <= converted + {9'd0, npix};
+        batches_seen[batch] <= 1'b1;
+        if (batches_seen[batch]) repeated <= 1'b1;
+      end
       if (fault[1]) dropped <= 1'b1;  // range violation
     end
   end
 
-  assert property (tile_end && !dropped |-> entries == {1'b0, tile_area})
-  else $error("tile end after %0d pixel entries, want %0d", entries, tile_area);
+  assert property (tile_end && !dropped |-> entries == promised)
+  else $error("tile end after %0d entries, %0d promised", $sampled(entries), $sampled(promised));
+  assert property (tile_end && !dropped && !repeated && converted == {5'd0, tile_area} |->
+                   entries == {5'd0, tile_area})
+  else $error("tile end after %0d entries, want %0d", $sampled(entries), $sampled(tile_area));
   assert property (wr_in_valid && wr_in_kind == 2'd1 |-> wr_in_aux < {28'd0, probe_count})
   else $error("alias to a probe outside the probe set");
 
@@ -127,7 +174,10 @@ bind bw_tile bw_tile_chk u_tile_chk (
     .wr_in_aux    (wr_in_aux),
     .inflight     (inflight),
     .sparse       (emit_sparse),
+    .job_start    (job_start),
     .tile_begin   (queue_build),
+    .state        (state),
+    .instr        (instr),
     .fault        (u_sequencer.fault),
     .tile_area    (tile_area),
     .probe_count  (probe_count)

@@ -43,8 +43,8 @@ module bw_reg_chk #(
   // BUSY
   assert property (start_req |=> job_busy)
   else $error("BUSY not set by START");
-  assert property (start_req |-> !job_busy)
-  else $error("START taken while busy");
+  assert property (job_start |-> $past(!cmd_busy && !job_end))
+  else $error("START taken while the command processor ran or ended a job");
   assert property (cmd_busy |-> job_busy)
   else $error("command processor running while BUSY is clear");
   assert property (job_busy && job_end && !start_req |=> !job_busy)

@@ -424,6 +424,19 @@ module bw_smp_homo #(
   );
 
   // WEIGHTS
+  // A tap with no neighbour on the map leaves with +0 weights. Its weights can be infinite or NaN
+  // for a far or non-finite position, and times a zero neighbour they would give NaN.
+  wire weight_zero;
+
+  bw_smp_delay #(
+      .W(1),
+      .N(T_OUT - T_F - 1)
+  ) u_zero_delay (
+      .clk(clk),
+      .in (tap_zero),
+      .out(weight_zero)
+  );
+
   wire [127:0] weight_fp32;
   wire [31:0] weight_a[0:3];
   wire [31:0] weight_b[0:3];
@@ -455,20 +468,24 @@ module bw_smp_homo #(
           .a(weight_fp32[32*corner+:32]),
           .y(half)
       );
-      always @(posedge clk) weight_half[16*corner+:16] <= half;
+      always @(posedge clk) weight_half[16*corner+:16] <= weight_zero ? 16'd0 : half;
     end
   endgenerate
 
   // TAP ALIGNMENT
-  wire [34:0] tap_aligned;
+  wire [33:0] tap_aligned;
+  reg zero_out;
+
   bw_smp_delay #(
-      .W(35),
+      .W(34),
       .N(T_OUT - T_F)
   ) u_tap_delay (
       .clk(clk),
-      .in ({tap_zero, tap_y0, tap_x0}),
+      .in ({tap_y0, tap_x0}),
       .out(tap_aligned)
   );
+
+  always @(posedge clk) zero_out <= weight_zero;
 
   // TAG AND VALID
   reg [T_OUT-1:0] valid_pipe;
@@ -489,7 +506,7 @@ module bw_smp_homo #(
   assign out_valid = valid_pipe[T_OUT-1];
   assign out_x0 = tap_aligned[16:0];
   assign out_y0 = tap_aligned[33:17];
-  assign out_zero = tap_aligned[34];
+  assign out_zero = zero_out;
   assign out_weights = weight_half;
 
 endmodule

@@ -351,16 +351,56 @@ def sample_stream(seed, out, motion):
     case.write(out)
 
 
+# Tap positions far outside the map or not finite, as (M02, M12, M22, b0) bit patterns with pixel (0, 0),
+# so that u = M02 and w = M12 at every hypothesis unless b0 is set.
+F32_ONE, F32_HALF, F32_THREE_QUARTERS = 0x3F800000, 0x3F000000, 0x3F400000
+FAR_POSITIONS = [f32bits(u) for u in (2.0**17, -2.0**17, 2.0**20, 2.0**23, 1e9)]
+FAR_POSITIONS = [(u, F32_HALF, F32_ONE, 0) for u in FAR_POSITIONS]
+FAR_POSITIONS += [(F32_THREE_QUARTERS, F32_HALF, F32_ONE, f32bits(2.0**20))]  # u = 0.75 + 2^20 inv
+FAR_POSITIONS += [(f32bits(u), F32_HALF, F32_ONE, 0)
+                  for u in (65536.5, 98304.0, 100000.25, 131071.5, 150000.25, 262144.0)]
+FAR_POSITIONS += [(F32_THREE_QUARTERS, F32_HALF, m22, 0) for m22 in (0x80000000, 0x00000000, 0x7FC00000)]
+FAR_POSITIONS += [(m02, F32_HALF, F32_ONE, 0) for m02 in (0x7F800000, 0xFF800000, 0x7FC00000)]
+FAR_POSITIONS += [(F32_THREE_QUARTERS, 0x7FC00000, F32_ONE, 0)]
+FAR_POSITIONS += [(0x7F7FFFFF, F32_HALF, 0x00800000, 0)]  # u overflows to infinity
+FAR_GROUPS = (len(FAR_POSITIONS) + 1) // 2
+
+
+def far_taps(seed, out, group):
+    """Two far positions on views 1 and 3 and an on-map control on view 2, in sample and cost mode."""
+    assert 0 <= group < FAR_GROUPS, f"group {group} outside 0 to {FAR_GROUPS - 1}"
+    rng = np.random.default_rng(seed + group)
+    bits = np.zeros((4, 3, 3), dtype=np.uint32)
+    offsets = np.zeros((4, 3), dtype=np.uint32)
+    bits[:, 0, 0] = bits[:, 1, 1] = F32_ONE
+    placed = FAR_POSITIONS[2 * group:2 * group + 2]
+    control = (f32bits(1.25), f32bits(2.5), F32_ONE, 0)
+    for view, (m02, m12, m22, b0) in zip((1, 2, 3), (placed[0], control, placed[-1])):
+        bits[view, 0, 2], bits[view, 1, 2], bits[view, 2, 2] = m02, m12, m22
+        offsets[view, 0] = b0
+    job = Job(4, 8, 8, 32, 16, 2, 0.125, 0.0625, bits.view(np.float32), offsets.view(np.float32))
+    maps = make_maps(rng, job)
+    case = Case(job, maps, 0x0000, 512)
+    ref = np.float16(rng.normal(size=(1, job.channels)))
+    xs, ys = np.array([0]), np.array([0])
+    case.expect(case.op(0, 1, xs, ys, ref, rect=(0, 0, 0), k0=0, kn=15))
+    case.expect(case.op(1, 1, xs, ys, ref, rect=(0, 0, 0)))
+    case.write(out)
+
+
 if __name__ == "__main__":
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", required=True)
-    parser.add_argument("--kind", choices=["functional", "throughput", "vertical", "hashed", "hashed_v2", "sample"],
-                        default="functional")
+    parser.add_argument("--kind", choices=["functional", "throughput", "vertical", "hashed", "hashed_v2", "sample",
+                                           "far"], default="functional")
+    parser.add_argument("--group", type=int, default=0, help="pair of far positions, 0 to FAR_GROUPS - 1")
     parser.add_argument("--motion", type=float, default=1.0, help="scale of the tap motion per hypothesis")
     args = parser.parse_args()
     if args.kind == "functional":
         functional(args.seed, args.out)
+    elif args.kind == "far":
+        far_taps(args.seed, args.out, args.group)
     elif args.kind == "sample":
         sample_stream(args.seed, args.out, args.motion)
     elif args.kind.startswith("hashed"):

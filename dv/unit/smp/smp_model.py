@@ -109,10 +109,15 @@ def sample_view(job, maps, view, xs, ys, k):
     img = maps[view]  # (H, W, C) float16
     n = len(xs)
 
+    on_map = np.zeros(n, dtype=bool)
+
     def neighbour(dx, dy):
+        nonlocal on_map
         px = x0 + dx
         py = y0 + dy
-        inside = valid & (px >= 0) & (px < job.width) & (py >= 0) & (py < job.height)
+        with np.errstate(invalid="ignore"):
+            inside = valid & (px >= 0) & (px < job.width) & (py >= 0) & (py < job.height)
+        on_map = on_map | inside
         out = np.zeros((n, job.channels), dtype=np.float16)
         idx = np.nonzero(inside)[0]
         out[idx] = img[py[idx].astype(int), px[idx].astype(int)]
@@ -121,9 +126,13 @@ def sample_view(job, maps, view, xs, ys, k):
     f00, f10, f01, f11 = neighbour(0, 0), neighbour(1, 0), neighbour(0, 1), neighbour(1, 1)
     z = np.zeros((n, job.channels), dtype=np.float32)
     col = lambda h: np.repeat(h[:, None], job.channels, axis=1)  # noqa: E731
-    r0 = fma16(col(h10), f10, fma16(col(h00), f00, z))
-    r1 = fma16(col(h11), f11, fma16(col(h01), f01, z))
-    total = (r0 + r1).astype(np.float32)
+    with np.errstate(invalid="ignore"):
+        r0 = fma16(col(h10), f10, fma16(col(h00), f00, z))
+        r1 = fma16(col(h11), f11, fma16(col(h01), f01, z))
+        total = (r0 + r1).astype(np.float32)
+
+    # A point with no neighbour on the map samples as +0, even where its weights are infinite or NaN.
+    total[~on_map] = 0
     return total.astype(np.float16)
 
 

@@ -142,6 +142,7 @@ module tb_smp;
   integer hash_k = 0;  // cycles per slice of the depth-cache hash, 0 for no limit
   real min_rate = 0.9;
   integer debug = 0;
+  integer max_fills = -1;  // no limit
   integer errors = 0;
   integer checks = 0;
 
@@ -504,6 +505,7 @@ module tb_smp;
     void'($value$plusargs("min_overlap=%d", min_overlap));
     void'($value$plusargs("min_follow=%d", min_follow));
     void'($value$plusargs("min_rate=%f", min_rate));
+    void'($value$plusargs("max_fills=%d", max_fills));
     if ($test$plusargs("debug")) debug = 1;
     load_files(dir);
     repeat (4) @(posedge clk);
@@ -553,6 +555,14 @@ module tb_smp;
       if (follow_cycles < min_follow) begin
         errors = errors + 1;
         $display("FAIL no operation followed another into the pipeline");
+      end
+    end
+    if (max_fills >= 0) begin
+      checks = checks + 1;
+      $display("smp: %0d fills", fills);
+      if (fills > max_fills) begin
+        errors = errors + 1;
+        $display("FAIL %0d fills, at most %0d expected", fills, max_fills);
       end
     end
     if (debug)

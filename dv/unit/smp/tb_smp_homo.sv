@@ -108,6 +108,9 @@ module tb_smp_homo;
         mismatches = mismatches + 1;
         if (mismatches < 10)
           $display("FAIL vector %0d: zero %b, expected %b", index, out_zero, vec_zero[index]);
+      end else if (vec_zero[index] && out_weights !== 64'd0) begin
+        mismatches = mismatches + 1;
+        if (mismatches < 10) $display("FAIL vector %0d: zero tap with weights %h", index, out_weights);
       end else if (!vec_zero[index] && (out_x0 !== vec_x0[index] || out_y0 !== vec_y0[index] ||
                                         out_weights !== vec_weights[index])) begin
         mismatches = mismatches + 1;

@@ -18,7 +18,11 @@ $(SMP_HOMO_TB): $(SMP_HOMO_SOURCES)
 	verilator $(VL_FLAGS) -j 2 -Wno-lint -Wno-style --top-module tb_smp_homo -Mdir $(SMP_BUILD)/homo_obj \
 	  $(SMP_HOMO_SOURCES) -o tb_smp_homo > $(SMP_BUILD)/homo_build.log 2>&1 || (tail -30 $(SMP_BUILD)/homo_build.log; exit 1)
 
+# Groups of FAR_POSITIONS in gen_smp.py, two positions each.
+SMP_FAR_GROUPS := 0 1 2 3 4 5 6 7 8 9
+
 # Functional cases on three seeds, with lane, fill and stream backpressure of 20, 0 and 50 percent, the
+# far and non-finite tap positions in both modes (at most the control view's four lines filled), the
 # hashed stream of seed 3 under the measurement's settings, and one run in the team simulator from a
 # random two-state start. The homography alone then takes 4,096 random operand sets over eight jobs, half
 # of them plane sweeps and half random matrices.
@@ -30,6 +34,12 @@ test-smp: $(PY) $(SMP_TB) $(SMP_HOMO_TB)
 	  if $(SMP_TB) $(VL_RUN_FLAGS) +dir=$(SMP_BUILD)/case$$1 +seed=$$1 +pressure=$$2 +latency=$$3 +min_overlap=1 +min_follow=1 > $(SMP_BUILD)/run$$1.log 2>&1 \
 	     && grep -q " 0 mismatches" $(SMP_BUILD)/run$$1.log; then pass=$$((pass+1)); \
 	  else fail=$$((fail+1)); echo "seed $$1 failed, see $(SMP_BUILD)/run$$1.log"; grep -m5 -E "FAIL|Error|Fatal" $(SMP_BUILD)/run$$1.log; fi; \
+	done; \
+	for group in $(SMP_FAR_GROUPS); do \
+	  $(PY) dv/unit/smp/gen_smp.py --kind far --group $$group --out $(SMP_BUILD)/far$$group || exit 1; \
+	  if $(SMP_TB) $(VL_RUN_FLAGS) +dir=$(SMP_BUILD)/far$$group +seed=1 +pressure=20 +max_fills=4 > $(SMP_BUILD)/run_far$$group.log 2>&1 \
+	     && grep -q " 0 mismatches" $(SMP_BUILD)/run_far$$group.log; then pass=$$((pass+1)); \
+	  else fail=$$((fail+1)); echo "far group $$group failed, see $(SMP_BUILD)/run_far$$group.log"; grep -m5 -E "FAIL|Error|Fatal" $(SMP_BUILD)/run_far$$group.log; fi; \
 	done; \
 	$(PY) dv/unit/smp/gen_smp.py --kind hashed --seed 3 --out $(SMP_BUILD)/hashed3 || exit 1; \
 	if $(SMP_TB) $(VL_RUN_FLAGS) +dir=$(SMP_BUILD)/hashed3 +seed=3 +pressure=0 +latency=200 +jitter=0 +hash_k=32 \

@@ -117,7 +117,9 @@ module bw_smp_homo_chk (
     input logic clk,
     input logic rst_n,
     input logic in_valid,
-    input logic out_valid
+    input logic out_valid,
+    input logic out_zero,
+    input logic [63:0] out_weights
 );
   `include "bw_fp.vh"
 
@@ -130,8 +132,32 @@ module bw_smp_homo_chk (
 
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> ##LATENCY out_valid);
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> $past(in_valid, LATENCY));
+
+  // ZERO TAPS
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid && out_zero |-> out_weights == 64'd0)
+  else $error("zero tap with weights %h", out_weights);
+endmodule
+
+module bw_smp_exec_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic combine,
+    input logic tag_marker,
+    input logic [3:0] use_lane,
+    input logic [511:0] sample
+);
+  `include "bw_fp.vh"
+
+  // The sample register is loaded T_SMP + 1 cycles after the combine.
+  localparam LATENCY = 2 * BW_FP16_MAC_LAT + BW_FP32_ADD_LAT + 2;
+
+  // A tap that reads no neighbour samples as +0 in every channel.
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   combine && !tag_marker && use_lane == 4'd0 |-> ##LATENCY sample == 512'd0)
+  else $error("tap without neighbours sampled as %h", sample);
 endmodule
 
 bind bw_smp bw_smp_chk u_bw_smp_chk (.*);
 bind bw_smp_homo bw_smp_homo_chk u_bw_smp_homo_chk (.*);
+bind bw_smp_exec bw_smp_exec_chk u_bw_smp_exec_chk (.*);
 bind bw_smp_tagset bw_smp_tagset_chk u_bw_smp_tagset_chk (.*);

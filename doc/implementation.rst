@@ -333,12 +333,12 @@ constraints as ``make synth``:
      - -78
      - +39
    * - ``bw_smp``
-     - 872,463
+     - 872,064
      - 170,781
-     - 209,239
-     - -54
-     - -44
-     - +128
+     - 209,219
+     - +42
+     - +102
+     - +189
    * - ``bw_ggu_pipe`` (one of 32)
      - 396,498
      - 50,215
@@ -390,14 +390,24 @@ changes described below. The
 other rows were taken at the full period, and the paragraphs below describe
 those runs, the ``bw_mx`` run at the full period included (-340 ps).
 
-The ``bw_smp`` row was taken with ``make synth-smp`` on the RTL of this
-release. Its only failing register-to-register paths (-54 ps, 4 endpoints)
-lie in the third stage of the matching cost's ``bw_fp16_mac`` (``u_mac10``
-and ``u_mac11``, ``u_core.s2_zeros`` to ``u_core.s3_y``), which holds the
-normalizing shift, the window select and the rounding increment. Its worst
-input path (-44 ps) runs from ``abort`` to the enable of a tap-queue macro,
-under the unit-alone port budget. The layout estimate meets the clock by
-128 ps. The run peaked at 3.2 GB with 260 s of processor time.
+The ``bw_smp`` row was taken with ``make synth-smp`` after the homography
+started to clear the weights of a tap with no neighbour on the map. The unit
+meets the clock on every path. Its worst register-to-register path (+42 ps)
+still lies in the third stage of the matching cost's ``bw_fp16_mac``
+(``u_mac10``, ``u_core.s2_zeros`` to ``u_core.s3_y``), which holds the
+normalizing shift, the window select and the rounding increment, and so do
+the 40 worst endpoints (up to +107 ps). The clear is one gate ahead of the
+FP16 weight register of ``u_homo``, whose paths are not among them. The
+worst input path (+102 ps) runs from ``spm_req_ready`` to the line pins of
+the tags, and the layout estimate meets the clock by 189 ps. The run peaked
+at 2.5 GB with 175 s of processor time on two threads.
+
+The run before, on the release RTL, missed by 54 ps on 4 endpoints of the
+same stage (``u_mac10`` and ``u_mac11``) and by 44 ps from ``abort`` to the
+enable of a tap-queue macro, with 872,463 cells and an estimate of +128 ps.
+The change does not touch that stage, so the difference is the spread
+between runs that the earlier +81 ps run below also shows, and the stage
+keeps no margin that we can rely on.
 
 An earlier run on this release, before the exponent difference of
 ``bw_fp32_fma`` was written out (see the ``bw_mx`` rows below), met the
@@ -1519,6 +1529,14 @@ macros. The tap queue holds 1,024 entries of 137 bits in eight macros (two copie
 of four, as in every macro-backed ``bw_ram_1r1w``). With 512
 entries the sample row of ``make perf-smp`` ran at 0.889 slices per cycle,
 and with 1,024 at 0.962. The unit holds 32 macros in all.
+
+The homography marks a tap as zero when ``q_2 > 0`` is false, when ``u`` or
+``w`` is NaN, or when either has a magnitude of 2^15 or more. The floor keeps
+17 bits, which is enough for every map but not for such a tap. A zero tap
+needs no line, so it causes no fill and no range violation. Its weights are
+cleared at the FP16 weight register. Weights formed from a cut floor or a
+non-finite position reach infinity or NaN for magnitudes of 2^17 and above,
+and would turn the zero neighbours into NaN.
 
 FP operators
 ~~~~~~~~~~~~

@@ -354,8 +354,7 @@ def sample_stream(seed, out, motion):
 # Tap positions far outside the map or not finite, as (M02, M12, M22, b0) bit patterns with pixel (0, 0),
 # so that u = M02 and w = M12 at every hypothesis unless b0 is set.
 F32_ONE, F32_HALF, F32_THREE_QUARTERS = 0x3F800000, 0x3F000000, 0x3F400000
-FAR_POSITIONS = [f32bits(u) for u in (2.0**17, -2.0**17, 2.0**20, 2.0**23, 1e9)]
-FAR_POSITIONS = [(u, F32_HALF, F32_ONE, 0) for u in FAR_POSITIONS]
+FAR_POSITIONS = [(f32bits(u), F32_HALF, F32_ONE, 0) for u in (2.0**17, -2.0**17, 2.0**20, 2.0**23, 1e9)]
 FAR_POSITIONS += [(F32_THREE_QUARTERS, F32_HALF, F32_ONE, f32bits(2.0**20))]  # u = 0.75 + 2^20 inv
 FAR_POSITIONS += [(f32bits(u), F32_HALF, F32_ONE, 0)
                   for u in (65536.5, 98304.0, 100000.25, 131071.5, 150000.25, 262144.0)]

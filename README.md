@@ -195,7 +195,7 @@ aim say so.
 | Record write rate against min(32, 4096 / (latency + 16)) B per cycle | reported against the bound | 15.23, 11.51 and 6.65 B per cycle at 60, 200 and 400 cycles (48, 61 and 68 percent of the bound) | `make perf-records-top` |
 | Scratchpad grant bound | stated bound | 23 cycles with fifteen lanes on one bank; proved at 4 lanes and 2 banks | `make test-spm`, `make formal-spm` |
 | FP operators alone at 384 MHz | no negative register-to-register slack | every operator met, before the synthesis aim: fused multiply-add +307 ps (+278 with the aim, after its exponent difference was written out), multiplier +890, adder +558, FP16 multiply-add +282 (with the aim, after the deferred rounding), reciprocal +424, root +45, exponential +176, integer conversion +422 ps | `make synth-fp32-fma`, `make synth-fp`, `make synth-fp-mac` |
-| Units at 384 MHz | no negative register-to-register slack | met with the synthesis aim by `bw_mx` at `MX_DIM=8` (+26 ps, was -172) and at `MX_DIM=32` (+50 ps, `make synth-part-mx`), `bw_mx_pe` +257, `bw_tile` +168, `bw_ggu_pipe` +190, `bw_ggu_backproj` +125, `bw_ggu_extrinsic` +212, `bw_dcache` +208 and `bw_vec` +244; missed by `bw_smp` (-54 ps on 4 endpoints in the third stage of the matching cost's `bw_fp16_mac`, +81 in an earlier run on this release, see known issues) | `make synth-<unit>` and the rows of `doc/implementation.rst` |
+| Units at 384 MHz | no negative register-to-register slack | met with the synthesis aim by `bw_mx` at `MX_DIM=8` (+26 ps, was -172) and at `MX_DIM=32` (+50 ps, `make synth-part-mx`), `bw_mx_pe` +257, `bw_tile` +168, `bw_ggu_pipe` +190, `bw_ggu_backproj` +125, `bw_ggu_extrinsic` +212, `bw_dcache` +208, `bw_vec` +244 and `bw_smp` +42 (in the third stage of the matching cost's `bw_fp16_mac`, which has missed by up to 54 ps in runs of nearly the same RTL, see known issues), `bw_reg` +1,044 | `make synth-<unit>` and the rows of `doc/implementation.rst` |
 | One Gaussian pipeline | at most 300,000 cells | 396,498 (381,217 before the sums of `bw_ggu_mul` were written out) | `make synth-ggu-pipe` |
 | Layout at `MX_DIM=8`, `GGU_PIPES=8`, unit by unit | routed, no DRC violation, no negative slack at WC and BC, proved equal to the RTL | met in full by `bw_reg` (+178 ps setup at WC, +23 ps hold at BC), `bw_cmd` (+594, +20), `bw_wr` (+29, +20), `bw_dma` (+74, +16), `bw_dcache` (+105, +16), `bw_mx_pe` (+456, +19), `bw_vec_lanes_fma`, the multiply-add lanes of `bw_vec` (+13, +18), and `bw_smp_dot`, the matching-cost dot product of `bw_smp` (+719, +17); routed and proved but 5 ps short of setup at WC on an input-to-output path for `bw_tile_lane`, the probe lane of `bw_tile` (-5, +17); routed with no DRC violation and timing met but equivalence undecided for `bw_ggu_pipe` (+240, +17); `bw_spm` placed with its clock tree but not routed, short of hold at its inputs and of setup at `lane_req_ready` under the unit-alone port budgets, and the rest of `bw_vec`, `bw_tile` and `bw_smp` without a target (see known issues) | `make pnr-<unit>`, `make pnr-report` |
 | RTL line and branch coverage | 90% | 98.9% of lines and 97.9% of branches merged over the unit and top-level tests, every unit above 90% (lowest `bw_mx`, 93.7% and 92.8%); 64 of 74 cover bins hit | `make coverage` (`make coverage-units`, `make coverage-top`, `make coverage-report`) |
@@ -214,16 +214,12 @@ Each line is a feature not yet built, a missed target or a failing test,
 with its reason. Failing top-level cases stay in the suite and are listed in
 `dv/top/known_failures.txt`, where they are reported without failing the run.
 
-- In unit synthesis `bw_smp` misses by 54 ps on 4 endpoints (`make
-  synth-smp`, on this RTL) in the third stage of the matching cost's
-  `bw_fp16_mac`, from the normalizing count to the result, which holds the
-  normalizing shift and the rounding increment. An earlier run, on
-  RTL that differed only in the FP32 multiply-add's exponent difference, met
-  the clock in the same stage by 81 ps. Leaving the rounding of each row's
-  multiply-adds to a stage of its own, as the MAC-array elements do, takes
-  one more cycle of the sampler pipeline and was not done. The depth cache
-  rounds in the same stage and meets the clock on this RTL (+208 ps, `make
-  synth-dcache`).
+- The third stage of the matching cost's `bw_fp16_mac` in `bw_smp` (the
+  normalizing shift and the rounding increment) keeps no margin to rely on:
+  `make synth-smp` meets the clock there by 42 ps on this RTL, and runs of
+  nearly the same RTL have missed there by up to 54 ps. Leaving the rounding
+  of each row's multiply-adds to a stage of its own, as the MAC-array
+  elements do, takes one more cycle of the sampler pipeline and was not done.
 - The whole block at full size was synthesized by part on this RTL, not
   summed again. The `bw_ggu` part (`make synth-part-ggu`, 12.8 million
   cells) misses by 81 ps register to register inside the pipelines (27.9 ns

@@ -120,14 +120,14 @@ def bilinear_samples(machine, op, view_map, u, w, q2):
     weights = [fp.to_f16(fp.mul(gu, gw)), fp.to_f16(fp.mul(fu, gw)),
                fp.to_f16(fp.mul(gu, fw)), fp.to_f16(fp.mul(fu, fw))]
     usable = (q2 > 0) & ~np.isnan(u) & ~np.isnan(w)
-    # An infinite u or w is not singled out: its neighbours fall outside the
-    # map, and the NaN fractions make the sample NaN, as the steps give.
     # each row of two neighbours is summed from +0, then the two rows are added
     rows = [np.zeros((n, slices, 32), dtype=np.float32) for _ in range(2)]
+    found = np.zeros(n, dtype=bool)
     for (a, b), h in zip([(0, 0), (1, 0), (0, 1), (1, 1)], weights):
         xs = x0 + a
         ys = y0 + b
         inside = usable & (xs >= 0) & (xs < view_map.width) & (ys >= 0) & (ys < view_map.height)
+        found |= inside
         values = np.zeros((n, slices, 32), dtype=np.float32)
         if inside.any():
             xi = xs[inside].astype(np.int64)
@@ -135,7 +135,12 @@ def bilinear_samples(machine, op, view_map, u, w, q2):
             view_map.use(xi, yi)
             values[inside] = view_map.values[yi, xi].astype(np.float32)
         rows[b] = rows[b] + h.astype(np.float32)[:, None, None] * values
-    return fp.to_f16(rows[0] + rows[1])
+
+    # An infinite or NaN u or w makes NaN weights, which would turn the zero
+    # neighbours into a NaN sample. A point with no neighbour in the map is +0.
+    samples = fp.to_f16(rows[0] + rows[1])
+    samples[~found] = 0
+    return samples
 
 
 def _run(machine, op):

@@ -82,13 +82,23 @@ Machine.unit_types["tile"] = TileScheduler
 
 # PATH.BEGIN
 
+def _skipped(machine, op):
+    path = FULL if machine.path is None else machine.path
+    return op.f.pmask != 0 and not (op.f.pmask >> path) & 1
+
+
 def _begin_check(machine, op):
     f, job = op.f, machine.job
     side = 1 << job.log2t
-    return not f.path_rsvd and f.tx * side < job.width and f.ty * side < job.height
+    if f.path_rsvd:
+        return False
+    # a skipped BEGIN is checked for its reserved field only
+    return _skipped(machine, op) or (f.tx * side < job.width and f.ty * side < job.height)
 
 
 def _begin_run(machine, op):
+    if op.skip:
+        return
     job = machine.job
     scheduler = machine.units["tile"]
     scheduler.tile = Tile(job.width, job.height, 1 << job.log2t, op.f.tx, op.f.ty)

@@ -1,6 +1,6 @@
 import numpy as np
 
-from . import fusedcases, isa, mxcases, regs, scene, shdirected, sparsecases, stallfree
+from . import edgecases, fusedcases, isa, mxcases, regs, scene, shdirected, sparsecases, stallfree
 from .mem import Memory
 from .path import Tile
 
@@ -1003,6 +1003,8 @@ DIRECTED["mx_drain"] = fusedcases.mx_drain
 DIRECTED["mx_int8_drain"] = fusedcases.mx_int8_drain
 DIRECTED["stats_paths"] = fusedcases.stats_paths
 DIRECTED["vec_fused"] = fusedcases.vec_fused
+DIRECTED["bilinear_outside"] = edgecases.bilinear_outside
+DIRECTED["tile_cut"] = edgecases.tile_cut
 
 
 def _case_errors(setup, case):

@@ -249,6 +249,92 @@ the same at both latencies.
      - 3 cases at both latencies
      - 6 runs passed, 0 failed
 
+Taps outside the map and short tiles
+------------------------------------
+
+Each ``smp_outside_*`` case samples pixel (0, 0) of an 8 x 8 map with 64
+channels through three views, once in sample mode (hypotheses 0 to 15) and
+once in cost mode. Only ``M02``, ``M12``, ``M22`` and ``HOMO_B`` are nonzero,
+and the inverse depth is the hypothesis index, so ``u = M02 + B0 k`` and
+``w = M12 + B1 k``. View 1 walks inside the map (``u`` from 1.25 to 6.875)
+and carries the score. Views 2 and 3 are probes whose every sample must be
++0, so their scores are those of view 1 alone. Every map holds random data,
+so a coordinate that wraps into the map reads nonzero values. Cases whose
+name ends in ``_minimal`` run on the minimal build. We spread the probes
+over both builds to keep the short list small, because VIEWS of at most 4
+leaves room for two probes a job.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - View 2
+     - View 3
+   * - ``smp_outside_pow2``
+     - ``u = 2^17``
+     - ``u = -2^17``
+   * - ``smp_outside_far_minimal``
+     - ``u = 2^20``
+     - ``u = 2^23``
+   * - ``smp_outside_step``
+     - ``u = 1e9``
+     - ``u = 0.75 + 2^20 k`` (in the map at k = 0 only)
+   * - ``smp_outside_sweep_a_minimal``
+     - ``u = 65,536.5``
+     - ``u = 98,304``
+   * - ``smp_outside_sweep_b``
+     - ``u = 100,000.25``
+     - ``u = 131,071.5``
+   * - ``smp_outside_sweep_c_minimal``
+     - ``u = 150,000.25``
+     - ``u = 262,144``
+   * - ``smp_outside_behind``
+     - ``M22 = -0``
+     - ``M22 = +0``
+   * - ``smp_outside_overflow_minimal``
+     - ``M22`` NaN
+     - ``M02 = 0x7F7FFFFF`` with ``M22 = 0x00800000`` (``u`` overflows)
+   * - ``smp_outside_inf``
+     - ``u = +inf``
+     - ``u = -inf``
+   * - ``smp_outside_nan_minimal``
+     - ``u`` NaN
+     - ``w`` NaN
+
+``w`` is 0.5 in every probe but the last. The model's self-tests check
+these samples for +0, the in-map samples against
+``scipy.ndimage.map_coordinates``, and the scores against the sum of the
+written samples bit for bit.
+
+``tile_cut`` and ``tile_emit_twice`` (and their ``_minimal`` forms) run
+Full-path tiles of an 8 x 8 map at T = 4. In ``tile_cut`` tile (1, 1) ends
+after one EMIT of five pixels with ``LAST``, and tile (0, 0) follows whole.
+The tile table must count 5 and 16 records, and the pixel table keeps its
+initial contents for the eleven pixels that were not converted. In
+``tile_emit_twice`` tile (1, 0) emits batch 0 twice, so it counts 32 records
+and its pixel entries name the second conversions. Both tables are filled
+with random data before the job and compared whole.
+
+On the RTL of release 1.0 every probe at ``|u| >= 2^17``, behind the camera
+or with a non-finite coordinate samples 0x7E00, and its job's scores are NaN
+(0x7FC00000). The probes below ``2^17`` sample +0, so the two sweep cases
+with them pass. The tile cases write every byte as the model does, but the
+tile checker reports "tile end after 0 pixel entries, want 16" at the first
+tile end.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cases
+     - Runs
+     - Result
+   * - ``smp_outside_sweep_a_minimal``, ``smp_outside_sweep_b``
+     - 2 cases at both latencies
+     - 6 passed, 0 failed
+   * - the other eight ``smp_outside_*`` cases and the four tile cases
+     - 12 cases at both latencies
+     - 0 passed, 36 failed
+
 Long cases
 ----------
 

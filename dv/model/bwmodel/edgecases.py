@@ -152,9 +152,23 @@ def tile_cut(setup, case):
     progs.load(p, SPM_RAW, 2 * count, source, rows.nbytes, rows.nbytes)
     progs.load(p, SPM_DEPTHS, 1, source + 0x1000, depths.nbytes, depths.nbytes, stream=1)
 
+    # path before the first BEGIN, and BEGINs skipped on the Full path
+    skipped = case.get("skipped_begin", False)
+    if skipped:
+        markers = OUTPUT_BASE + 0xA000
+        setup.fill(source + 0x2000, 64, "marker")
+        setup.fill(markers, 128, "predicated stores")
+        setup.checked.append((markers, 128))
+        progs.load(p, 0x10, 1, source + 0x2000, 64, 64, stream=2)
+        progs.store(p, 0x10, 1, markers, 64, 64, pmask=4, stream=2)
+        progs.store(p, 0x10, 1, markers + 0x40, 64, 64, pmask=3, stream=3)
+        p.op(isa.PATH_BEGIN, tx=5, ty=0, pmask=1, note="PATH.BEGIN outside the map, skipped")
+
     slot = dict(dram_base=OUTPUT_BASE, dram_bytes=0xA000)
     for tx, ty, *emits in case["tiles"]:
         p.op(isa.PATH_BEGIN, tx=tx, ty=ty, note=f"PATH.BEGIN ({tx}, {ty})")
+        if skipped:
+            p.op(isa.PATH_BEGIN, tx=(tx + 1) % 2, ty=(ty + 1) % 2, pmask=3, note="PATH.BEGIN skipped")
         for npix, last in emits:
             p.op(isa.PATH_EMIT, slot=slot, ra_base=SPM_DEPTHS, ra_len=1, rb_base=SPM_RAW, rb_len=2 * count,
                  npix=npix, batch=0, last=last, note=f"PATH.EMIT NPIX {npix}" + (" LAST" if last else ""))

@@ -39,7 +39,7 @@ TOP_MODE_CASES := sh_near_zero sh_near_zero_camera sh_near_zero_d1 sh_near_zero_
   mx_int8_conv_edge mx_int8_conv_edge_sb mx_wsync_128 mx_wsync_parts mx_wsync_cold
 TOP_EDGE_CASES := smp_outside_pow2 smp_outside_step smp_outside_sweep_b smp_outside_behind smp_outside_inf \
   smp_outside_far_minimal smp_outside_sweep_a_minimal smp_outside_sweep_c_minimal smp_outside_overflow_minimal \
-  smp_outside_nan_minimal tile_cut tile_cut_minimal tile_emit_twice tile_emit_twice_minimal
+  smp_outside_nan_minimal tile_cut tile_cut_minimal tile_emit_twice tile_emit_twice_minimal tile_begin_skipped
 TOP_SHORT_CASES := fence_only ring_wrap dma_roundtrip store_then_load illegal_opcode bad_params \
   bad_params_lag lag_violation fetch_error_decoded fetch_error_after_end dma_read_decerr \
   dma_read_slverr dma_write_decerr dma_write_slverr dma_range_fault dma_spm_range_fault \

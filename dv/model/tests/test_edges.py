@@ -274,3 +274,15 @@ def test_skipped_begin_keeps_the_tile():
     assert machine.fault is None
     tile = machine.units["tile"].tile
     assert (tile.tx, tile.ty) == (1, 0) and machine.path == FULL
+
+
+def test_skipped_begin_case():
+    setup, initial, machine, touched, checked = mkcase.run_case(_case("tile_begin_skipped"))
+    assert machine.fault is None, (machine.fault, machine.fault_at)
+    entries, pixels = _tables(machine, 4)
+    assert entries[2] == (0, 16) and entries[1] == (16, 16), entries
+    markers = edgecases.OUTPUT_BASE + 0xA000
+    memory = machine.memory
+    assert memory.read(markers, 64, track=False) == initial.read(edgecases.DATA_BASE + 0x2000, 64, track=False)
+    assert memory.read(markers + 64, 64, track=False) == initial.read(markers + 64, 64, track=False)
+    assert memory.chunk_mask(memory.write_mask, markers + 64) == 0

@@ -315,6 +315,13 @@ initial contents for the eleven pixels that were not converted. In
 and its pixel entries name the second conversions. Both tables are filled
 with random data before the job and compared whole.
 
+``tile_begin_skipped`` checks the path before the first BEGIN. A store
+predicated on Full runs and one predicated on L0 and L1 is skipped, and a
+BEGIN of tile (5, 0), outside the map and predicated on L0, is skipped
+without a fault. After each real BEGIN a skipped BEGIN of another tile must
+leave the tile as it was, so both tiles count 16 records in their own
+entries.
+
 On the RTL of release 1.0 every probe at ``|u| >= 2^17``, behind the camera
 or with a non-finite coordinate samples 0x7E00, and its job's scores are NaN
 (0x7FC00000). The probes below ``2^17`` sample +0, so the two sweep cases
@@ -331,6 +338,9 @@ tile end.
    * - ``smp_outside_sweep_a_minimal``, ``smp_outside_sweep_b``
      - 2 cases at both latencies
      - 6 passed, 0 failed
+   * - ``tile_begin_skipped``
+     - 1 case at both latencies
+     - 3 passed, 0 failed
    * - the other eight ``smp_outside_*`` cases and the four tile cases
      - 12 cases at both latencies
      - 0 passed, 36 failed

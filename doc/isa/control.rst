@@ -81,7 +81,8 @@ An instruction is illegal at decode when any of these holds:
 * it is a REDUCE that breaks the commit rule below;
 * it breaks one of the weight ring rules below.
 
-Other encodings of the class-specific fields are checked by the unit that runs
+These checks apply to an operation whether or not its predicate later skips
+it. Other encodings of the class-specific fields are checked by the unit that runs
 the operation, which retires it with the illegal bit set and without effect.
 The reported fault is the same as for a decode-time check, because faults are
 reported in program order. A FENCE ignores every field except ``OPC``, the

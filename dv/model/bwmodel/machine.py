@@ -362,7 +362,7 @@ class Machine:
             r[regs.STATUS] = 1 << (4 + fault)
             r[regs.IRQ_STATUS] = 0x2
             r[regs.FAULT_INDEX] = fault_index
-        r[regs.RING_HEAD] = head
+        r[regs.RING_HEAD] = head if fault is None else fault_index
         self.fault = fault
         self.fault_at = fault_index
         return fault

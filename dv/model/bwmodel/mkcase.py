@@ -10,7 +10,7 @@ from .mem import CHUNK
 from .units import new_machine
 
 EXPECT_ON_DONE = [regs.STATUS, regs.FAULT_INDEX, regs.RING_HEAD, regs.IRQ_STATUS]
-EXPECT_ON_FAULT = [regs.STATUS, regs.FAULT_INDEX, regs.IRQ_STATUS]
+EXPECT_ON_FAULT = [regs.STATUS, regs.FAULT_INDEX, regs.RING_HEAD, regs.IRQ_STATUS]
 EXPECT_COUNTERS = ["tiles_l0", "tiles_l1", "tiles_full", "records", "retired", "gaussians", "dc_lookups",
                    "dc_hits", "smp_slices"]
 FIELD_MASK = {regs.STATUS: 0x1F3, regs.FAULT_INDEX: 0xFFFF, regs.RING_HEAD: 0xFFFF,

@@ -136,9 +136,13 @@ class Machine:
                 return False
         return True
 
+    # Classes whose W range must not overlap RA or RB. The others never read and
+    # write the scratchpad in one operation (PATH.EMIT only reads its W range).
+    overlap_classes = {isa.CONV, isa.GEMM, isa.NORM, isa.ACTIVATION, isa.REDUCE, isa.BILINEAR, isa.PATH_GATHER}
+
     def reads_own_write(self, op):
         declared = op.ranges()
-        if op.opc == isa.FENCE or "w" not in declared:
+        if op.opc not in self.overlap_classes or "w" not in declared:
             return False
         return any(name in declared and overlaps(declared[name], declared["w"]) for name in ("ra", "rb"))
 

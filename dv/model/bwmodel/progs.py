@@ -1283,3 +1283,90 @@ def smp_stream(setup, case):
 
 
 DIRECTED["smp_stream"] = smp_stream
+
+
+# OVERLAP RULE
+
+OVERLAP_MAP_WIDTH = 32
+OVERLAP_MAP_HEIGHT = 32
+
+
+def _overlap_operation(setup, kind, ra, rb, w, extra, note=""):
+    """One operation of the class with the given ranges, each (base, words) or None."""
+    p = setup.program
+    fields = {}
+    for name, span in (("ra", ra), ("rb", rb), ("w", w)):
+        if span is not None:
+            fields[name + "_base"], fields[name + "_len"] = span
+    slot = None
+    if kind == "CONV":
+        fields.update(ksize=1, cinw=0, coutw=0)
+        slot = dict(inw=3, inh=3, ox0=0, oy0=0, otw=3, oth=3)
+    elif kind == "GEMM":
+        fields.update(kw=0, nw=0, mm=15)
+    elif kind == "NORM":
+        fields.update(mode=1, cw=1, pix=0)
+    elif kind == "ACTIVATION":
+        fields.update(func=0, cw=0, pix=15)
+    elif kind == "REDUCE":
+        fields.update(func=0, axis=0, cw=0, pix=15)
+    elif kind == "BILINEAR":
+        slot = dict(dram_base=MAP_BASE, dram_bytes=512 * setup.meta["vstr"] * 2, vstr=setup.meta["vstr"])
+        fields.update(npix=16, mode=1, x0=4, y0=5, rw=15)
+    elif kind == "PATH_GATHER":
+        fields.update(npix=16, batch=0, row0=0)
+    fields.update(extra)
+    return p.op(getattr(isa, kind), slot=slot, note=f"{kind} {note}".strip(), **fields)
+
+
+def overlap(setup, case):
+    """An operation of one class between two legal ones of the same class. The
+    middle one takes the ranges of the case, the others ranges of their own."""
+    kind = case["class"]
+    p = setup.program
+    rng = setup.rng
+    defaults = {
+        "CONV": (16, 32, 16), "GEMM": (16, 32, 16), "NORM": (2, 8, 2), "ACTIVATION": (16, None, 16),
+        "REDUCE": (16, None, 1), "BILINEAR": (16, 64, 16), "PATH_GATHER": (16, None, 18),
+    }[kind]
+
+    if kind == "BILINEAR":
+        r = setup.registers
+        r.set("INVD_BASE", 0.25)
+        r.set("INVD_STEP", 0.05)
+        for i, value in enumerate([1.02, 0.03, 0.5, -0.02, 0.98, -0.4, 0.0, 0.0, 1.0]):
+            r.set(f"HOMO_M{i}_V1", value)
+        for i, value in enumerate([-1.5, 0.75, 0.02]):
+            r.set(f"HOMO_B{i}_V1", value)
+        qwl, qhl = ((OVERLAP_MAP_WIDTH + 1) // 2 + 3) // 4, ((OVERLAP_MAP_HEIGHT + 1) // 2 + 1) // 2
+        vstr = 4 * qwl * qhl
+        image = rng.normal(0, 1, (OVERLAP_MAP_HEIGHT, OVERLAP_MAP_WIDTH, 32)).astype(np.float16)
+        size = write_sampling_map(setup.memory, MAP_BASE + 512 * vstr, image)
+        setup.region(MAP_BASE + 512 * vstr, size, "sampled map view 1")
+        setup.meta["vstr"] = vstr
+
+    # inputs of every operation
+    _load_words(setup, p, 0x000, 256, DATA_BASE, "scratchpad image")
+    _load_words(setup, p, 0x1000, 256, DATA_BASE + 0x1_0000, "neighbour image")
+    if kind == "PATH_GATHER":
+        p.op(isa.PATH_BEGIN, tx=0, ty=0)
+
+    def own(base):
+        return [None if words is None else (base + 0x100 * number, words) for number, words in enumerate(defaults)]
+
+    first, last = own(0x1000), own(0x1400)
+    given = [case.get(name) for name in ("ra", "rb", "w")]
+    middle = [tuple(span) if span is not None else None for span in given]
+    _overlap_operation(setup, kind, *first, {})
+    _overlap_operation(setup, kind, *middle, case.get("fields", {}), "under test")
+    _overlap_operation(setup, kind, *last, {})
+
+    if case.get("store"):
+        outputs = [first[2], last[2]] + ([middle[2]] if middle[2] is not None and middle[2][1] else [])
+        for number, (base, words) in enumerate(outputs):
+            _store_words(setup, p, base, words, OUTPUT_BASE + 0x1_0000 * number, f"result {base:#x}")
+    p.fence(end=1)
+    setup.place()
+
+
+DIRECTED["overlap"] = overlap

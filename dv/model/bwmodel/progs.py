@@ -1346,8 +1346,8 @@ def overlap(setup, case):
         setup.meta["vstr"] = vstr
 
     # inputs of every operation
-    _load_words(setup, p, 0x000, 256, DATA_BASE, "scratchpad image")
-    _load_words(setup, p, 0x1000, 256, DATA_BASE + 0x1_0000, "neighbour image")
+    _load_words(setup, p, 0x000, 1024, DATA_BASE, "scratchpad image")
+    _load_words(setup, p, 0x1000, 2048, DATA_BASE + 0x10_0000, "neighbour image")
     if kind == "PATH_GATHER":
         p.op(isa.PATH_BEGIN, tx=0, ty=0)
 

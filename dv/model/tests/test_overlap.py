@@ -93,3 +93,22 @@ def test_other_classes_may_overlap():
         assert not machine.reads_own_write(Operation(0, isa.encode(opc, ranges), [0] * 16))
     for opc in Machine.overlap_classes:
         assert machine.reads_own_write(Operation(0, isa.encode(opc, ranges), [0] * 16))
+
+
+def test_legal_programs_do_not_depend_on_scratchpad_contents():
+    import copy
+
+    from bwmodel import progs
+    from bwmodel.units import new_machine
+    for kind, ranges in LEGAL.items():
+        case = dict(name="overlap", program="overlap", seed=7, store=1, **{"class": kind})
+        case.update(ranges, ra=[100, ranges["ra"][1]], w=[100 - ranges["w"][1], ranges["w"][1]])
+        setup = progs.build(case)
+        results = []
+        for seed in (None, 7):
+            machine = new_machine(setup.memory.copy(), copy.deepcopy(setup.registers), spm_seed=seed)
+            machine.start()
+            assert machine.fault is None, kind
+            written = machine.memory.chunks(machine.memory.write_mask)
+            results.append(b"".join(machine.memory.chunk_bytes(a) for a in written))
+        assert results[0] == results[1], kind

@@ -37,6 +37,20 @@ TOP_MODE_CASES := sh_near_zero sh_near_zero_camera sh_near_zero_d1 sh_near_zero_
   sparse_l1_border sparse_l0_t32 mx_deconv_k2 mx_deconv_k3 mx_deconv_k4 mx_deconv_int8 mx_weight_ring \
   mx_int8_gemm_layouts mx_scores_h1 mx_scores_h3 mx_scores_h8 mx_context_h3 mx_context_h8 mx_context_int8 \
   mx_int8_conv_edge mx_int8_conv_edge_sb mx_wsync_128 mx_wsync_parts mx_wsync_cold
+TOP_OVERLAP_CASES := overlap_conv_w_eq_ra overlap_conv_w_low_end overlap_conv_w_high_end \
+  overlap_conv_adjacent overlap_conv_w_eq_ra_minimal overlap_gemm_w_eq_ra overlap_gemm_w_low_end \
+  overlap_gemm_w_high_end overlap_gemm_adjacent overlap_gemm_w_eq_ra_minimal overlap_norm_w_eq_ra \
+  overlap_norm_w_low_end overlap_norm_w_high_end overlap_norm_adjacent \
+  overlap_norm_w_eq_ra_minimal overlap_activation_w_eq_ra overlap_activation_w_low_end \
+  overlap_activation_w_high_end overlap_activation_adjacent overlap_activation_w_eq_ra_minimal \
+  overlap_reduce_w_eq_ra overlap_reduce_w_low_end overlap_reduce_w_high_end \
+  overlap_reduce_adjacent overlap_reduce_w_eq_ra_minimal overlap_bilinear_w_eq_ra \
+  overlap_bilinear_w_low_end overlap_bilinear_w_high_end overlap_bilinear_adjacent \
+  overlap_bilinear_w_eq_ra_minimal overlap_gather_w_eq_ra overlap_gather_w_low_end \
+  overlap_gather_w_high_end overlap_gather_adjacent overlap_gather_w_eq_ra_minimal \
+  overlap_norm_w_in_rb overlap_gemm_w_in_rb overlap_gemm_w_past_ra overlap_conv_w_in_rb \
+  overlap_reduce_sum_word overlap_activation_skipped overlap_activation_w_len_zero \
+  overlap_activation_w_len_zero_runs overlap_bilinear_ra_len_zero overlap_decide_w_on_ra
 TOP_SHORT_CASES := fence_only ring_wrap dma_roundtrip store_then_load illegal_opcode bad_params \
   bad_params_lag lag_violation fetch_error_decoded fetch_error_after_end dma_read_decerr \
   dma_read_slverr dma_write_decerr dma_write_slverr dma_range_fault dma_spm_range_fault \

@@ -6,9 +6,10 @@ files that the reference model writes for it. A case that ends in a fault is
 checked in four steps:
 
 * The interrupt arrives, BUSY is clear and no AXI burst is left open.
-* ``STATUS``, ``IRQ_STATUS`` and ``FAULT_INDEX`` equal the model's values.
-* The interrupt is still high, and the three registers read the same 20
-  cycles later.
+* ``STATUS``, ``IRQ_STATUS``, ``FAULT_INDEX`` and ``RING_HEAD`` equal the
+  model's values, and ``RING_HEAD`` holds the faulting entry.
+* The interrupt is still high, and ``STATUS``, ``IRQ_STATUS`` and
+  ``FAULT_INDEX`` read the same 20 cycles later.
 * ``STATUS`` is cleared, the job registers return to their reset values and
   ``dma_roundtrip`` runs as a new job without a reset, with its memory and
   counters checked.
@@ -46,6 +47,8 @@ Errors
        ``illegal_path_emit``, ``illegal_fence``, ``illegal_opcode``
    * - Illegal instruction by a common decode rule
      - ``illegal_npix``, ``illegal_range_end``, ``lag_violation``
+   * - W range overlapping RA or RB
+     - the ``overlap_*`` cases, described below
    * - Illegal job parameters at START
      - ``bad_params``, ``bad_params_lag``, ``minimal_rejects_sh2``,
        ``minimal_rejects_sh3``
@@ -80,6 +83,58 @@ FRAME fences follow, and a BILINEAR then asks for 32 lookups with ``LAG`` at
 16. Counted from zero after the fences, its last lookup needs a commit that
 no operation makes, so it must fault as an illegal instruction. Without the
 FRAME bits the same program is legal, which the model checks.
+
+The overlap cases each run three operations of one class (CONV, GEMM, NORM,
+ACTIVATION, REDUCE, BILINEAR or PATH.GATHER) and then a FENCE with END. The
+first and last have ranges of their own, and the middle one takes the ranges
+of the case, so an illegal middle operation must fault with ``FAULT_INDEX``
+and ``RING_HEAD`` at its entry. In the case names, ``<class>`` is ``conv``,
+``gemm``, ``norm``, ``activation``, ``reduce``, ``bilinear`` or ``gather``,
+and ranges are in words:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cases
+     - Middle operation
+     - Outcome
+   * - ``overlap_<class>_w_eq_ra``, also on the minimal build (``_minimal``)
+     - W starts at ``RA_BASE``
+     - illegal
+   * - ``overlap_<class>_w_low_end``, ``overlap_<class>_w_high_end``
+     - the last word of W is the first of RA, or the first word of W the
+       last of RA
+     - illegal
+   * - ``overlap_norm_w_in_rb``, ``overlap_gemm_w_in_rb``,
+       ``overlap_conv_w_in_rb``
+     - W overlaps RB only (BatchNorm RA 0 to 1, RB 10 to 17, W 12 to 13)
+     - illegal
+   * - ``overlap_gemm_w_past_ra``
+     - RA 20 to 51, RB 0 to 31, W 40 to 71 (W meets RA in words 40 to 51)
+     - illegal
+   * - ``overlap_reduce_sum_word``
+     - a sum over RA 0 to 15 into word 8
+     - illegal
+   * - ``overlap_activation_skipped``
+     - W overlaps RA, and ``PMASK`` skips the operation on the Full path
+     - illegal, because the rule is checked at decode
+   * - ``overlap_<class>_adjacent``
+     - W ends exactly where RA begins
+     - done
+   * - ``overlap_activation_w_len_zero``, ``overlap_bilinear_ra_len_zero``
+     - a range of length zero whose base lies in the other range (a skipped
+       ACTIVATION, a BILINEAR in sample mode)
+     - done
+   * - ``overlap_activation_w_len_zero_runs``
+     - as above, but the ACTIVATION runs
+     - range violation, not an illegal instruction
+   * - ``overlap_decide_w_on_ra``
+     - a PATH.DECIDE whose W range covers its statistics word
+     - done, because the rule does not cover DECIDE
+
+On the RTL of release 1.0 every illegal overlap case ends with DONE, so the
+34 of them are listed in the known failures. The 11 legal cases pass at both
+short runs.
 
 The depth cache has no address of its own, so it has no range violation.
 Its table is loaded by the DMA, whose faults are listed above.

@@ -40,6 +40,20 @@ TOP_MODE_CASES := sh_near_zero sh_near_zero_camera sh_near_zero_d1 sh_near_zero_
 TOP_EDGE_CASES := smp_outside_pow2 smp_outside_step smp_outside_sweep_b smp_outside_behind smp_outside_inf \
   smp_outside_far_minimal smp_outside_sweep_a_minimal smp_outside_sweep_c_minimal smp_outside_overflow_minimal \
   smp_outside_nan_minimal tile_cut tile_cut_minimal tile_emit_twice tile_emit_twice_minimal tile_begin_skipped
+TOP_OVERLAP_CASES := overlap_conv_w_eq_ra overlap_conv_w_low_end overlap_conv_w_high_end \
+  overlap_conv_adjacent overlap_conv_w_eq_ra_minimal overlap_gemm_w_eq_ra overlap_gemm_w_low_end \
+  overlap_gemm_w_high_end overlap_gemm_adjacent overlap_gemm_w_eq_ra_minimal overlap_norm_w_eq_ra \
+  overlap_norm_w_low_end overlap_norm_w_high_end overlap_norm_adjacent \
+  overlap_norm_w_eq_ra_minimal overlap_activation_w_eq_ra overlap_activation_w_low_end \
+  overlap_activation_w_high_end overlap_activation_adjacent overlap_activation_w_eq_ra_minimal \
+  overlap_reduce_w_eq_ra overlap_reduce_w_low_end overlap_reduce_w_high_end \
+  overlap_reduce_adjacent overlap_reduce_w_eq_ra_minimal overlap_bilinear_w_eq_ra \
+  overlap_bilinear_w_low_end overlap_bilinear_w_high_end overlap_bilinear_adjacent \
+  overlap_bilinear_w_eq_ra_minimal overlap_gather_w_eq_ra overlap_gather_w_low_end \
+  overlap_gather_w_high_end overlap_gather_adjacent overlap_gather_w_eq_ra_minimal \
+  overlap_norm_w_in_rb overlap_gemm_w_in_rb overlap_gemm_w_past_ra overlap_conv_w_in_rb \
+  overlap_reduce_sum_word overlap_activation_skipped overlap_activation_w_len_zero \
+  overlap_activation_w_len_zero_runs overlap_bilinear_ra_len_zero overlap_decide_w_on_ra
 TOP_SHORT_CASES := fence_only ring_wrap dma_roundtrip store_then_load illegal_opcode bad_params \
   bad_params_lag lag_violation fetch_error_decoded fetch_error_after_end dma_read_decerr \
   dma_read_slverr dma_write_decerr dma_write_slverr dma_range_fault dma_spm_range_fault \
@@ -48,7 +62,7 @@ TOP_SHORT_CASES := fence_only ring_wrap dma_roundtrip store_then_load illegal_op
   $(TOP_ERROR_CASES) $(TOP_MODE_CASES) emit_write_decerr grid_small_k24 grid_minimal_sh0 \
   grid_minimal_t16 grid_minimal_t32 frame_twice frame_twice_lag stall_free fence_fields_ignored \
   mx_drain_ties mx_int8_drain_ties stats_equal_probes vec_fused_random bilinear_projective_cost \
-  grid_small_tau_d_met $(TOP_EDGE_CASES)
+  grid_small_tau_d_met $(TOP_EDGE_CASES) $(TOP_OVERLAP_CASES)
 TOP_SHORT_RUNS := 60:2 400:3
 # The measurement cases run in their own targets.
 TOP_SWEEP_CASES = $(filter-out perf_%,$(CASE_NAMES))

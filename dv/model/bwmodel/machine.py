@@ -136,9 +136,13 @@ class Machine:
                 return False
         return True
 
+    # Classes whose W range must not overlap RA or RB. The others never read and
+    # write the scratchpad in one operation (PATH.EMIT only reads its W range).
+    overlap_classes = {isa.CONV, isa.GEMM, isa.NORM, isa.ACTIVATION, isa.REDUCE, isa.BILINEAR, isa.PATH_GATHER}
+
     def reads_own_write(self, op):
         declared = op.ranges()
-        if op.opc == isa.FENCE or "w" not in declared:
+        if op.opc not in self.overlap_classes or "w" not in declared:
             return False
         return any(name in declared and overlaps(declared[name], declared["w"]) for name in ("ra", "rb"))
 
@@ -362,7 +366,7 @@ class Machine:
             r[regs.STATUS] = 1 << (4 + fault)
             r[regs.IRQ_STATUS] = 0x2
             r[regs.FAULT_INDEX] = fault_index
-        r[regs.RING_HEAD] = head
+        r[regs.RING_HEAD] = head if fault is None else fault_index
         self.fault = fault
         self.fault_at = fault_index
         return fault

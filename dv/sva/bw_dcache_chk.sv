@@ -60,7 +60,12 @@ module bw_dcache_cam_chk (
     input logic [5:0] tree_index,
     input logic [447:0] distance_q,
     input logic commit_take,
-    input logic conv_done
+    input logic conv_done,
+    input logic fault_pending,
+    input logic commit_valid,
+    input logic commit_ready,
+    input logic [8:0] queue_count,
+    input logic [4:0] conv_count
 );
   `include "bw_fp.vh"
 
@@ -80,8 +85,27 @@ module bw_dcache_cam_chk (
     end
   end
 
+  // QUEUE ROOM
+  wire [9:0] waiting = {1'b0, queue_count} + {5'd0, conv_count};
+  assert property (@(posedge clk) disable iff (!rst_n) !flush |-> waiting <= 10'd256);
+  assert property (@(posedge clk) disable iff (!rst_n) !flush && waiting < 10'd256 |-> commit_ready);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !flush && waiting == 10'd256 && !fault_pending |-> !commit_ready);
+
+  // FAULT PENDING
+  assert property (@(posedge clk) disable iff (!rst_n) !flush && fault_pending |-> commit_ready && !commit_take);
+  assert property (@(posedge clk) disable iff (!rst_n) commit_take |-> commit_valid && !fault_pending);
+
+  // Dropped commits leave gaps in the queue, so the order check stops until the next flush.
+  logic dropped;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) dropped <= 1'b0;
+    else if (flush) dropped <= 1'b0;
+    else if (fault_pending) dropped <= 1'b1;
+  end
+
   // The commit applied before lookup n is commit n - L.
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
+  assert property (@(posedge clk) disable iff (!rst_n || flush || dropped || fault_pending)
                    state == 3'd2 |-> queue_head[29:13] == commit_number);
 
   // Valid ranks form a permutation of 0 to n - 1.

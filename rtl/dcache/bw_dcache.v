@@ -15,6 +15,7 @@ module bw_dcache (
     win_ready,
     win_hit,
     win_start,
+    fault_pending,
     commit_valid,
     commit_ready,
     commit_seq,
@@ -47,6 +48,7 @@ module bw_dcache (
   input win_ready;
   output win_hit;
   output [7:0] win_start;
+  input fault_pending;  // commits are taken and dropped
   input commit_valid;
   output commit_ready;
   input [16:0] commit_seq;
@@ -105,31 +107,32 @@ module bw_dcache (
       );
 
       bw_dcache_cam u_cam (
-          .clk         (clk),
-          .rst_n       (rst_n),
-          .flush       (flush),
-          .lag         (lag),
-          .ham_thresh  (ham_thresh),
-          .hyps        (hyps),
-          .log2r       (log2r),
-          .invd_scale  (invd_scale),
-          .invd_offset (invd_offset),
-          .sig_valid   (sig_valid),
-          .sig_ready   (sig_ready),
-          .sig_data    (sig_data),
-          .sig_seq     (sig_seq),
-          .sig_null    (sig_null),
-          .commit_valid(commit_valid),
-          .commit_ready(commit_ready),
-          .commit_seq  (commit_seq),
-          .commit_depth(commit_depth),
-          .commit_null (commit_null),
-          .win_valid   (win_valid),
-          .win_ready   (win_ready),
-          .win_hit     (win_hit),
-          .win_start   (win_start),
-          .perf_lookup (perf_lookup),
-          .perf_hit    (perf_hit)
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .flush        (flush),
+          .lag          (lag),
+          .ham_thresh   (ham_thresh),
+          .hyps         (hyps),
+          .log2r        (log2r),
+          .invd_scale   (invd_scale),
+          .invd_offset  (invd_offset),
+          .sig_valid    (sig_valid),
+          .sig_ready    (sig_ready),
+          .sig_data     (sig_data),
+          .sig_seq      (sig_seq),
+          .sig_null     (sig_null),
+          .fault_pending(fault_pending),
+          .commit_valid (commit_valid),
+          .commit_ready (commit_ready),
+          .commit_seq   (commit_seq),
+          .commit_depth (commit_depth),
+          .commit_null  (commit_null),
+          .win_valid    (win_valid),
+          .win_ready    (win_ready),
+          .win_hit      (win_hit),
+          .win_start    (win_start),
+          .perf_lookup  (perf_lookup),
+          .perf_hit     (perf_hit)
       );
     end else begin : g_none
       // Every pixel misses. A window is queued for the last beat of each pixel.
@@ -150,7 +153,7 @@ module bw_dcache (
       assign perf_hit = 1'b0;
 
       // verilator lint_off UNUSEDSIGNAL
-      wire unused = ^{slice_data, slice_seq, commit_valid, commit_seq, commit_depth, commit_null,
+      wire unused = ^{slice_data, slice_seq, fault_pending, commit_valid, commit_seq, commit_depth, commit_null,
                       hyp_wr_valid, hyp_wr_addr, hyp_wr_data, sig_k, slices, lag, ham_thresh, hyps, log2r,
                       invd_scale, invd_offset};
       // verilator lint_on UNUSEDSIGNAL

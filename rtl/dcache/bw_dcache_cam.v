@@ -18,6 +18,7 @@ module bw_dcache_cam #(
     input      [31:0] sig_data,
     input      [16:0] sig_seq,
     input             sig_null,
+    input             fault_pending,
     input             commit_valid,
     output            commit_ready,
     input      [16:0] commit_seq,
@@ -55,8 +56,12 @@ module bw_dcache_cam #(
   reg [4:0] conv_count;
   reg [CONV_LAT-1:0] conv_valid;
   reg [17:0] conv_tag[0:CONV_LAT-1];  // seq, null
-  assign commit_ready = ~flush & ((queue_count + {{(QUEUE_AW - 4) {1'b0}}, conv_count}) < QUEUE_DEPTH - 1);
-  wire commit_take = commit_valid & commit_ready;
+  wire commit_room = (queue_count + {{(QUEUE_AW - 4) {1'b0}}, conv_count}) < QUEUE_DEPTH;
+
+  // A pending fault stops issue, so an older REDUCE could wait for room that only younger lookups
+  // make. Every commit is taken and dropped then, and the job is aborted anyway.
+  assign commit_ready = ~flush & (commit_room | fault_pending);
+  wire commit_take = commit_valid & ~flush & commit_room & ~fault_pending;
 
   wire recip_valid;
   wire [31:0] recip_value;
@@ -330,7 +335,11 @@ module bw_dcache_cam #(
         ST_IDLE: begin
           if (sig_valid & sig_ready) state <= (sig_seq >= {9'd0, lag}) ? ST_WAIT_COMMIT : ST_LOOK;
         end
-        ST_WAIT_COMMIT: if (queue_read) state <= ST_READ_COMMIT;
+        // The commit may have been dropped under a pending fault, so the lookup goes on without it.
+        ST_WAIT_COMMIT: begin
+          if (queue_read) state <= ST_READ_COMMIT;
+          else if (fault_pending) state <= ST_LOOK;
+        end
         ST_READ_COMMIT: state <= ST_MATCH;
         ST_MATCH: state <= ST_APPLY;
         ST_APPLY: state <= ST_LOOK;
@@ -403,6 +412,7 @@ module bw_dcache_cam #(
   integer j;
   always @(posedge clk) begin
     if (rst_n && !flush) begin
+      assert (queue_count + {{(QUEUE_AW - 4) {1'b0}}, conv_count} <= QUEUE_DEPTH);
       if (state == ST_READ_COMMIT) assert (queue_head[QUEUE_W-1:13] == commit_number);
       if (state == ST_LOOK)
         assert (applied == ((look_seq >= {9'd0, lag}) ? look_seq - {9'd0, lag} + 17'd1 : 17'd0));

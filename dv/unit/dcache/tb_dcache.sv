@@ -24,6 +24,7 @@ module tb_dcache;
   reg win_ready = 0;
   wire win_hit;
   wire [7:0] win_start;
+  reg fault_pending = 0;
   reg commit_valid = 0;
   wire commit_ready;
   reg [16:0] commit_seq;
@@ -36,31 +37,32 @@ module tb_dcache;
   wire perf_hit;
 
   bw_dcache dut (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .job_cfg     (job_cfg),
-      .job_start   (job_start),
-      .frame_start (frame_start),
-      .slice_valid (slice_valid),
-      .slice_ready (slice_ready),
-      .slice_data  (slice_data),
-      .slice_last  (slice_last),
-      .slice_seq   (slice_seq),
-      .slice_null  (slice_null),
-      .win_valid   (win_valid),
-      .win_ready   (win_ready),
-      .win_hit     (win_hit),
-      .win_start   (win_start),
-      .commit_valid(commit_valid),
-      .commit_ready(commit_ready),
-      .commit_seq  (commit_seq),
-      .commit_depth(commit_depth),
-      .commit_null (commit_null),
-      .hyp_wr_valid(hyp_wr_valid),
-      .hyp_wr_addr (hyp_wr_addr),
-      .hyp_wr_data (hyp_wr_data),
-      .perf_lookup (perf_lookup),
-      .perf_hit    (perf_hit)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .job_cfg      (job_cfg),
+      .job_start    (job_start),
+      .frame_start  (frame_start),
+      .slice_valid  (slice_valid),
+      .slice_ready  (slice_ready),
+      .slice_data   (slice_data),
+      .slice_last   (slice_last),
+      .slice_seq    (slice_seq),
+      .slice_null   (slice_null),
+      .win_valid    (win_valid),
+      .win_ready    (win_ready),
+      .win_hit      (win_hit),
+      .win_start    (win_start),
+      .fault_pending(fault_pending),
+      .commit_valid (commit_valid),
+      .commit_ready (commit_ready),
+      .commit_seq   (commit_seq),
+      .commit_depth (commit_depth),
+      .commit_null  (commit_null),
+      .hyp_wr_valid (hyp_wr_valid),
+      .hyp_wr_addr  (hyp_wr_addr),
+      .hyp_wr_data  (hyp_wr_data),
+      .perf_lookup  (perf_lookup),
+      .perf_hit     (perf_hit)
   );
 
   // TEST VECTORS
@@ -221,6 +223,104 @@ module tb_dcache;
     end
   endtask
 
+  // COMMIT QUEUE
+  task automatic check(input bit ok, input string msg);
+    checks = checks + 1;
+    if (!ok) begin
+      errors = errors + 1;
+      $display("FAIL %s", msg);
+    end
+  endtask
+
+  task automatic restart(input integer lag);
+    job_cfg[BW_JOB_LAG+:BW_JOB_LAG_W] = lag[7:0];
+    job_cfg[BW_JOB_CHANNELS+:BW_JOB_CHANNELS_W] = 9'd32;
+    job_start <= 1;
+    @(posedge clk);
+    job_start <= 0;
+    repeat (3) @(posedge clk);
+  endtask
+
+  // Offers commit seq and waits up to a number of cycles for it to be taken. The caller drops
+  // commit_valid after its last commit.
+  task automatic offer_commit(input integer seq, input integer wait_max, output bit taken);
+    integer waited;
+    commit_valid <= 1;
+    commit_null <= 0;
+    commit_seq <= seq[16:0];
+    commit_depth <= 32'h3F80_0000;
+    waited = 0;
+    @(negedge clk);
+    while (!commit_ready && waited < wait_max) begin
+      @(negedge clk);
+      waited = waited + 1;
+    end
+    taken = commit_ready;
+    @(posedge clk);
+  endtask
+
+  // Before any lookup the queue takes commits 0 to 255 and refuses 256. Under a pending fault
+  // every later commit is taken at once.
+  task automatic queue_capacity();
+    integer n, accepted;
+    bit taken;
+    restart(1);
+    accepted = 0;
+    taken = 1;
+    for (n = 0; n < 300 && taken; n = n + 1) begin
+      offer_commit(n, 200, taken);
+      if (taken) accepted = accepted + 1;
+    end
+    check(accepted == (nocache ? 300 : 256), $sformatf("queue took %0d commits before any lookup", accepted));
+    fault_pending <= 1;
+    @(posedge clk);
+    for (n = accepted; n < 320; n = n + 1) begin
+      offer_commit(n, 0, taken);
+      check(taken, $sformatf("commit %0d refused while a fault is pending", n));
+    end
+    commit_valid <= 0;
+    fault_pending <= 0;
+  endtask
+
+  // Lookups 1 to 7 wait for commits 0 to 6, which a pending fault has dropped. They must
+  // still produce their windows.
+  task automatic lookups_after_drop();
+    integer n, windows, cycles;
+    bit taken;
+    restart(1);
+    fault_pending <= 1;
+    @(posedge clk);
+    for (n = 0; n < 7; n = n + 1) offer_commit(n, 0, taken);
+    commit_valid <= 0;
+    windows = 0;
+    cycles = 0;
+    win_ready <= 1;
+    slice_data <= 512'd0;
+    slice_last <= 1;
+    slice_null <= 1;
+    for (n = 0; n < 8; n = n + 1) begin
+      slice_valid <= 1;
+      slice_seq <= n[16:0];
+      @(negedge clk);
+      while (!slice_ready && cycles < 2000) begin
+        if (win_valid) windows = windows + 1;
+        @(negedge clk);
+        cycles = cycles + 1;
+      end
+      if (win_valid) windows = windows + 1;
+      @(posedge clk);
+    end
+    slice_valid <= 0;
+    while (windows < 8 && cycles < 2000) begin
+      @(negedge clk);
+      if (win_valid) windows = windows + 1;
+      cycles = cycles + 1;
+    end
+    win_ready <= 0;
+    check(windows == 8 && cycles < 2000, $sformatf("%0d of 8 windows after dropped commits", windows));
+    fault_pending <= 0;
+  endtask
+
   // PHASES
   integer ph, t, guard;
   initial begin
@@ -269,6 +369,8 @@ module tb_dcache;
     end
 
     check_counters();
+    queue_capacity();
+    lookups_after_drop();
     $display("dcache: %0d checks, %0d mismatches", checks, errors);
     if (errors != 0 || checks == 0) $fatal(1, "dcache test failed");
     $finish;

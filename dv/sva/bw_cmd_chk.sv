@@ -132,13 +132,52 @@ module bw_cmd_decode_chk #(
 ) (
     input logic clk,
     input logic rst_n,
+    input logic start,
+    input logic flush,
+    input logic [7:0] lag,
+    input logic accept,
+    input logic [127:0] in_instr,
+    input logic s1_valid,
+    input logic s2_fault,
     input logic [CNT_W-1:0] lookups,
     input logic [CNT_W-1:0] commits
 );
+  `include "bw_defs.vh"
 
   always @(posedge clk) begin
     if (!rst_n) assert (lookups == '0 && commits == '0);
   end
+
+  // COMMIT RULE
+  wire [5:0] opcode = in_instr[BW_I_OPC+:6];
+  wire [6:0] npix = in_instr[BW_I_NPIX+:7];
+  longint freed;
+  logic commit_over;
+  always_comb begin
+    freed = lookups > lag ? longint'(lookups) - longint'(lag) : 0;
+    commit_over = opcode == BW_OPC_REDUCE && in_instr[BW_I_SEQF] && npix != 0 &&
+        longint'(commits) + longint'(npix) - 1 >= 256 + freed;
+  end
+
+  // READ AND WRITE OVERLAP
+  function automatic logic shares(int a_base, int a_len, int b_base, int b_len);
+    return a_len != 0 && b_len != 0 && a_base < b_base + b_len && b_base < a_base + a_len;
+  endfunction
+
+  logic overlap;
+  always_comb begin
+    overlap = opcode inside {BW_OPC_CONV, BW_OPC_GEMM, BW_OPC_NORM, BW_OPC_ACT, BW_OPC_REDUCE,
+                             BW_OPC_BILINEAR, BW_OPC_PATH_GATHER} &&
+        (shares(in_instr[BW_I_RA_BASE+:13], in_instr[BW_I_RA_LEN+:13], in_instr[BW_I_W_BASE+:13],
+                in_instr[BW_I_W_LEN+:13]) ||
+         shares(in_instr[BW_I_RB_BASE+:13], in_instr[BW_I_RB_LEN+:13], in_instr[BW_I_W_BASE+:13],
+                in_instr[BW_I_W_LEN+:13]));
+  end
+
+  // An instruction that enters the second stage breaking either rule leaves it as a fault.
+  wire enters = accept && !start && !flush && !(s1_valid && s2_fault);
+  assert property (@(posedge clk) disable iff (!rst_n) enters && commit_over |=> s1_valid && s2_fault);
+  assert property (@(posedge clk) disable iff (!rst_n) enters && overlap |=> s1_valid && s2_fault);
 
 endmodule
 
@@ -149,6 +188,13 @@ bind bw_cmd_decode bw_cmd_decode_chk #(
 ) u_bw_cmd_decode_chk (
     .clk(clk),
     .rst_n(rst_n),
+    .start(start),
+    .flush(flush),
+    .lag(lag),
+    .accept(accept),
+    .in_instr(in_instr),
+    .s1_valid(s1_valid),
+    .s2_fault(s2_fault),
     .lookups(lookups),
     .commits(commits)
 );

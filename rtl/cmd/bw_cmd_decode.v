@@ -23,6 +23,7 @@ module bw_cmd_decode (
 
   localparam CNT_W = BW_SEQ_W + 1;
   localparam [13:0] SPM_LIMIT = BW_SPM_WORDS;
+  localparam [CNT_W:0] QUEUE_ROOM = 256;  // depth-cache commit queue
 
   input wire clk;
   input wire rst_n;
@@ -116,6 +117,11 @@ module bw_cmd_decode (
   wire takes_commits = is_reduce & seqf;
   wire frame_fence = is_fence & in_instr[BW_I_FENCE_FRAME];
 
+  // commit queue room
+  wire [8:0] room_offset = 9'd256 - {1'b0, lag};
+  wire lookups_freed = lookups > {{(CNT_W - 8) {1'b0}}, lag};
+  wire [CNT_W:0] room_after = {1'b0, lookups} + {{(CNT_W - 8) {1'b0}}, room_offset};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lookups <= {CNT_W{1'b0}};
@@ -149,6 +155,8 @@ module bw_cmd_decode (
   reg [BW_SEQ_W-1:0] s1_seq;
   reg [CNT_W-1:0] s1_last_plus;  // last lookup plus one
   reg [CNT_W-1:0] s1_limit;  // commits plus lag
+  reg [CNT_W-1:0] s1_commit_end;  // last commit plus one
+  reg [CNT_W:0] s1_commit_room;  // 256 plus the commits freed by earlier lookups
   reg s1_ring_conv;
   reg s1_ring_load;
   reg [11:0] s1_pitch;  // K^2 CW OW, weight words over 32
@@ -231,6 +239,8 @@ module bw_cmd_decode (
       s1_seq <= takes_commits ? commits[BW_SEQ_W-1:0] : lookups[BW_SEQ_W-1:0];
       s1_last_plus <= lookups + npix_ext;
       s1_limit <= commits + {{(CNT_W - 8) {1'b0}}, lag};
+      s1_commit_end <= commits + npix_ext;
+      s1_commit_room <= lookups_freed ? room_after : QUEUE_ROOM;
       s1_ring_conv <= (opcode == BW_OPC_CONV) & in_instr[BW_I_WSYNC];
       s1_ring_load <= is_dma_load & in_instr[BW_I_WSYNC];
       s1_pitch <= {6'd0, conv_kk} * {5'd0, conv_cwow};
@@ -255,6 +265,21 @@ module bw_cmd_decode (
   wire s2_store = s2_opcode == BW_OPC_DMA_STORE;
   // A lookup n_last needs commit n_last - LAG from an earlier operation.
   wire lag_bad = s2_bilinear & s2_seqf & (s1_instr[BW_I_NPIX+:7] != 7'd0) & (s1_last_plus > s1_limit);
+
+  // Commit m_last must find room in the queue of 256, which lookups older than LAG free.
+  wire s2_reduce = s2_opcode == BW_OPC_REDUCE;
+  wire commit_bad = s2_reduce & s2_seqf & (s1_instr[BW_I_NPIX+:7] != 7'd0) &
+      ({1'b0, s1_commit_end} > s1_commit_room);
+
+  // READ AND WRITE OVERLAP
+  // Checked here from the registered range ends, because an add and a compare in series do not
+  // fit the first stage.
+  wire overlap_class = (s2_opcode == BW_OPC_CONV) | (s2_opcode == BW_OPC_GEMM) |
+      (s2_opcode == BW_OPC_NORM) | (s2_opcode == BW_OPC_ACT) | s2_reduce | s2_bilinear |
+      (s2_opcode == BW_OPC_PATH_GATHER);
+  wire ra_overlap = ra_valid & w_valid & ({1'b0, ra_start} < s1_w_end) & ({1'b0, w_start} < s1_ra_end);
+  wire rb_overlap = rb_valid & w_valid & ({1'b0, rb_start} < s1_w_end) & ({1'b0, w_start} < s1_rb_end);
+  wire overlap_bad = overlap_class & (ra_overlap | rb_overlap);
 
   wire [39:0] dram_base = s1_ext[BW_X_DRAM_BASE+:40];
   wire [31:0] dram_bytes = s1_ext[BW_X_DRAM_BYTES+:32];
@@ -292,7 +317,7 @@ module bw_cmd_decode (
   wire ring_bad = ring_conv_bad | ring_load_bad | (ring_owed & ~s2_ring_load);
 
   wire s2_fetch_error = s1_resp != BW_RESP_OKAY;
-  assign s2_fault = s2_fetch_error | s1_illegal | lag_bad | ring_bad;
+  assign s2_fault = s2_fetch_error | s1_illegal | lag_bad | commit_bad | overlap_bad | ring_bad;
   wire s2_push = s1_valid & push_ready & ~s2_fault;
 
   always @(posedge clk or negedge rst_n) begin

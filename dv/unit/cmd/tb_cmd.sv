@@ -352,6 +352,27 @@ module tb_cmd;
     return 0;
   endfunction
 
+  // The reference itself must have found the decode fault, at ring index index.
+  task automatic expect_illegal(input string name, input int index);
+    checks++;
+    if (!exp_fault || exp_code != 5'b00001 || exp_index != index)
+      fail($sformatf("%s: reference expects no illegal instruction at %0d", name, index));
+  endtask
+
+  // W against RA and RB of one operation, for the classes that may not overlap them
+  function automatic bit rw_overlap(bit [127:0] i);
+    bit [5:0] opc = i[5:0];
+    int ra_b = i[28:16], ra_l = i[41:29], rb_b = i[54:42], rb_l = i[67:55];
+    int w_b = i[80:68], w_l = i[93:81];
+    if (!(opc inside {BW_OPC_CONV, BW_OPC_GEMM, BW_OPC_NORM, BW_OPC_ACT, BW_OPC_REDUCE,
+                      BW_OPC_BILINEAR, BW_OPC_PATH_GATHER}))
+      return 0;
+    if (w_l == 0) return 0;
+    if (ra_l != 0 && ra_b < w_b + w_l && w_b < ra_b + ra_l) return 1;
+    if (rb_l != 0 && rb_b < w_b + w_l && w_b < rb_b + rb_l) return 1;
+    return 0;
+  endfunction
+
   function automatic void reference(int lag, int head_index);
     bit [127:0] slots[16];
     longint lookups = 0, commits = 0;
@@ -396,6 +417,10 @@ module tb_cmd;
         if (in[93:81] != 0 && int'(in[80:68]) + int'(in[93:81]) > 7168) illegal = 1;
         if (opc == BW_OPC_BILINEAR && in[101] && npix > 0 && lookups + npix - 1 - lag >= commits)
           illegal = 1;
+        if (opc == BW_OPC_REDUCE && in[101] && npix > 0 &&
+            commits + npix - 1 >= 256 + (lookups > lag ? lookups - lag : 0))
+          illegal = 1;
+        if (rw_overlap(in)) illegal = 1;
         if (opc == BW_OPC_DMA_LOAD || opc == BW_OPC_DMA_STORE)
           if (dma_illegal(in, in[13] ? slots[in[12:9]] : 128'd0)) illegal = 1;
       end
@@ -971,7 +996,8 @@ module tb_cmd;
           end
         end
         if (opc == BW_OPC_REDUCE && $urandom_range(1)) begin
-          int np = $urandom_range(64);
+          longint room = 256 + (lookups > lag ? lookups - lag : 0) - commits;
+          int np = (room > 64) ? $urandom_range(64) : (room > 0 ? $urandom_range(int'(room)) : 0);
           i = with_seq(i, np);
           commits += np;
         end
@@ -981,6 +1007,7 @@ module tb_cmd;
           i = with_seq(i, np);
           lookups += np;
         end
+        if (rw_overlap(i) && !(allow_illegal && $urandom_range(40) == 0)) i[93:81] = 0;
         i = with_delay(i, spread ?
                        20 + $urandom_range(60) : ($urandom_range(3) == 0 ? $urandom_range(40) : 0));
         if (allow_faults && $urandom_range(60) == 0) i = with_fault(i, 5'($urandom_range(1, 31)));
@@ -1186,6 +1213,70 @@ module tb_cmd;
         fence(1)
     };
     run_job("lag_frame", 8, 0);
+
+    // commit rule: four batches of 64 fill the queue before any lookup
+    prog.delete();
+    for (int j = 0; j < 4; j++) prog.push_back(with_seq(op(BW_OPC_REDUCE), 64));
+    prog.push_back(fence(1));
+    run_job("commit_queue_full", 64, 0);
+    prog.delete();
+    for (int j = 0; j < 4; j++) prog.push_back(with_seq(op(BW_OPC_REDUCE), 64));
+    prog.push_back(with_seq(op(BW_OPC_REDUCE), 1));
+    prog.push_back(fence(1));
+    run_job("commit_queue_over", 64, 0);
+    expect_illegal("commit_queue_over", 4);
+    // lookups 0 to 71 free commits 0 to 63 at a lag of 8, so commits up to 319 fit
+    prog = '{
+        with_seq(op(BW_OPC_BILINEAR), 8),
+        with_seq(op(BW_OPC_REDUCE), 64),
+        with_seq(op(BW_OPC_BILINEAR), 64),
+        with_seq(op(BW_OPC_REDUCE), 64),
+        with_seq(op(BW_OPC_REDUCE), 64),
+        with_seq(op(BW_OPC_REDUCE), 64),
+        with_seq(op(BW_OPC_REDUCE), 64),
+        fence(1)
+    };
+    run_job("commit_room_freed", 8, 0);
+    prog.insert(7, with_seq(op(BW_OPC_REDUCE), 1));
+    run_job("commit_room_freed_over", 8, 0);
+    expect_illegal("commit_room_freed_over", 7);
+    // skipped REDUCEs take their numbers, and a frame restarts them
+    prog.delete();
+    for (int j = 0; j < 4; j++) begin
+      prog.push_back(with_seq(op(BW_OPC_REDUCE), 64));
+      prog[j][8:6] = 3'b010;
+    end
+    prog.push_back(fence(0, 1));
+    for (int j = 0; j < 4; j++) prog.push_back(with_seq(op(BW_OPC_REDUCE), 64));
+    prog.push_back(fence(1));
+    run_job("commit_frame", 64, 0);
+    prog.insert(4, with_seq(op(BW_OPC_REDUCE), 1));
+    prog[4][8:6] = 3'b100;
+    run_job("commit_skipped_over", 64, 0);
+    expect_illegal("commit_skipped_over", 4);
+
+    // read and write overlap: one shared word, adjacent ranges and the classes exempt
+    begin
+      bit [5:0] classes[] = '{BW_OPC_CONV, BW_OPC_GEMM, BW_OPC_NORM, BW_OPC_ACT, BW_OPC_REDUCE,
+                              BW_OPC_BILINEAR, BW_OPC_PATH_GATHER};
+      prog.delete();
+      foreach (classes[c]) begin
+        prog.push_back(op(classes[c], 100, 16, 200, 8, 116, 4));
+        prog.push_back(op(classes[c], 100, 16, 200, 8, 196, 4));
+        prog.push_back(op(classes[c], 100, 16, 0, 0, 104, 0));
+      end
+      prog.push_back(op(BW_OPC_PATH_EMIT, 100, 16, 0, 0, 110, 4));
+      prog.push_back(fence(1));
+      run_job("overlap_adjacent", 64, 0);
+      foreach (classes[c]) begin
+        prog = '{op(BW_OPC_GEMM), op(classes[c], 100, 16, 0, 0, 115, 4), fence(1)};
+        run_job($sformatf("overlap_ra_%0d", classes[c]), 64, 0);
+        expect_illegal("overlap_ra", 1);
+        prog = '{op(BW_OPC_GEMM), op(classes[c], 0, 0, 200, 8, 196, 5), fence(1)};
+        run_job($sformatf("overlap_rb_%0d", classes[c]), 64, 0);
+        expect_illegal("overlap_rb", 1);
+      end
+    end
     // weight ring: two ring CONVs of eight 32-word chunks each, loads streamed behind them
     ring_slots();
     prog.push_back(ring_conv(1024, 4, 1, 2, 4, 4));

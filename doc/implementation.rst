@@ -270,12 +270,12 @@ constraints as ``make synth``:
      - Worst from an input (ps)
      - Estimate (ps)
    * - ``bw_cmd``
-     - 59,705
-     - 16,269
-     - 9,059
-     - +173
-     - +434
-     - +61
+     - 59,999
+     - 16,306
+     - 9,085
+     - +243
+     - +549
+     - +316
    * - ``bw_dma``
      - 159,998
      - 38,149
@@ -312,12 +312,12 @@ constraints as ``make synth``:
      - +152
      - +325
    * - ``bw_dcache``
-     - 134,733
-     - 23,203
-     - 37,600
-     - +208
-     - +24
-     - +180
+     - 137,692
+     - 23,489
+     - 37,948
+     - +143
+     - +49
+     - +135
    * - ``bw_tile``
      - 1,103,541
      - 160,468
@@ -415,12 +415,16 @@ the count to this stage, it missed by 80 ps on 34 endpoints.
 Earlier runs of ``bw_smp`` registered the job fields at the unit's input,
 because without that register the unit missed by 70 ps from ``job_cfg``
 through the sample address into the write data of its output queue. The
-``bw_dcache`` row was taken with ``make synth-dcache`` on the RTL of this
-release, with the signature ring in one single-port RAM, which leaves the
-unit seven macros. Its worst register-to-register path (+208 ps) is the
-last stage of an adder in the hash's dot product, and its worst input path
-(+24 ps) runs from ``job_cfg`` into the entry ranks of the tag CAM under the
-unit-alone port budget. No path of its ``bw_fp16_mac`` fails.
+``bw_dcache`` row was taken with ``make synth-dcache``, with the signature
+ring in one single-port RAM, which leaves the unit seven macros. It was taken
+again after the commit queue was made to hold 256 commits and the unit gained
+the ``fault_pending`` input, under which it takes and drops every commit.
+Its worst register-to-register path (+143 ps) runs in the hash's dot product,
+from the normalizing count to the result of a ``bw_fp16_mac``
+(``u_core.s2_zeros`` to ``u_core.s3_y``). Its worst input path (+49 ps) runs
+from ``commit_depth`` into the seed of the reciprocal under the unit-alone
+port budget. Before these changes the same paths were at +208 ps and +24 ps
+(then from ``job_cfg`` into the entry ranks), with 134,733 cells.
 
 The ``bw_mx`` row at ``DIM=8`` is the layout size, from ``make
 synth-mx-dim8`` at medium effort and with the memory limit at the default
@@ -622,7 +626,13 @@ has +339 ps.
 
 The rows of ``bw_cmd``, ``bw_dma`` and ``bw_tile`` come from ``make
 synth-cmd``, ``make synth-dma`` and ``make synth-tile`` at the default medium
-effort. The ``bw_dma`` row was taken after each load engine's queue of runs
+effort. The ``bw_cmd`` row was taken again after decode gained the commit rule
+and the read-write overlap check. Both sit in the second decode stage and
+compare registered sums, because a range end and its compare in series would
+not fit the first. The worst register-to-register path (+243 ps, +173 ps
+before) runs from the system-memory base of the second stage through the sum
+of its range end into the issue queue. The unit grew by 294 cells and 37
+registers. The ``bw_dma`` row was taken after each load engine's queue of runs
 in flight grew from four to eight entries, and again after the scratchpad lane
 moved into ``bw_dma_lane``. Before that move the unit had 160,082 cells, its
 worst input path (-28 ps) ran from ``fill_req_valid`` through the read

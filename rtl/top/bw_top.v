@@ -582,7 +582,7 @@ module bw_top #(
       .win_ready(dc_win_ready),
       .win_hit(dc_win_hit),
       .win_start(dc_win_start),
-      .fault_pending(wring_open),
+      .fault_pending(wring_open),  // the pending fault also opens the weight ring
       .commit_valid(commit_valid),
       .commit_ready(commit_ready),
       .commit_seq(commit_seq),

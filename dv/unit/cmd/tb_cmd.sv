@@ -533,6 +533,9 @@ module tb_cmd;
   int stall_cycles;
   int max_flight;
   int overlap_seen;  // issues made while an independent op was in flight
+  int open_in_flight;  // cycles with a pending fault signalled behind an op in flight
+
+  always @(posedge clk) if (rst_n && wring_open && flight.size() != 0) open_in_flight++;
 
   function automatic bit spm_hit(int a_base, int a_len, int b_base, int b_len);
     if (a_len == 0 || b_len == 0) return 0;
@@ -744,6 +747,7 @@ module tb_cmd;
     stall_cycles = 0;
     max_flight = 0;
     overlap_seen = 0;
+    open_in_flight = 0;
     ring_reads = 0;
     ring_load_overlap = 0;
     tb_loaded = 4'hF;
@@ -1254,6 +1258,13 @@ module tb_cmd;
     prog[4][8:6] = 3'b100;
     run_job("commit_skipped_over", 64, 0);
     expect_illegal("commit_skipped_over", 4);
+
+    // A younger fault is signalled to the depth cache while the REDUCE ahead of it still waits.
+    prog = '{with_delay(with_seq(op(BW_OPC_REDUCE), 64), 120), op(6'h07), fence(1)};
+    run_job("fault_behind_reduce", 64, 0);
+    expect_illegal("fault_behind_reduce", 1);
+    checks++;
+    if (open_in_flight == 0) fail("fault_behind_reduce: no pending fault while the REDUCE ran");
 
     // read and write overlap: one shared word, adjacent ranges and the classes exempt
     begin

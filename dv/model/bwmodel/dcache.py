@@ -3,7 +3,7 @@ import math
 import numpy as np
 
 from . import fp
-from .machine import Machine
+from .machine import COMMIT_QUEUE, Machine
 
 ENTRIES = 64
 
@@ -81,6 +81,8 @@ class DepthCache:
     # COMMITS
 
     def commit(self, machine, seq, depth):
+        if len(self.pending) >= COMMIT_QUEUE:
+            raise RuntimeError(f"commit {seq} finds the queue full")
         self.pending[seq] = depth
 
     def apply_up_to(self, machine, last):

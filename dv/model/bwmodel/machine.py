@@ -9,6 +9,7 @@ FAULT_RANGE = 1
 FAULT_QUAT = 2
 FAULT_DECERR = 3
 FAULT_SLVERR = 4
+COMMIT_QUEUE = 256  # depth commits the cache holds ahead of their lookups
 
 
 class JobHang(Exception):
@@ -292,6 +293,14 @@ class Machine:
                 return older
         return fault
 
+    # COMMIT RULE
+
+    def breaks_commit_rule(self, npix):
+        """Commit m leaves the queue at lookup m + LAG, so only the lookups decoded so far
+        are sure to make room. Later lookups may never come, and the REDUCE would not retire."""
+        last = self.seq_commit + npix - 1
+        return npix > 0 and last >= COMMIT_QUEUE + max(0, self.seq_lookup - self.job.lag)
+
     def issue(self, index, word):
         opc = isa.get_bits(word, 0, 6)
         if opc == isa.SET:
@@ -325,6 +334,9 @@ class Machine:
             op.seq = self.seq_lookup
             self.seq_lookup += op.f.npix
         elif op.f.seqf and op.opc == isa.REDUCE:
+            if self.breaks_commit_rule(op.f.npix):
+                self.trace.append((index, "commit rule"))
+                return self.ring_flush((index, FAULT_ILLEGAL))
             op.seq = self.seq_commit
             self.seq_commit += op.f.npix
         if op.f.pmask and op.opc != isa.FENCE:

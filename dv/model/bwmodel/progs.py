@@ -675,8 +675,84 @@ def lag_violation(setup, case):
     setup.place()
 
 
+def commit_steps(setup, case):
+    """Depth commits and lookups in the order of case["steps"]. ["reduce", NPIX] is a depth
+    expectation with SEQF over one-hot probabilities (["reduce", NPIX, PMASK] with a predicate),
+    ["bilinear", NPIX] a sample-mode BILINEAR with SEQF, ["table"] the hyperplane-table load,
+    ["frame"] a FENCE with FRAME, and ["opcode", OPC] or ["activation", FUNC] an illegal
+    instruction. Every result is stored."""
+    rng = setup.rng
+    r = setup.registers
+    width = height = 16
+    r.set("LAG", case.get("lag", 64))
+    r.set("VIEWS", 2)
+    r.set("MAP_SIZE", (height << 16) | width)
+    r.set("CHANNELS", 32)
+    r.set("HYPS", 16)
+    r.set("SIG_K", 8)
+    r.set("INVD_BASE", 0.25)
+    r.set("INVD_STEP", 0.05)
+    r.set("INVD_SCALE", 20.0)
+    r.set("INVD_OFFSET", -5.0)
+    for i, value in enumerate((1, 0, 0, 0, 1, 0, 0, 0, 1)):
+        r.set(f"HOMO_M{i}_V1", float(value))
+    p = setup.program
+
+    # inputs
+    table = rng.normal(0, 1, 8 * 32).astype(np.float16)
+    setup.memory.write(DATA_BASE, table.tobytes(), track=False)
+    setup.region(DATA_BASE, 512, "hyperplane table")
+    probabilities = np.zeros((64, 16), dtype=np.float32)
+    probabilities[np.arange(64), rng.integers(0, 16, 64)] = 1.0
+    _load_words(setup, p, 0x000, 64, DATA_BASE + 0x1000, "probabilities", probabilities.view(np.float16))
+    _load_words(setup, p, 0x040, 64, DATA_BASE + 0x2000, "reference features")
+    _load_words(setup, p, 0x100, 64, DATA_BASE + 0x3000, "depth words before")
+    image = rng.normal(0, 1, (height, width, 32)).astype(np.float16)
+    vstr = 4 * ((width // 2 + 3) // 4) * ((height // 2 + 1) // 2)
+    size = write_sampling_map(setup.memory, MAP_BASE + 512 * vstr, image)
+    setup.region(MAP_BASE + 512 * vstr, size, "sampled map view 1")
+    slot = dict(dram_base=MAP_BASE, dram_bytes=2 * 512 * vstr, vstr=vstr, k0=0, kn=0)
+
+    reduces = bilinears = 0
+    for step in case["steps"]:
+        kind = step[0]
+        if kind == "reduce":
+            npix, pmask = step[1], step[2] if len(step) > 2 else 0
+            p.op(isa.REDUCE, ra_base=0x000, ra_len=npix, w_base=0x100 + 4 * reduces, w_len=(npix + 15) // 16,
+                 npix=npix, seqf=1, func=3, cw=0, pmask=pmask, note=f"REDUCE {reduces + 1}, NPIX {npix}")
+            reduces += 1
+        elif kind == "bilinear":
+            npix = step[1]
+            p.op(isa.BILINEAR, slot=slot, ra_base=0x040, ra_len=64, rb_base=0xC00, rb_len=1024,
+                 w_base=0x400 + 64 * bilinears, w_len=npix, npix=npix, seqf=1, mode=0,
+                 x0=8 * (bilinears % 2), y0=8 * (bilinears // 2 % 2), rw=7,
+                 note=f"BILINEAR {bilinears + 1}, NPIX {npix}")
+            bilinears += 1
+        elif kind == "table":
+            load(p, 0, 0, DATA_BASE, 512, 512, table=1)
+        elif kind == "frame":
+            p.fence(frame=1)
+        elif kind == "opcode":
+            p.raw(isa.put_bits(0, 0, 6, step[1]), "illegal opcode")
+        elif kind == "activation":
+            p.op(isa.ACTIVATION, ra_base=0x000, ra_len=1, w_base=0x700, w_len=1, func=step[1])
+        else:
+            raise ValueError(f"unknown step {kind}")
+    assert reduces <= 16 and bilinears <= 8, "results would leave their scratchpad regions"
+
+    # results
+    out = DATA_BASE + 0x10_0000
+    if reduces:
+        _store_words(setup, p, 0x100, 4 * reduces, out, "depths")
+    if bilinears:
+        _store_words(setup, p, 0x400, 64 * bilinears, out + 0x1_0000, "samples")
+    p.fence(end=1)
+    setup.place()
+
+
 DIRECTED["bilinear_sample"] = bilinear_sample
 DIRECTED["lag_violation"] = lag_violation
+DIRECTED["commit_steps"] = commit_steps
 
 
 # COMPUTE CLASSES

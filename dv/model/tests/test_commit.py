@@ -1,3 +1,6 @@
+import json
+import os
+
 from bwmodel import mkcase
 from bwmodel.dcache import DepthCache
 from bwmodel.machine import COMMIT_QUEUE, FAULT_ILLEGAL
@@ -108,3 +111,27 @@ def test_queue_holds_exactly_256():
         pass
     else:
         raise AssertionError("commit 256 entered a full queue")
+
+
+# TOP-LEVEL CASES
+
+def test_case_outcomes():
+    cases = os.path.join(os.path.dirname(__file__), "..", "..", "tests", "cases")
+    expected = {
+        "commit_queue_full": None, "commit_queue_full_lag1": None, "commit_queue_full_lag128": None,
+        "commit_queue_full_frame": None, "commit_frame_restart": None, "commit_ahead_lag1": None,
+        "commit_ahead_lag1_minimal": None, "commit_ahead_lag64": None, "commit_ahead_lag128": None,
+        "commit_over_257": "REDUCE 5, NPIX 1", "commit_over_320_lag1": "REDUCE 5, NPIX 64",
+        "commit_over_lookups": "REDUCE 5, NPIX 64", "commit_over_opcode": "REDUCE 5, NPIX 64",
+        "commit_over_activation": "REDUCE 5, NPIX 64", "commit_over_skipped": "REDUCE 5, NPIX 1",
+        "commit_ahead_over_lag1": "REDUCE 5, NPIX 64", "commit_ahead_over_lag1_minimal": "REDUCE 5, NPIX 64",
+        "commit_queued_opcode": "illegal opcode", "commit_queue_full_opcode": "illegal opcode",
+    }
+    for name, note in expected.items():
+        with open(os.path.join(cases, name + ".json")) as handle:
+            case = json.load(handle)
+        setup, initial, machine, touched, checked = mkcase.run_case(case)
+        if note is None:
+            assert machine.fault is None, name
+        else:
+            assert machine.fault == FAULT_ILLEGAL and setup.program.notes[machine.fault_at] == note, name

@@ -37,6 +37,11 @@ TOP_MODE_CASES := sh_near_zero sh_near_zero_camera sh_near_zero_d1 sh_near_zero_
   sparse_l1_border sparse_l0_t32 mx_deconv_k2 mx_deconv_k3 mx_deconv_k4 mx_deconv_int8 mx_weight_ring \
   mx_int8_gemm_layouts mx_scores_h1 mx_scores_h3 mx_scores_h8 mx_context_h3 mx_context_h8 mx_context_int8 \
   mx_int8_conv_edge mx_int8_conv_edge_sb mx_wsync_128 mx_wsync_parts mx_wsync_cold
+TOP_COMMIT_CASES := commit_queue_full commit_queue_full_lag1 commit_queue_full_lag128 \
+  commit_queue_full_frame commit_frame_restart commit_over_257 commit_over_320_lag1 commit_over_lookups \
+  commit_over_opcode commit_over_activation commit_over_skipped commit_ahead_lag1 \
+  commit_ahead_lag1_minimal commit_ahead_lag64 commit_ahead_lag128 commit_ahead_over_lag1 \
+  commit_ahead_over_lag1_minimal commit_queued_opcode commit_queue_full_opcode
 TOP_SHORT_CASES := fence_only ring_wrap dma_roundtrip store_then_load illegal_opcode bad_params \
   bad_params_lag lag_violation fetch_error_decoded fetch_error_after_end dma_read_decerr \
   dma_read_slverr dma_write_decerr dma_write_slverr dma_range_fault dma_spm_range_fault \
@@ -45,7 +50,7 @@ TOP_SHORT_CASES := fence_only ring_wrap dma_roundtrip store_then_load illegal_op
   $(TOP_ERROR_CASES) $(TOP_MODE_CASES) emit_write_decerr grid_small_k24 grid_minimal_sh0 \
   grid_minimal_t16 grid_minimal_t32 frame_twice frame_twice_lag stall_free fence_fields_ignored \
   mx_drain_ties mx_int8_drain_ties stats_equal_probes vec_fused_random bilinear_projective_cost \
-  grid_small_tau_d_met
+  grid_small_tau_d_met $(TOP_COMMIT_CASES)
 TOP_SHORT_RUNS := 60:2 400:3
 # The measurement cases run in their own targets.
 TOP_SWEEP_CASES = $(filter-out perf_%,$(CASE_NAMES))

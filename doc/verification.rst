@@ -81,6 +81,62 @@ FRAME fences follow, and a BILINEAR then asks for 32 lookups with ``LAG`` at
 no operation makes, so it must fault as an illegal instruction. Without the
 FRAME bits the same program is legal, which the model checks.
 
+Commit rule
+~~~~~~~~~~~
+
+The ``commit_*`` cases run ``commit_steps``, a program of REDUCEs in
+expectation mode with ``SEQF`` (64 pixels of one-hot probabilities, each
+REDUCE writing its own four words) and BILINEARs in sample mode with ``SEQF``
+(64 pixels each), in a given order, followed by a store of every result.
+``HYPS`` is 16 and ``SIG_K`` is 8. The last legal commit of a REDUCE is
+``255 + max(0, lookups - LAG)``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cases
+     - Program
+     - Outcome
+   * - ``commit_queue_full``, ``_lag1``, ``_lag128``
+     - four REDUCEs (commits 0 to 255) before any lookup
+     - DONE
+   * - ``commit_queue_full_frame``, ``commit_frame_restart``
+     - the same followed by a FRAME fence, and in the second case by four
+       more REDUCEs
+     - DONE
+   * - ``commit_over_257``, ``commit_over_320_lag1``, ``commit_over_skipped``
+     - a fifth REDUCE of 1 or 64 pixels, skipped by its predicate in the
+       last case
+     - illegal at the fifth REDUCE
+   * - ``commit_over_lookups``
+     - seven REDUCEs, the table load and seven BILINEARs at ``LAG`` 128
+     - illegal at the fifth REDUCE
+   * - ``commit_over_opcode``, ``commit_over_activation``
+     - five REDUCEs, then an unknown opcode or an ACTIVATION with ``FUNC`` 6
+     - illegal at the fifth REDUCE
+   * - ``commit_ahead_lag1``, ``_lag64``, ``_lag128``, ``commit_ahead_lag1_minimal``
+     - lookups, then REDUCEs up to the last legal commit, then BILINEARs
+       that catch up
+     - DONE
+   * - ``commit_ahead_over_lag1``, ``commit_ahead_over_lag1_minimal``
+     - the same with one commit more
+     - illegal at that REDUCE
+   * - ``commit_queued_opcode``, ``commit_queue_full_opcode``
+     - one or four REDUCEs whose commits wait in the queue, then an unknown
+       opcode
+     - illegal at the opcode
+
+Note that the lag rule forbids lookups before the commits they wait for, so
+each ``commit_ahead`` case starts with REDUCEs. At ``LAG`` 1 the program is
+a REDUCE of 64 pixels, a BILINEAR of 64, REDUCEs up to commit 318 and four
+BILINEARs. The model checks the boundary itself for ``LAG`` 1, 64 and 128,
+with and without earlier lookups, after a FRAME fence, for skipped REDUCEs
+and in the minimal build (``make test-model``).
+
+The depth cache drops the commits that arrive while a fault is pending. Only
+the memory of the aborted job can tell, and it is not compared. The next job
+(``dma_roundtrip``) starts with the cache invalidated.
+
 The depth cache has no address of its own, so it has no range violation.
 Its table is loaded by the DMA, whose faults are listed above.
 

@@ -97,14 +97,15 @@ REDUCE writing its own four words) and BILINEARs in sample mode with ``SEQF``
    * - Cases
      - Program
      - Outcome
-   * - ``commit_queue_full``, ``_lag1``, ``_lag128``
+   * - ``commit_queue_full``, ``_lag1``, ``_lag128``, ``_minimal``
      - four REDUCEs (commits 0 to 255) before any lookup
      - DONE
    * - ``commit_queue_full_frame``, ``commit_frame_restart``
      - the same followed by a FRAME fence, and in the second case by four
        more REDUCEs
      - DONE
-   * - ``commit_over_257``, ``commit_over_320_lag1``, ``commit_over_skipped``
+   * - ``commit_over_257``, ``commit_over_320_lag1``,
+       ``commit_over_320_minimal``, ``commit_over_skipped``
      - a fifth REDUCE of 1 or 64 pixels, skipped by its predicate in the
        last case
      - illegal at the fifth REDUCE
@@ -121,9 +122,13 @@ REDUCE writing its own four words) and BILINEARs in sample mode with ``SEQF``
    * - ``commit_ahead_over_lag1``, ``commit_ahead_over_lag1_minimal``
      - the same with one commit more
      - illegal at that REDUCE
-   * - ``commit_queued_opcode``, ``commit_queue_full_opcode``
-     - one or four REDUCEs whose commits wait in the queue, then an unknown
-       opcode
+   * - ``commit_queue_255``
+     - REDUCEs of 64, 64, 64 and 63 commits before any lookup
+     - DONE
+   * - ``commit_queued_opcode``, ``commit_queue_255_opcode``,
+       ``commit_queue_full_opcode``
+     - REDUCEs of 64, 255 or 256 commits that wait in the queue, then an
+       unknown opcode
      - illegal at the opcode
 
 Note that the lag rule forbids lookups before the commits they wait for, so

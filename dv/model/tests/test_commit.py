@@ -126,6 +126,8 @@ def test_case_outcomes():
         "commit_over_activation": "REDUCE 5, NPIX 64", "commit_over_skipped": "REDUCE 5, NPIX 1",
         "commit_ahead_over_lag1": "REDUCE 5, NPIX 64", "commit_ahead_over_lag1_minimal": "REDUCE 5, NPIX 64",
         "commit_queued_opcode": "illegal opcode", "commit_queue_full_opcode": "illegal opcode",
+        "commit_queue_255": None, "commit_queue_255_opcode": "illegal opcode",
+        "commit_queue_full_minimal": None, "commit_over_320_minimal": "REDUCE 5, NPIX 64",
     }
     for name, note in expected.items():
         with open(os.path.join(cases, name + ".json")) as handle:

@@ -54,6 +54,12 @@ TOP_OVERLAP_CASES := overlap_conv_w_eq_ra overlap_conv_w_low_end overlap_conv_w_
   overlap_norm_w_in_rb overlap_gemm_w_in_rb overlap_gemm_w_past_ra overlap_conv_w_in_rb \
   overlap_reduce_sum_word overlap_activation_skipped overlap_activation_w_len_zero \
   overlap_activation_w_len_zero_runs overlap_bilinear_ra_len_zero overlap_decide_w_on_ra
+TOP_COMMIT_CASES := commit_queue_full commit_queue_full_lag1 commit_queue_full_lag128 \
+  commit_queue_full_frame commit_frame_restart commit_over_257 commit_over_320_lag1 commit_over_lookups \
+  commit_over_opcode commit_over_activation commit_over_skipped commit_ahead_lag1 \
+  commit_ahead_lag1_minimal commit_ahead_lag64 commit_ahead_lag128 commit_ahead_over_lag1 \
+  commit_ahead_over_lag1_minimal commit_queued_opcode commit_queue_full_opcode commit_queue_255 \
+  commit_queue_255_opcode commit_queue_full_minimal commit_over_320_minimal
 TOP_SHORT_CASES := fence_only ring_wrap dma_roundtrip store_then_load illegal_opcode bad_params \
   bad_params_lag lag_violation fetch_error_decoded fetch_error_after_end dma_read_decerr \
   dma_read_slverr dma_write_decerr dma_write_slverr dma_range_fault dma_spm_range_fault \
@@ -62,7 +68,7 @@ TOP_SHORT_CASES := fence_only ring_wrap dma_roundtrip store_then_load illegal_op
   $(TOP_ERROR_CASES) $(TOP_MODE_CASES) emit_write_decerr grid_small_k24 grid_minimal_sh0 \
   grid_minimal_t16 grid_minimal_t32 frame_twice frame_twice_lag stall_free fence_fields_ignored \
   mx_drain_ties mx_int8_drain_ties stats_equal_probes vec_fused_random bilinear_projective_cost \
-  grid_small_tau_d_met $(TOP_EDGE_CASES) $(TOP_OVERLAP_CASES)
+  grid_small_tau_d_met $(TOP_EDGE_CASES) $(TOP_OVERLAP_CASES) $(TOP_COMMIT_CASES)
 TOP_SHORT_RUNS := 60:2 400:3
 # The measurement cases run in their own targets.
 TOP_SWEEP_CASES = $(filter-out perf_%,$(CASE_NAMES))

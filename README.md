@@ -27,12 +27,17 @@ a 256-bit AXI4 master and one interrupt.
 
 ## Release
 
-This is release 1.0. Every feature below is built and runs at the top level,
-and the long top-level cases (`e2e_medium`, `t32_c256_d256`, `big_map`)
-complete at 200 and 400 cycles of memory latency with every written byte
-equal to the reference model. No data corruption or hang is known. The
-release does not meet every target: `bw_smp` and the full-size `bw_ggu` miss
-384 MHz in synthesis, one Gaussian pipeline is over its cell budget,
+This is release 1.0 with corrections at its ports: a depth-commit queue
+that now holds 256 commits, decode rules that reject a REDUCE whose commits
+would overrun it and an operation whose write range overlaps its read
+ranges, taps outside the map that now sample +0 where they gave NaN, and a
+`STATUS` whose BUSY bit agrees with DONE and the fault bits on every read.
+Every feature below is built and runs at the top level. The long top-level
+cases (`e2e_medium`, `t32_c256_d256`, `big_map`) completed at 200 and 400
+cycles of memory latency with every written byte equal to the reference
+model on the release RTL, and were not run again after the corrections. No
+data corruption or hang is known. The release does not meet every target:
+the full-size `bw_ggu` misses 384 MHz in synthesis, one Gaussian pipeline is over its cell budget,
 coverage is measured but not part of CI, the layout flow covers part of the
 block, and the gate-level runs cover four short cases and reset. Each miss
 is in the known issues at the end, with its best figure.
@@ -45,6 +50,10 @@ is in the known issues at the end, with its best figure.
   tracks read-after-write, write-after-read and write-after-write on
   scratchpad ranges, system-memory ranges and the hyperplane-table, tile-path
   and writer resources. Path predicates issue an operation or its skip.
+  Decode rejects an operation whose write range overlaps its own read
+  ranges, a BILINEAR whose lookups would wait for commits that no earlier
+  operation makes, and a REDUCE whose depth commits would overrun the
+  256-entry commit queue.
 - Precise faults (illegal instruction, range violation, degenerate quaternion,
   AXI DECERR and SLVERR), the oldest reported, with an abort and drain after
   which a new job starts without a reset.
@@ -73,7 +82,9 @@ is in the known issues at the end, with its best figure.
   expectation with depth-cache commits and per-tile statistics.
 - Bilinear sampler with per-plane FP32 homographies, a tap cache of 4x2
   quarter-pixel lines in four bank groups (16 sets of 8 ways each, exact
-  LRU), and matching-cost dot products. Operations on one cache sweep their
+  LRU), and matching-cost dot products. A tap with no neighbour in the map,
+  at any distance or at an infinite or NaN position, samples as +0.
+  Operations on one cache sweep their
   hypotheses in alternate directions, so each batch starts on the lines the
   one before read last.
   The next BILINEAR is loaded and its pixels hashed while the current one
@@ -81,7 +92,9 @@ is in the known issues at the end, with its best figure.
   cache region and map range match.
 - Depth-reuse cache: hyperplane signatures of 8 to 32 bits, a 64-entry CAM
   with XOR-popcount and a pipelined minimum tree, exact LRU, windows of D/R
-  hypotheses clamped to the range, and commits applied exactly L lookups late.
+  hypotheses clamped to the range, and commits applied exactly L lookups late
+  from a queue of 256. While a fault is pending, commits are taken and
+  dropped, so the fault is always reported.
 - Tile scheduler: border clipping, probes first by the probe-count formula of
   "SCARF: A Scene-Adaptive Accelerator for Generalizable 3D Gaussian Splatting
   Encoders" (section "Stage 3: SAES Adaptive Materialization"), gather in

@@ -28,3 +28,11 @@ set_output_delay -clock clk -min -20 [all_outputs]
 # removal by the tree's latency.
 set_input_delay -clock clk -max [expr {$clk_tree_latency + 0.25 * $clk_period}] [get_ports rst_n]
 set_input_delay -clock clk -min [expr {$clk_tree_latency + 20}] [get_ports rst_n]
+
+# Port drive and load
+# Every input is driven by a BUFx2 of the platform and every output carries 5 fF, about four BUFx2
+# inputs (0.51 fF each) and 15 um of wire, as a modest SoC fabric would present them. Without these
+# the port paths were timed with ideal edges and no load.
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [delete_from_list [all_inputs] [get_ports clk]]
+set_input_transition 20 [get_ports clk]
+set_load 5 [all_outputs]

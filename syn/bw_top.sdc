@@ -15,19 +15,13 @@ set_clock_uncertainty -hold 20 [get_clocks clk]
 set clk_tree_latency 40
 
 # I/O budgets: the SoC fabric takes 40 percent of the cycle on each side, counted from the clock root
-set in_ports [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
+# The reset port gets the same budget as the data inputs. Its release comes from a register of the
+# SoC on our clock, so its minimum delay is that of a data input too.
+set in_ports [delete_from_list [all_inputs] [get_ports clk]]
 set_input_delay -clock clk -max [expr {0.4 * $clk_period}] $in_ports
 set_input_delay -clock clk -min [expr {$clk_tree_latency + 20}] $in_ports
 set_output_delay -clock clk -max [expr {0.4 * $clk_period}] [all_outputs]
 set_output_delay -clock clk -min -20 [all_outputs]
-
-# Reset is released by the last register of the SoC's synchronizer, which drives the port with no
-# logic between, so the SoC takes a quarter of the cycle after the tree's latency and our reset
-# buffer tree, which fans out to every control register, gets the rest. At 40 percent from the
-# clock root the reset missed recovery after the clock tree, and without the latency it missed
-# removal by the tree's latency.
-set_input_delay -clock clk -max [expr {$clk_tree_latency + 0.25 * $clk_period}] [get_ports rst_n]
-set_input_delay -clock clk -min [expr {$clk_tree_latency + 20}] [get_ports rst_n]
 
 # Port drive and load
 # Every input is driven by a BUFx2 of the platform and every output carries 5 fF, about four BUFx2

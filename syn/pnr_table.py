@@ -24,6 +24,7 @@ HEADER = (
     "Unrouted nets",
     "DRC violations",
     "Equivalence",
+    "Target",
 )
 
 
@@ -102,7 +103,7 @@ def unit_row(root, unit, top):
     for corner in CORNERS:
         for check in ("setup", "hold"):
             row.append(f"{figures[(corner, check)]:+.0f}")
-    row += [f"{int(figures['unrouted'])}", f"{drc}", result]
+    row += [f"{int(figures['unrouted'])}", f"{drc}", result, f"``make pnr-{unit}``"]
     return row, failures
 
 
@@ -128,7 +129,7 @@ def main():
             row, failures = unit_row(args.root, unit, top or f"bw_{unit}")
         except ReportError as error:
             errors.append(f"{unit}: {error}")
-            row = [f"``{top}``"] + ["not run"] * (len(HEADER) - 1)
+            row = [f"``{top}``"] + ["not run"] * (len(HEADER) - 2) + [f"``make pnr-{unit}``"]
             failures = []
         rows.append(row)
         errors += [f"{unit}: {failure}" for failure in failures]

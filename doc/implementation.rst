@@ -1784,21 +1784,39 @@ Constraints
 ~~~~~~~~~~~
 
 The clock is 2,604 ps, with 50 ps of uncertainty for setup and 20 ps for
-hold. Every port has separate minimum and maximum delays. A first trial on
-``bw_tile`` alone, with the reset timed like a data input (40 percent of the
-cycle, 20 ps minimum, both from the clock root), met setup of the data paths
-at WC but failed reset recovery by 97 ps and removal by 68 ps at 2,698
-endpoints, and hold at BC stayed 29 ps short after repair. We changed four
-things:
+hold. Every port has separate minimum and maximum delays, and a drive or a
+load:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Maximum delay (ps)
+     - Minimum delay (ps)
+     - Drive or load
+   * - inputs and ``rst_n``
+     - 1,042 (40 percent of the cycle)
+     - 60
+     - ``BUFx2_ASAP7_75t_R``
+   * - outputs
+     - 1,042 (40 percent of the cycle)
+     - -20
+     - 5 fF
+   * - ``clk``
+     -
+     -
+     - 20 ps transition
+
+The delays count from the clock root. The 5 fF load is about four
+``BUFx2`` inputs (0.51 fF each) and 15 um of wire. Before this round no port
+had a drive or a load, so the port paths were timed with ideal edges and
+unloaded outputs.
 
 * The minimum input delays start at the clock tree's lowest insertion delay
-  (40 ps), because every input is launched by a register on a tree balanced
-  with ours. The routed ``bw_reg`` has an insertion delay of about 97 ps at
-  BC and 155 ps at WC, so the figure is conservative.
-* The reset is released by the last register of the SoC's synchronizer,
-  which drives the port with no logic between. Its maximum delay is a quarter
-  of the cycle after the tree's latency, so that our reset buffer tree gets
-  the rest. Its minimum delay is the same as that of a data input.
+  (40 ps), because every input, the reset included, is launched by a
+  register on a tree balanced with ours. The routed ``bw_reg`` has an
+  insertion delay of about 97 ps at BC and 155 ps at WC, so the figure is
+  conservative.
 * Hold is timed with 20 ps of uncertainty, not 50 ps. Launch and capture
   share one edge, so jitter drops out, and after the clock tree the skew is
   in the propagated latencies. With 50 ps, hold repair on ``bw_cmd`` reached
@@ -1807,9 +1825,37 @@ things:
 * Hold is repaired to 20 ps past zero (``HOLD_SLACK_MARGIN``), because the
   repair after global routing is timed on estimated wires.
 
-The maximum delays of the data ports stay at 40 percent of the cycle from
-the clock root, and the setup uncertainty is unchanged, so synthesis figures
-do not move.
+The reset has the same budget as the data inputs. A first trial on
+``bw_tile`` alone, with the reset at 40 percent of the cycle but with a
+minimum delay of 20 ps from the clock root, failed reset recovery by 97 ps
+and removal by 68 ps at 2,698 endpoints. The release before this one
+therefore cut the reset's maximum delay to 40 ps plus a quarter of the cycle
+(691 ps). We laid out ``bw_wr`` at both budgets, with the port drives and
+loads in place and the minimum delay at 60 ps:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reset maximum delay (ps)
+     - Worst recovery at WC (ps)
+     - Worst removal at BC (ps)
+     - Worst setup at WC (ps)
+   * - 691
+     - +1,279 (``record_count[11]``)
+     - +141
+     - +187
+   * - 1,042
+     - +947 (``u_comb.mask[1][47]``)
+     - +144
+     - +11
+
+The recovery checks keep more than 900 ps at the common budget, so the cut
+was dropped. The worst setup check at both budgets is an input path from
+``wr_in_kind`` into ``chunk_beat``, and its figure moves with the placement.
+The layout of the release before had its worst check at WC on the recovery
+of ``tile_first[18]`` (+29 ps at 691 ps), through buffers that hold repair
+had put in for removal at BC. We did not trace why that check had about
+1.25 ns less slack than in the new layouts.
 
 Macro placement
 ~~~~~~~~~~~~~~~

@@ -1959,13 +1959,13 @@ out here:
      - 0
      - proved
    * - ``bw_cmd``
-     - 77,016
-     - 10,543
-     - 46.7
-     - +594
-     - +61
-     - +1076
-     - +20
+     - 76,621
+     - 10,512
+     - 46.4
+     - +671
+     - +65
+     - +1127
+     - +18
      - 0
      - 0
      - proved
@@ -2025,13 +2025,13 @@ out here:
      - 0
      - proved
    * - ``bw_dcache``
-     - 164,843
-     - 40,547
-     - 42.9
-     - +105
-     - +51
-     - +340
-     - +16
+     - 163,788
+     - 40,617
+     - 42.5
+     - +148
+     - +37
+     - +336
+     - +11
      - 0
      - 0
      - proved
@@ -2093,15 +2093,33 @@ proof, took under two minutes. The element had met every target on the RTL
 before as well (3,988 cells, +640 ps setup at WC, +18 ps hold at BC, proved
 equal).
 
-``bw_cmd`` meets every target on this RTL, and ``make gate-reset-cmd``
-passes with the routed netlist as ``GATE_NETLIST``.
+The ``bw_cmd`` row is from ``make pnr-cmd`` on two threads, after decode
+gained the commit rule and the read-write overlap check, and with the port
+drives and loads of the present constraints. It meets every target. The
+worst setup check at WC runs between registers, from ``u_decode.s1_ext[0]``
+into the issue queue (``u_issue.queue[3][459]``), and the worst hold check at
+BC is ``u_issue.head[144]`` into ``u_issue.out_desc[144]``. The slack
+figures of the table include the recovery and removal checks of ``rst_n``,
+which keep 1,136 ps at WC and 59 ps at BC on ``u_decode.param``. Synthesis
+gives 59,920 cells and +214 ps from the same register into the queue, with
++338 ps by the layout estimate. ``make gate-reset-cmd`` passes with the routed netlist
+(``6_final.v``) as ``GATE_NETLIST``.
 
-``bw_dcache`` was laid out again after its signature ring became one
-single-port RAM, on two threads. It meets every target (+105 ps setup at
-WC, +16 ps hold at BC, no unrouted net, no DRC violation), and its routed
-netlist is proved equal to the RTL. Its synthesis step gives 134,780 cells
-and a layout estimate of +205 ps, on a path from ``job_cfg[44]`` to
-``slice_ready``. The first layout, on the RTL with the ring in a
+The ``bw_dcache`` row is from ``make pnr-dcache`` on two threads, after
+the commit queue grew to exactly 256 commits and the unit gained the
+``fault_pending`` input. It meets every target (no unrouted net, no DRC
+violation, proved equal in both jobs). The worst setup check at WC is an
+input path from ``job_cfg[153]`` into the addend register of the committed
+position (``g_cache.u_cam.u_position.s1_addend[0]``), which carries the
+unit-alone port budget. The worst hold check at BC (+11 ps) runs from
+``hyp_wr_data[87]`` into a macro of the hypothesis table. Recovery of
+``rst_n`` keeps +750 ps at WC and removal +115 ps at BC, both on
+``g_cache.u_hash.tag_pipe``. Synthesis gives 137,815 cells and +20 ps
+(from ``job_cfg[192]`` into the same addend register), and its layout
+estimate of +128 ps (+205 ps on the RTL before) lies on the path from
+``job_cfg[44]`` to ``slice_ready``. The layout before this one, with the
+signature ring already in one single-port RAM, met every target with +105 ps
+setup at WC. The first layout, on the RTL with the ring in a
 ``bw_ram_1r1w``, met routing and timing (+15 ps setup at WC), but its proof
 stopped at the ring's second macro copy, which was never written, so
 synthesis had removed it.
@@ -2173,20 +2191,20 @@ the peak memory from the flow's logs, on a machine shared with other jobs:
      - 0.6
      - 0.4
    * - ``bw_cmd``
-     - 0.4
-     - 4.6
+     - 0.1
+     - 2.4
      - 1.2
-     - 0.7
+     - 0.4
    * - ``bw_wr``
      - 0.6
      - 8.9
      - 2.2
      - 2.0
    * - ``bw_dcache``
-     - 0.9
-     - 9.0
+     - 0.4
+     - 4.0
      - 2.3
-     - 0.1
+     - 1.8
    * - ``bw_vec_lanes_fma``
      - 0.5
      - 3.2

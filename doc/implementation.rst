@@ -1821,21 +1821,39 @@ Constraints
 ~~~~~~~~~~~
 
 The clock is 2,604 ps, with 50 ps of uncertainty for setup and 20 ps for
-hold. Every port has separate minimum and maximum delays. A first trial on
-``bw_tile`` alone, with the reset timed like a data input (40 percent of the
-cycle, 20 ps minimum, both from the clock root), met setup of the data paths
-at WC but failed reset recovery by 97 ps and removal by 68 ps at 2,698
-endpoints, and hold at BC stayed 29 ps short after repair. We changed four
-things:
+hold. Every port has separate minimum and maximum delays, and a drive or a
+load:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Maximum delay (ps)
+     - Minimum delay (ps)
+     - Drive or load
+   * - inputs and ``rst_n``
+     - 1,042 (40 percent of the cycle)
+     - 60
+     - ``BUFx2_ASAP7_75t_R``
+   * - outputs
+     - 1,042 (40 percent of the cycle)
+     - -20
+     - 5 fF
+   * - ``clk``
+     -
+     -
+     - 20 ps transition
+
+The delays count from the clock root. The 5 fF load is about four
+``BUFx2`` inputs (0.51 fF each) and 15 um of wire. Before this round no port
+had a drive or a load, so the port paths were timed with ideal edges and
+unloaded outputs.
 
 * The minimum input delays start at the clock tree's lowest insertion delay
-  (40 ps), because every input is launched by a register on a tree balanced
-  with ours. The routed ``bw_reg`` has an insertion delay of about 97 ps at
-  BC and 155 ps at WC, so the figure is conservative.
-* The reset is released by the last register of the SoC's synchronizer,
-  which drives the port with no logic between. Its maximum delay is a quarter
-  of the cycle after the tree's latency, so that our reset buffer tree gets
-  the rest. Its minimum delay is the same as that of a data input.
+  (40 ps), because every input, the reset included, is launched by a
+  register on a tree balanced with ours. The routed ``bw_reg`` has an
+  insertion delay of about 97 ps at BC and 155 ps at WC, so the figure is
+  conservative.
 * Hold is timed with 20 ps of uncertainty, not 50 ps. Launch and capture
   share one edge, so jitter drops out, and after the clock tree the skew is
   in the propagated latencies. With 50 ps, hold repair on ``bw_cmd`` reached
@@ -1844,9 +1862,37 @@ things:
 * Hold is repaired to 20 ps past zero (``HOLD_SLACK_MARGIN``), because the
   repair after global routing is timed on estimated wires.
 
-The maximum delays of the data ports stay at 40 percent of the cycle from
-the clock root, and the setup uncertainty is unchanged, so synthesis figures
-do not move.
+The reset has the same budget as the data inputs. A first trial on
+``bw_tile`` alone, with the reset at 40 percent of the cycle but with a
+minimum delay of 20 ps from the clock root, failed reset recovery by 97 ps
+and removal by 68 ps at 2,698 endpoints. The release before this one
+therefore cut the reset's maximum delay to 40 ps plus a quarter of the cycle
+(691 ps). We laid out ``bw_wr`` at both budgets, with the port drives and
+loads in place and the minimum delay at 60 ps:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reset maximum delay (ps)
+     - Worst recovery at WC (ps)
+     - Worst removal at BC (ps)
+     - Worst setup at WC (ps)
+   * - 691
+     - +1,279 (``record_count[11]``)
+     - +141
+     - +187
+   * - 1,042
+     - +947 (``u_comb.mask[1][47]``)
+     - +144
+     - +11
+
+The recovery checks keep more than 900 ps at the common budget, so the cut
+was dropped. The worst setup check at both budgets is an input path from
+``wr_in_kind`` into ``chunk_beat``, and its figure moves with the placement.
+The layout of the release before had its worst check at WC on the recovery
+of ``tile_first[18]`` (+29 ps at 691 ps), through buffers that hold repair
+had put in for removal at BC. We did not trace why that check had about
+1.25 ns less slack than in the new layouts.
 
 Macro placement
 ~~~~~~~~~~~~~~~
@@ -1913,13 +1959,13 @@ out here:
      - 0
      - proved
    * - ``bw_cmd``
-     - 77,016
-     - 10,543
-     - 46.7
-     - +594
-     - +61
-     - +1076
-     - +20
+     - 76,621
+     - 10,512
+     - 46.4
+     - +671
+     - +65
+     - +1127
+     - +18
      - 0
      - 0
      - proved
@@ -1979,13 +2025,13 @@ out here:
      - 0
      - proved
    * - ``bw_dcache``
-     - 164,843
-     - 40,547
-     - 42.9
-     - +105
-     - +51
-     - +340
-     - +16
+     - 163,788
+     - 40,617
+     - 42.5
+     - +148
+     - +37
+     - +336
+     - +11
      - 0
      - 0
      - proved
@@ -2047,15 +2093,33 @@ proof, took under two minutes. The element had met every target on the RTL
 before as well (3,988 cells, +640 ps setup at WC, +18 ps hold at BC, proved
 equal).
 
-``bw_cmd`` meets every target on this RTL, and ``make gate-reset-cmd``
-passes with the routed netlist as ``GATE_NETLIST``.
+The ``bw_cmd`` row is from ``make pnr-cmd`` on two threads, after decode
+gained the commit rule and the read-write overlap check, and with the port
+drives and loads of the present constraints. It meets every target. The
+worst setup check at WC runs between registers, from ``u_decode.s1_ext[0]``
+into the issue queue (``u_issue.queue[3][459]``), and the worst hold check at
+BC is ``u_issue.head[144]`` into ``u_issue.out_desc[144]``. The slack
+figures of the table include the recovery and removal checks of ``rst_n``,
+which keep 1,136 ps at WC and 59 ps at BC on ``u_decode.param``. Synthesis
+gives 59,920 cells and +214 ps from the same register into the queue, with
++338 ps by the layout estimate. ``make gate-reset-cmd`` passes with the routed netlist
+(``6_final.v``) as ``GATE_NETLIST``.
 
-``bw_dcache`` was laid out again after its signature ring became one
-single-port RAM, on two threads. It meets every target (+105 ps setup at
-WC, +16 ps hold at BC, no unrouted net, no DRC violation), and its routed
-netlist is proved equal to the RTL. Its synthesis step gives 134,780 cells
-and a layout estimate of +205 ps, on a path from ``job_cfg[44]`` to
-``slice_ready``. The first layout, on the RTL with the ring in a
+The ``bw_dcache`` row is from ``make pnr-dcache`` on two threads, after
+the commit queue grew to exactly 256 commits and the unit gained the
+``fault_pending`` input. It meets every target (no unrouted net, no DRC
+violation, proved equal in both jobs). The worst setup check at WC is an
+input path from ``job_cfg[153]`` into the addend register of the committed
+position (``g_cache.u_cam.u_position.s1_addend[0]``), which carries the
+unit-alone port budget. The worst hold check at BC (+11 ps) runs from
+``hyp_wr_data[87]`` into a macro of the hypothesis table. Recovery of
+``rst_n`` keeps +750 ps at WC and removal +115 ps at BC, both on
+``g_cache.u_hash.tag_pipe``. Synthesis gives 137,815 cells and +20 ps
+(from ``job_cfg[192]`` into the same addend register), and its layout
+estimate of +128 ps (+205 ps on the RTL before) lies on the path from
+``job_cfg[44]`` to ``slice_ready``. The layout before this one, with the
+signature ring already in one single-port RAM, met every target with +105 ps
+setup at WC. The first layout, on the RTL with the ring in a
 ``bw_ram_1r1w``, met routing and timing (+15 ps setup at WC), but its proof
 stopped at the ring's second macro copy, which was never written, so
 synthesis had removed it.
@@ -2127,20 +2191,20 @@ the peak memory from the flow's logs, on a machine shared with other jobs:
      - 0.6
      - 0.4
    * - ``bw_cmd``
-     - 0.4
-     - 4.6
+     - 0.1
+     - 2.4
      - 1.2
-     - 0.7
+     - 0.4
    * - ``bw_wr``
      - 0.6
      - 8.9
      - 2.2
      - 2.0
    * - ``bw_dcache``
-     - 0.9
-     - 9.0
+     - 0.4
+     - 4.0
      - 2.3
-     - 0.1
+     - 1.8
    * - ``bw_vec_lanes_fma``
      - 0.5
      - 3.2

@@ -434,10 +434,29 @@ with its reason. Failing top-level cases stay in the suite and are listed in
   On it `make gate-reset-top` passes (reset from unknown values, every
   control output known, 5.9 GB) and `make gate-top` passes `fence_only`
   (92 checks, 7.0 GB), `dma_roundtrip`, `gaussian_directed` and
-  `stall_free` (`GATE_CASES`), all at 60 cycles of latency. Neither target
-  has run on it with the kit's models. Reset from unknown values also
+  `stall_free` (`GATE_CASES`), all at 60 cycles of latency, on the release
+  RTL. Neither target has run on it with the kit's models, nor on the RTL
+  after the corrections, where `bw_dcache` has a new input. Reset from unknown values also
   passes for the netlists of `bw_reg`, `bw_cmd`, `bw_wr`, `bw_dma` and
   `bw_spm` (`make gate-reset`) on both sets of models.
+- The specification does not say what PATH.GATHER, DECIDE or EMIT do
+  before the job's first BEGIN. The reference model takes them as illegal
+  instructions and the tile scheduler does not check it, and no test runs
+  such a program.
+- A tile whose DECIDE drives L0 or L1, whose probe batch is emitted, and
+  which a second DECIDE then sends to Full, ends with no representative for
+  the held probes. The specification does not say what such a tile writes,
+  and the tile checker would stop on it because its pixels were each
+  converted once. No test runs such a program.
+- The proofs tie the depth cache's pending-fault input low, so the commits
+  dropped while a fault is pending are checked only by the bound assertions
+  and the unit tests of `bw_dcache` and `bw_cmd`.
+- BUSY now covers the cycle of the START write and the cycle in which the
+  job ends, so the busy-cycle counter reads two more per job. The
+  throughput figures above that divide by it were taken before and were not
+  measured again.
+- The cases of taps outside the map run each position on one build only
+  (five cases on the default build, five on the minimal one).
 - Hold repair adds 4,000 to 17,500 buffers per laid-out unit (up to about
   8 percent of its area), because short register-to-register paths need
   40 ps beyond the hold time (20 ps of uncertainty and a 20 ps margin).

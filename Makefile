@@ -144,6 +144,10 @@ PNR_PARAMS_reg := MX_DIM=8 GGU_PIPES=8
 PNR_PARAMS_spm := $(SYN_PARAMS_spm)
 PNR_TOP_tile_lane := bw_tile_lane
 PNR_TOP_smp_dot := bw_smp_dot
+# High effort for the two elements whose worst paths start at a port: the probe lane's read-out
+# select runs from input to output, and the multiply-add lanes align the addend straight from c.
+# At medium effort their routed setup at WC was -67 and -19 ps.
+pnr-tile_lane pnr-vec_lanes_fma: SYN_EFFORT = high
 .PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_UNITS))
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 	$(MAKE) --no-print-directory pnr-report

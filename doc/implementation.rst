@@ -1784,21 +1784,39 @@ Constraints
 ~~~~~~~~~~~
 
 The clock is 2,604 ps, with 50 ps of uncertainty for setup and 20 ps for
-hold. Every port has separate minimum and maximum delays. A first trial on
-``bw_tile`` alone, with the reset timed like a data input (40 percent of the
-cycle, 20 ps minimum, both from the clock root), met setup of the data paths
-at WC but failed reset recovery by 97 ps and removal by 68 ps at 2,698
-endpoints, and hold at BC stayed 29 ps short after repair. We changed four
-things:
+hold. Every port has separate minimum and maximum delays, and a drive or a
+load:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Maximum delay (ps)
+     - Minimum delay (ps)
+     - Drive or load
+   * - inputs and ``rst_n``
+     - 1,042 (40 percent of the cycle)
+     - 60
+     - ``BUFx2_ASAP7_75t_R``
+   * - outputs
+     - 1,042 (40 percent of the cycle)
+     - -20
+     - 5 fF
+   * - ``clk``
+     -
+     -
+     - 20 ps transition
+
+The delays count from the clock root. The 5 fF load is about four
+``BUFx2`` inputs (0.51 fF each) and 15 um of wire. In release 1.0 no port
+had a drive or a load, so the port paths were timed with ideal edges and
+unloaded outputs.
 
 * The minimum input delays start at the clock tree's lowest insertion delay
-  (40 ps), because every input is launched by a register on a tree balanced
-  with ours. The routed ``bw_reg`` has an insertion delay of about 97 ps at
-  BC and 155 ps at WC, so the figure is conservative.
-* The reset is released by the last register of the SoC's synchronizer,
-  which drives the port with no logic between. Its maximum delay is a quarter
-  of the cycle after the tree's latency, so that our reset buffer tree gets
-  the rest. Its minimum delay is the same as that of a data input.
+  (40 ps), because every input, the reset included, is launched by a
+  register on a tree balanced with ours. The routed ``bw_reg`` has an
+  insertion delay of about 97 ps at BC and 155 ps at WC, so the figure is
+  conservative.
 * Hold is timed with 20 ps of uncertainty, not 50 ps. Launch and capture
   share one edge, so jitter drops out, and after the clock tree the skew is
   in the propagated latencies. With 50 ps, hold repair on ``bw_cmd`` reached
@@ -1807,9 +1825,39 @@ things:
 * Hold is repaired to 20 ps past zero (``HOLD_SLACK_MARGIN``), because the
   repair after global routing is timed on estimated wires.
 
-The maximum delays of the data ports stay at 40 percent of the cycle from
-the clock root, and the setup uncertainty is unchanged, so synthesis figures
-do not move.
+The reset has the same budget as the data inputs. A first trial on
+``bw_tile`` alone, with the reset at 40 percent of the cycle but with a
+minimum delay of 20 ps from the clock root, failed reset recovery by 97 ps
+and removal by 68 ps at 2,698 endpoints. Release 1.0 therefore cut the
+reset's maximum delay to 40 ps plus a quarter of the cycle (691 ps). We laid
+out ``bw_wr`` at both budgets, with the port drives and loads in place and
+the minimum delay at 60 ps:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reset maximum delay (ps)
+     - Worst recovery at WC (ps)
+     - Worst removal at BC (ps)
+     - Worst setup at WC (ps)
+   * - 691
+     - +1,279 (``record_count[11]``)
+     - +141
+     - +187
+   * - 1,042
+     - +947 (``u_comb.mask[1][47]``)
+     - +144
+     - +11
+
+The recovery checks keep more than 900 ps at the common budget, so the cut
+was dropped. Over the layouts of this round the worst recovery at WC is +661
+ps (``bw_dma``) and the worst removal at BC +41 ps (``bw_tile_lane``). The
+worst setup check at both budgets is an input path from ``wr_in_kind`` into
+``chunk_beat``, and its figure moves with the placement. The layout of
+release 1.0 had its worst check at WC on the recovery of ``tile_first[18]``
+(+29 ps at 691 ps), through buffers that hold repair had put in for removal
+at BC. We did not trace why that check had about 1.25 ns less slack than in
+the new layouts.
 
 Macro placement
 ~~~~~~~~~~~~~~~
@@ -1841,14 +1889,18 @@ arrangement has no routed result yet (Not run, below).
 Results
 ~~~~~~~
 
-Taken with ``make pnr-<unit>`` and ``make pnr-report`` on this RTL. The
-rows of ``bw_reg``, ``bw_cmd``, ``bw_wr``, ``bw_dcache``, ``bw_dma`` and
-``bw_mx_pe`` were synthesized with the aim inside the clock (``SYN_AIM``), as
-``make synth-<unit>`` does, and laid out on two or three threads.
-``bw_tile_lane`` and ``bw_smp_dot`` were synthesized the same way and laid
-out on four threads. The rows
-of the units that were not laid out read "not run" in the table and are left
-out here:
+Every row was synthesized with the aim inside the clock (``SYN_AIM``), as
+``make synth-<unit>`` does, and taken with the make target in its last
+column and ``make pnr-report``. The rows of ``bw_wr``, ``bw_dma``,
+``bw_mx_pe``, ``bw_vec_lanes_fma``, ``bw_tile_lane`` and ``bw_smp_dot`` were
+laid out on two threads under the constraints above. Runs of
+``make pnr-tile_lane`` and ``make pnr-vec_lanes_fma`` after the effort was
+set in the Makefile gave the same figures. The rows of ``bw_reg``, ``bw_cmd``,
+``bw_dcache`` and ``bw_ggu_pipe`` were laid out for release 1.0 under the
+earlier constraints (reset at 691 ps, no port drive or load). The first
+three will be laid out again once their RTL changes are in. The rows of the
+units that were not laid out read "not run" in the generated table and are
+left out here:
 
 .. list-table::
    :header-rows: 1
@@ -1864,6 +1916,7 @@ out here:
      - Unrouted nets
      - DRC violations
      - Equivalence
+     - Target
    * - ``bw_reg``
      - 27,122
      - 3,982
@@ -1875,6 +1928,7 @@ out here:
      - 0
      - 0
      - proved
+     - ``make pnr-reg``
    * - ``bw_cmd``
      - 77,016
      - 10,543
@@ -1886,61 +1940,67 @@ out here:
      - 0
      - 0
      - proved
+     - ``make pnr-cmd``
    * - ``bw_wr``
-     - 149,208
-     - 21,208
-     - 44.3
-     - +29
-     - +68
-     - +265
-     - +20
-     - 0
-     - 0
-     - proved
-   * - ``bw_dma``
-     - 208,888
-     - 49,465
+     - 149,746
+     - 21,088
      - 44.0
-     - +74
-     - +63
-     - +290
-     - +16
+     - +11
+     - +70
+     - +272
+     - +21
      - 0
      - 0
      - proved
+     - ``make pnr-wr``
+   * - ``bw_dma``
+     - 206,681
+     - 49,266
+     - 43.8
+     - +26
+     - +66
+     - +265
+     - +11
+     - 0
+     - 0
+     - proved
+     - ``make pnr-dma``
    * - ``bw_mx_pe``
-     - 4,245
+     - 4,244
      - 552
      - 43.4
-     - +456
-     - +30
-     - +1300
+     - +451
+     - +40
+     - +1294
      - +19
      - 0
      - 0
      - proved
+     - ``make pnr-mx_pe``
    * - ``bw_tile_lane``
-     - 122,956
-     - 15,243
-     - 53.0
-     - -5
-     - +54
-     - +223
-     - +17
+     - 110,731
+     - 14,165
+     - 49.5
+     - -19
+     - +57
+     - +214
+     - +15
      - 0
      - 0
      - proved
+     - ``make pnr-tile_lane``
    * - ``bw_smp_dot``
-     - 115,805
-     - 14,077
-     - 44.7
-     - +719
-     - +59
-     - +1148
-     - +17
+     - 113,639
+     - 13,910
+     - 44.3
+     - +738
+     - +63
+     - +1159
+     - +18
      - 0
      - 0
      - proved
+     - ``make pnr-smp_dot``
    * - ``bw_dcache``
      - 164,843
      - 40,547
@@ -1952,6 +2012,7 @@ out here:
      - 0
      - 0
      - proved
+     - ``make pnr-dcache``
    * - ``bw_ggu_pipe``
      - 471,591
      - 60,289
@@ -1963,52 +2024,57 @@ out here:
      - 0
      - 0
      - undecided
+     - ``make pnr-ggu_pipe``
    * - ``bw_vec_lanes_fma``
-     - 184,567
-     - 21,487
-     - 48.1
-     - +13
-     - +55
-     - +822
-     - +18
+     - 175,267
+     - 20,769
+     - 47.6
+     - +25
+     - +65
+     - +832
+     - +16
      - 0
      - 0
      - proved
+     - ``make pnr-vec_lanes_fma``
 
 ``bw_reg`` meets every target: every net routed, no DRC violation from the
 router, no negative setup slack at WC and no negative hold slack at BC, and
-the routed netlist proved equal to the RTL. ``bw_wr`` now meets every target
-too. Before this release it missed setup at WC by 9 ps, from the input
+the routed netlist proved equal to the RTL.
+
+``bw_wr`` meets every target under the constraints of this round. Its worst
+setup check at WC is the input path from ``wr_in_kind[0]`` into
+``chunk_beat[34]`` (+11 ps), the worst recovery of the reset +947 ps and the
+worst removal at BC +144 ps. Between registers the worst is +92 ps
+(``tile_first[0]`` into ``chunk_data[254]``). The layout at the cut reset
+budget, on the same netlist, gave +187 ps on the same kind of input path.
+An earlier RTL of the unit missed setup at WC by 9 ps, from the input
 ``wr_in_aux[0]`` through the 32-bit add of a pixel-table entry
 (``tile_first`` plus the offset in ``wr_in_aux``) into ``chunk_data``. The
 chunk register now holds the base value and the offset, and the add is made
-behind it, on the way into the combining store, so no add follows that port.
-``make test-wr`` passes (22 runs). A layout of that RTL at the full period
-had 77 ps of setup slack at WC. In the layout of the table the worst setup
-check at WC is the recovery of ``tile_first[18]`` from ``rst_n`` (+29 ps),
-whose path runs through buffers that hold repair put in for the removal
-check at BC. Between registers the worst is +152 ps (``tile_first[0]`` into
-``chunk_data[62]``).
+behind it, on the way into the combining store, so no add follows that
+port.
 
-``bw_dma`` was laid out again after its arbiters stopped reading past the
-end of their arrays (below), with synthesis aiming at 0.88 of the period.
-It routes with no DRC violation and no unrouted net, and meets setup and
-hold at both corners (+74 ps setup at WC, +16 ps hold at BC, 208,888 cells,
-49,465 um2, 44.0 percent). A second run of ``make pnr-dma``, on four
-threads, gave the same figures, and ``make pnr-equiv-dma`` proved its routed
-netlist equal to the RTL in two jobs (below).
+``bw_dma`` meets every target (+26 ps setup at WC, +11 ps hold at BC). Its
+worst setup check is the input-to-output path from ``wr_aw_valid`` to
+``wr_aw_ready``, and between registers it keeps +402 ps. The worst recovery
+of the reset is +661 ps at WC and the worst removal +70 ps at BC. The worst
+hold check is the data input of a beat-array macro
+(``u_rob.r_data_q[108]``). Under the earlier constraints it had +74 ps and
++16 ps.
 
-The processing element of ``bw_mx`` (``make pnr-mx_pe``) was synthesized
-with the aim of ``SYN_AIM``, unlike the three rows above it, and laid out on
-the RTL with the deferred rounding of its multiply-add. It meets every
-target, and its routed netlist is proved equal to the RTL. Its synthesis
-gives +257 ps between registers, and the worst path of its layout estimate
-(+57 ps) runs from the accumulator through the increment and alignment of c
-into stage 1 of the multiply-add. After routing, the worst setup path at WC
-is the 32-bit add of the INT8 sum. The whole run, from synthesis to the
-proof, took under two minutes. The element had met every target on the RTL
-before as well (3,988 cells, +640 ps setup at WC, +18 ps hold at BC, proved
-equal).
+The processing element of ``bw_mx`` (``make pnr-mx_pe``) meets every target
+(+451 ps setup at WC, +19 ps hold at BC). None of its registers takes the
+reset and its worst paths lie between registers, so the new constraints
+barely move it. After routing, the worst setup path at WC is the 32-bit add
+of the INT8 sum (``int_c_s2[0]`` into ``int_sum_s3[31]``). The whole run,
+from synthesis to the proof, took under two minutes.
+
+``make gate-reset-wr`` and ``make gate-reset-dma`` pass on both the
+synthesized netlist and the routed one (``GATE_NETLIST`` set to
+``6_final.v`` of the layout). With the reset pin of ``chunk_valid`` tied
+off in a copy of the routed ``bw_wr``, the test failed on ``idle`` unknown
+in reset, as it should.
 
 ``bw_cmd`` meets every target on this RTL, and ``make gate-reset-cmd``
 passes with the routed netlist as ``GATE_NETLIST``.
@@ -2024,106 +2090,135 @@ stopped at the ring's second macro copy, which was never written, so
 synthesis had removed it.
 
 The vector unit synthesizes to 1.33 million cells (``make synth-vec``). The
-layout of its lanes below peaked at 2.1 GB for 184,567 cells, and the other
+layout of its lanes below peaked at 2.0 GB for 175,267 cells, and the other
 layouts of the table at about the same memory per cell, so a flat layout of
 the unit would need some 16 to 20 GB. We lay out its repeated element instead.
 The chain has no module for one lane, because each of its stages is 32 copies
 of one shared operator, so the element is ``bw_vec_lanes_fma``, the 32 fused
 multiply-adds that the chain places twice (``u_chain.u_f1`` and
-``u_chain.u_f3``). Its row is from ``make pnr-vec_lanes_fma`` on four threads,
-with synthesis aiming at 0.88 of the period. It meets every target, and its
-routed netlist is proved equal to the RTL in 72 seconds at a peak of 3.5 GB.
-Its reference has no unknown value, so the check took no value as don't-care.
-Synthesis gave 143,267 cells, +124 ps between registers, -32 ps from the input
-``b`` into the aligned addend of stage 1 (``s1_addend``) and +318 ps by the
-layout estimate. After routing, the worst setup path at WC is again an input
-path into ``s1_addend`` (+13 ps), and the worst between registers has +522 ps.
-These input paths carry the unit-alone port budget of 40 percent of the cycle.
-In the chain every operand of the multiply-add comes from a register, apart
-from the accumulator lanes of ``u_f3``, which the RAM drives through one
-select. The other stages of the chain (the exponential, the adder, the
-reciprocal and root, the multiplier), the delay lines, the accumulators, the
-reduction tree, the step sequencers and the result queue have no layout.
+``u_chain.u_f3``). It meets every target, and its routed netlist is proved
+equal to the RTL. Its reference has no unknown value, so the check took no
+value as don't-care. The worst paths start at the input ``c`` and end in the
+aligned addend of stage 1 (``s1_addend``). We made two attempts under the
+new constraints:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Synthesis effort
+     - Cells
+     - Input to register in synthesis (ps)
+     - Setup WC (ps)
+     - Hold BC (ps)
+   * - medium
+     - 185,948
+     - -124
+     - -19
+     - +16
+   * - high
+     - 175,267
+     - -75
+     - +25
+     - +16
+
+``make pnr-vec_lanes_fma`` now synthesizes the lanes at high effort, and the
+row of the table is from that run. Between registers it keeps +373 ps at WC.
+Under the earlier constraints the lanes met setup at WC by 13 ps at medium
+effort. These input paths carry the unit-alone port budget of 40 percent of
+the cycle. In the chain every operand of the multiply-add comes from a
+register, apart from the accumulator lanes of ``u_f3``, which the RAM drives
+through one select. The other stages of the chain (the exponential, the
+adder, the reciprocal and root, the multiplier), the delay lines, the
+accumulators, the reduction tree, the step sequencers and the result queue
+have no layout.
 
 The probe lane of ``bw_tile`` (``make pnr-tile_lane``) routes with no DRC
-violation and no unrouted net, meets hold at BC by 17 ps, and its routed
-netlist is proved equal to the RTL. Setup at WC misses by 5 ps on a single
-kind of path, from ``rd_attr`` through the read-out select of the lane to
-``rd_data``. That path runs from input to output, so the port budgets of
-the unit alone leave it about 470 ps. In ``bw_tile`` the same select sits
-between registers of the tile program (``bw_tile_program``), where
-``make synth-tile`` meets the clock. Between registers the lane meets setup
-at WC by 292 ps, in the table stage of its exponential. Synthesis gives
-83,568 cells, +171 ps between registers and -55 ps on the same input to
-output path. A second layout with setup repair aiming 20 ps past zero
-(``SETUP_SLACK_MARGIN``) ended 9 ps short on that path, with 3,500 more
-cells, so the setting was not kept. The row is from the first layout, and
-a third run at its settings gave the same figures.
-The proof takes unknown values of the reference as don't-care, because the
+violation and no unrouted net, meets hold at BC by 15 ps, and its routed
+netlist is proved equal to the RTL. Setup at WC misses by 19 ps on 27
+endpoints (266 ps of total negative slack), all on one kind of path, from
+``rd_attr`` through the read-out select of the lane to ``rd_data``. That
+path runs from input to output, so the two port budgets leave it about
+470 ps. In ``bw_tile`` the same select sits between registers of the tile
+program (``bw_tile_program``), where ``make synth-tile`` meets the clock.
+Between registers the lane meets setup at WC by 255 ps, in the rounding
+stage of its exponential. We made three attempts under the new constraints,
+each proved equal to the RTL:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Synthesis
+     - Cells
+     - Synthesis estimate (ps)
+     - Setup WC (ps)
+     - Hold BC (ps)
+   * - medium effort
+     - 120,264
+     - -41
+     - -67
+     - +19
+   * - high effort
+     - 110,731
+     - +5
+     - -19
+     - +15
+   * - high effort, ``SYN_AIM=0.8``
+     - 117,104
+     - +127
+     - -27
+     - +18
+
+Of the 490 ps of the worst path, the drive of the port and the buffers that
+the router puts at the input and the output take 73 ps. The tighter aim
+cleared the path in the synthesis estimate but not after routing.
+``make pnr-tile_lane`` now synthesizes the lane at high effort with the common aim,
+and the row of the table is from that run. Under the earlier constraints,
+without port drives and loads, the lane missed by 5 ps on the same path. The
+proof takes unknown values of the reference as don't-care, because the
 operand and read-out selects can index past the 48 SH words and the 49
 accumulators (``sh[cmd_attr-1]`` and ``accum[rd_attr]``).
 
 The matching-cost dot product of ``bw_smp`` (``make pnr-smp_dot``) meets
-every target (+719 ps setup at WC, +17 ps hold at BC, no unrouted net, no
-DRC violation, proved equal). Synthesis gives 98,135 cells and +82 ps, on a path from the normalizing
-count to the result of a product (``s2_zeros`` to ``s3_y``). The 32
-products of the unit add no term, so synthesis ties 1,921 register bits of
-their addend path to constants. Laid out alone, the unit keeps its
-``en`` and ``in_valid`` inputs, which ``bw_smp_exec`` ties high, so its
-layout carries some enable logic that the sampler does not. The reference
-has no unknown value, so the proof leaves none free.
+every target (+738 ps setup at WC, +18 ps hold at BC, no unrouted net, no
+DRC violation, proved equal). Its worst setup check at WC is an input path
+(``b[302]`` into ``s1_sum`` of a product), and the worst recovery of the
+reset keeps +1,340 ps. Synthesis gives 98,003 cells and +106 ps between
+registers, on a path from the normalizing count to the result of a product
+(``s2_zeros`` to ``s3_y``). The 32 products of the unit add no term, so
+synthesis ties 1,921 register bits of their addend path to constants. Laid
+out alone, the unit keeps its ``en`` and ``in_valid`` inputs, which
+``bw_smp_exec`` ties high, so its layout carries some enable logic that the
+sampler does not. The reference has no unknown value, so the proof leaves
+none free.
 
-The wall time of each step was read from the time stamps of its files, and
-the peak memory from the flow's logs, on a machine shared with other jobs:
+The layout time is the sum of the elapsed times of the flow's steps, and
+the peak memory the largest that the flow's logs give. Two layouts ran at a
+time, except for ``bw_dma``, on a machine shared with other jobs:
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Synthesis (min)
      - Layout (min)
      - Layout peak memory (GB)
-     - Proof (min)
-   * - ``bw_reg``
-     - 0.1
-     - 2.4
-     - 0.6
-     - 0.4
-   * - ``bw_cmd``
-     - 0.4
-     - 4.6
-     - 1.2
-     - 0.7
    * - ``bw_wr``
-     - 0.6
-     - 8.9
-     - 2.2
-     - 2.0
-   * - ``bw_dcache``
-     - 0.9
-     - 9.0
-     - 2.3
-     - 0.1
-   * - ``bw_vec_lanes_fma``
-     - 0.5
-     - 3.2
+     - 4.3
      - 2.1
-     - 1.6
    * - ``bw_dma``
-     - 1.0
-     - 8.4
-     - 3.1
-     - 1.3
-   * - ``bw_tile_lane``
-     - 0.3
-     - 5.3
+     - 6.9
+     - 2.9
+   * - ``bw_mx_pe``
+     - 0.4
+     - 0.4
+   * - ``bw_vec_lanes_fma``
+     - 4.4
      - 2.0
-     - 0.8
+   * - ``bw_tile_lane``
+     - 8.2
+     - 1.6
    * - ``bw_smp_dot``
-     - 0.5
-     - 3.1
+     - 3.8
      - 1.5
-     - 0.8
 
 The hold slacks include the removal checks of the reset, and the setup
 slacks its recovery checks. Hold repair adds many buffers, because a short
@@ -2238,8 +2333,8 @@ and 30 minutes:
      - none
      - proved in 13 s at 0.8 GB
 
-Both results come from ``make pnr-equiv-dma`` on the routed netlist of the
-table, run with a budget of 20 minutes (``EQ_WALL_S=1200``). Each job
+Both results come from ``make pnr-equiv-dma`` on the routed netlist of
+release 1.0, run with a budget of 20 minutes (``EQ_WALL_S=1200``). Each job
 compared 1,566 output bits and the 2,136 pins of the eight macros. In
 ``rtl_synth`` the checker used the synthesis stages to the end, between
 42,270 register bits in the RTL and 38,149 in the synthesized netlist. In

@@ -1938,13 +1938,13 @@ out here:
      - DRC violations
      - Equivalence
    * - ``bw_reg``
-     - 27,122
-     - 3,982
-     - 45.8
-     - +178
-     - +74
-     - +424
-     - +23
+     - 27,221
+     - 3,993
+     - 46.2
+     - +204
+     - +71
+     - +416
+     - +22
      - 0
      - 0
      - proved
@@ -2048,12 +2048,19 @@ out here:
      - 0
      - proved
 
-``bw_reg`` meets every target: every net routed, no DRC violation from the
-router, no negative setup slack at WC and no negative hold slack at BC, and
-the routed netlist proved equal to the RTL. ``bw_wr`` now meets every target
-too. Before this release it missed setup at WC by 9 ps, from the input
-``wr_in_aux[0]`` through the 32-bit add of a pixel-table entry
-(``tile_first`` plus the offset in ``wr_in_aux``) into ``chunk_data``. The
+``bw_reg`` was laid out again with ``make pnr-reg`` after BUSY became a
+register of the unit, set by the START write and cleared with DONE or a fault
+bit. Every net is routed, the router reports no DRC violation, and both
+proof jobs end with a proof. Setup at WC keeps +204 ps, on an input path
+from ``perf_inc[20]`` into ``perf_count[10][0]``, and hold at BC keeps +22 ps,
+from ``job_word[33][8]`` to ``job_cfg[618]``. The reset meets recovery at WC
+by 992 ps and removal at BC by 61 ps. ``make gate-reset-reg`` passes with the
+routed netlist as ``GATE_NETLIST``.
+
+``bw_wr`` now meets every target too. Before this release it missed setup at
+WC by 9 ps, from the input ``wr_in_aux[0]`` through the 32-bit add of a
+pixel-table entry (``tile_first`` plus the offset in ``wr_in_aux``) into
+``chunk_data``. The
 chunk register now holds the base value and the offset, and the add is made
 behind it, on the way into the combining store, so no add follows that port.
 ``make test-wr`` passes (22 runs). A layout of that RTL at the full period

@@ -1955,13 +1955,13 @@ left out here:
      - Equivalence
      - Target
    * - ``bw_reg``
-     - 27,122
-     - 3,982
-     - 45.8
-     - +178
-     - +74
-     - +424
-     - +23
+     - 27,221
+     - 3,993
+     - 46.2
+     - +204
+     - +71
+     - +416
+     - +22
      - 0
      - 0
      - proved
@@ -2075,9 +2075,14 @@ left out here:
      - proved
      - ``make pnr-vec_lanes_fma``
 
-``bw_reg`` meets every target: every net routed, no DRC violation from the
-router, no negative setup slack at WC and no negative hold slack at BC, and
-the routed netlist proved equal to the RTL.
+``bw_reg`` was laid out again with ``make pnr-reg`` after BUSY became a
+register of the unit, set by the START write and cleared with DONE or a fault
+bit. Every net is routed, the router reports no DRC violation, and both
+proof jobs end with a proof. Setup at WC keeps +204 ps, on an input path
+from ``perf_inc[20]`` into ``perf_count[10][0]``, and hold at BC keeps +22 ps,
+from ``job_word[33][8]`` to ``job_cfg[618]``. The reset meets recovery at WC
+by 992 ps and removal at BC by 61 ps. ``make gate-reset-reg`` passes with the
+routed netlist as ``GATE_NETLIST``.
 
 ``bw_wr`` meets every target under the constraints of this round. Its worst
 setup check at WC is the input path from ``wr_in_kind[0]`` into

@@ -2684,7 +2684,7 @@ Not run
 * ``bw_tile`` and ``bw_smp`` have no flat layout. Only the probe lane and
   the matching-cost dot product are laid out, and the rest of each unit has
   no layout target (see "Layout").
-* The probe lane misses setup at WC by 5 ps on its input to output path
+* The probe lane misses setup at WC by 19 ps on its input to output path
   (``make pnr-tile_lane``), under the port budgets of the unit alone.
 * ``bw_ggu_pipe`` (``make pnr-ggu_pipe`` on two threads, 381,217 cells
   from synthesis) was laid out once to the end after a first run had been

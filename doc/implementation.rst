@@ -1929,15 +1929,13 @@ Results
 Every row was synthesized with the aim inside the clock (``SYN_AIM``), as
 ``make synth-<unit>`` does, and taken with the make target in its last
 column and ``make pnr-report``. The rows of ``bw_wr``, ``bw_dma``,
-``bw_mx_pe``, ``bw_vec_lanes_fma``, ``bw_tile_lane`` and ``bw_smp_dot`` were
-laid out on two threads under the constraints above. Runs of
-``make pnr-tile_lane`` and ``make pnr-vec_lanes_fma`` after the effort was
-set in the Makefile gave the same figures. The rows of ``bw_reg``, ``bw_cmd``,
-``bw_dcache`` and ``bw_ggu_pipe`` were laid out for release 1.0 under the
-earlier constraints (reset at 691 ps, no port drive or load). The first
-three will be laid out again once their RTL changes are in. The rows of the
-units that were not laid out read "not run" in the generated table and are
-left out here:
+``bw_mx_pe``, ``bw_vec_lanes_fma``, ``bw_tile_lane``, ``bw_smp_dot`` and
+``bw_ggu_pipe`` were laid out on two threads under the constraints above.
+Runs of ``make pnr-tile_lane`` and ``make pnr-vec_lanes_fma`` after the
+effort was set in the Makefile gave the same figures. The rows of
+``bw_reg``, ``bw_cmd`` and ``bw_dcache`` were laid out again after their RTL
+changes, as their paragraphs below describe. The rows of the units that were
+not laid out read "not run" in the generated table and are left out here:
 
 .. list-table::
    :header-rows: 1
@@ -2051,12 +2049,12 @@ left out here:
      - proved
      - ``make pnr-dcache``
    * - ``bw_ggu_pipe``
-     - 471,591
-     - 60,289
-     - 46.1
-     - +240
-     - +51
-     - +930
+     - 462,603
+     - 59,480
+     - 44.1
+     - +271
+     - +48
+     - +938
      - +17
      - 0
      - 0
@@ -2251,9 +2249,57 @@ out alone, the unit keeps its ``en`` and ``in_valid`` inputs, which
 sampler does not. The reference has no unknown value, so the proof leaves
 none free.
 
+The ``bw_ggu_pipe`` row is from ``make pnr-ggu_pipe`` on two threads, with
+synthesis on two as well (``PNR_THREADS=2 SYN_THREADS=2``). Every net is
+routed and the router reports no DRC violation. Setup at WC keeps +271 ps, on an input path from ``en`` into
+``u_position.op_a[30]``. That path carries the unit-alone port budget and
+25 hold buffers, which repair put in for the 60 ps minimum input delay.
+Hold at BC keeps +17 ps, from ``g_sh23.u_band3.matrix[575]`` into
+``shrot_d3[575]``. Recovery of ``rst_n`` keeps +408 ps at WC
+(``u_shrot.write_k[1]``) and removal +126 ps at BC (``u_position.load[1]``).
+Hold repair inserted 33,506 buffers after the clock tree and 6,154 after
+global routing. Synthesis gives 398,513 cells (50,215 registers) and
++130 ps between registers, with +323 ps by the layout estimate on the path
+from ``u_local.step[0]`` into ``u_local.form[85]``. The layout of release
+1.0, under the earlier constraints, had 471,591 cells and +240 ps at WC.
+
+The routed netlist is equal to the synthesized one. ``synth_routed``
+proved it in 10 s at 1.3 GB, with 350 of the 50,215 register bits removed
+by the router. The proof from the RTL to the synthesized netlist
+(``rtl_synth``) is undecided, so the row reads "undecided":
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Settings beside the defaults
+     - Time (s)
+     - Peak memory (GB)
+     - Result
+   * - the check inside ``make pnr-ggu_pipe``
+     - none
+     - 516
+     - 6.9
+     - no answer, the shared disk filled and the certificate could not be
+       written
+   * - ``make pnr-equiv-ggu_pipe``
+     - none
+     - 1,646
+     - 6.9
+     - no answer, no relation between the registers found
+
+The reference reads past the end of arrays in ``bw_ggu_shrot`` and
+``bw_ggu_wigner``, and has x constants and an x in
+``u_position.u_fma.fine_zeros``, so ``rtl_synth`` takes its unknown values
+as don't-care. In the second run the checker compared the 2,548 output
+bits between 51,853 register bits of the reference and 50,215 of the
+netlist. It reported that time or memory ran short while it read the ladder
+of synthesis stages, and it suggested naming the reset (``rst_n`` low).
+
 The layout time is the sum of the elapsed times of the flow's steps, and
 the peak memory the largest that the flow's logs give. Two layouts ran at a
-time, except for ``bw_dma``, on a machine shared with other jobs:
+time, except for ``bw_dma`` and ``bw_ggu_pipe``, on a machine shared with
+other jobs:
 
 .. list-table::
    :header-rows: 1
@@ -2279,6 +2325,9 @@ time, except for ``bw_dma``, on a machine shared with other jobs:
    * - ``bw_smp_dot``
      - 3.8
      - 1.5
+   * - ``bw_ggu_pipe``
+     - 12.3
+     - 5.9
 
 The hold slacks include the removal checks of the reset, and the setup
 slacks its recovery checks. Hold repair adds many buffers, because a short
@@ -2686,23 +2735,10 @@ Not run
   no layout target (see "Layout").
 * The probe lane misses setup at WC by 19 ps on its input to output path
   (``make pnr-tile_lane``), under the port budgets of the unit alone.
-* ``bw_ggu_pipe`` (``make pnr-ggu_pipe`` on two threads, 381,217 cells
-  from synthesis) was laid out once to the end after a first run had been
-  stopped in global placement to free memory for other jobs. Every net is
-  routed with no DRC violation from the router, setup is met at WC by
-  +240 ps and hold at BC by +17 ps. Buffering, the clock tree and repair took
-  it to 471,591 cells, and its row is in the table above. The equivalence
-  check of that routed netlist, in one job with unknown values of the RTL as
-  don't-care (reads in the SH rotation and the position chain can pass the
-  end of their arrays in ``bw_ggu_wigner``, ``bw_ggu_shrot`` and
-  ``u_position.u_fma.fine_zeros``), was stopped two minutes into its
-  30-minute budget to free memory (exit 2). Nothing of that run was kept.
-  For this release ``make pnr-ggu_pipe`` was queued again on four threads,
-  but the shared machine did not give it the 7 GB of its layout in the time
-  left, so neither the layout nor the two jobs of ``make
-  pnr-equiv-ggu_pipe`` ran, and its row still reads "undecided". Its stages
-  will hold about 2.4 times the cells of ``bw_dma`` (241 MB of stages), so
-  synthesis may pack them with gzip, which the check now unpacks.
+* The proof of ``bw_ggu_pipe`` from the RTL to its synthesized netlist is
+  undecided, so its row reads "undecided" (section "Results" above). The
+  layout meets every other target, and the routed netlist is proved equal
+  to the synthesized one.
 * ``make pnr`` as a whole was not run. ``make pnr-report`` fails on the
   undecided proof of ``bw_ggu_pipe`` and on the missing reports of the units
   without a layout.

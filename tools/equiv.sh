@@ -91,8 +91,8 @@ run_job() {
   local name=$1 status=0
   (cd "$work" && eqcheck --config "$name.yaml") || status=$?
   echo "$status" > "$work/$name.rc"
-  if grep -q 'ladder left out' "$work/$name.json" 2>/dev/null; then
-    echo "equiv.sh: the synthesis stages were left out of job $name:"
+  if grep -q '"hints":"[^"]*ladder' "$work/$name.json" 2>/dev/null; then
+    echo "equiv.sh: the synthesis stages were not fully used in job $name:"
     grep -o '"hints":"[^"]*"' "$work/$name.json"
   fi
   echo "equiv.sh: job $name ended with exit code $status"

@@ -2293,8 +2293,8 @@ The reference reads past the end of arrays in ``bw_ggu_shrot`` and
 ``u_position.u_fma.fine_zeros``, so ``rtl_synth`` takes its unknown values
 as don't-care. In the second run the checker compared the 2,548 output
 bits between 51,853 register bits of the reference and 50,215 of the
-netlist. It reported that time or memory ran short while it read the ladder
-of synthesis stages, and it suggested naming the reset (``rst_n`` low).
+netlist. It reported that time or memory had run short while it read the
+synthesis stages, and suggested naming the reset (``rst_n`` low).
 
 The layout time is the sum of the elapsed times of the flow's steps, and
 the peak memory the largest that the flow's logs give. Two layouts ran at a

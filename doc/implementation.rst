@@ -2287,6 +2287,11 @@ by the router. The proof from the RTL to the synthesized netlist
      - 1,646
      - 6.9
      - no answer, no relation between the registers found
+   * - ``make pnr-equiv-ggu_pipe``
+     - ``rst_n`` low for two ticks (``EQ_RESET``), 10 GB, 1,500 s
+     - 1,487
+     - 7.6
+     - no answer within the time, no relation between the registers found
 
 The reference reads past the end of arrays in ``bw_ggu_shrot`` and
 ``bw_ggu_wigner``, and has x constants and an x in
@@ -2294,7 +2299,10 @@ The reference reads past the end of arrays in ``bw_ggu_shrot`` and
 as don't-care. In the second run the checker compared the 2,548 output
 bits between 51,853 register bits of the reference and 50,215 of the
 netlist. It reported that time or memory had run short while it read the
-synthesis stages, and suggested naming the reset (``rst_n`` low).
+synthesis stages, and suggested naming the reset (``rst_n`` low). With the
+reset named the third run also ran out of time. Its ``synth_routed`` job
+did not run, because the script was edited while it ran, so the proof of
+the routed netlist against the synthesized one is from the second run.
 
 The layout time is the sum of the elapsed times of the flow's steps, and
 the peak memory the largest that the flow's logs give. Two layouts ran at a

@@ -210,7 +210,7 @@ aim say so.
 | FP operators alone at 384 MHz | no negative register-to-register slack | every operator met, before the synthesis aim: fused multiply-add +307 ps (+278 with the aim, after its exponent difference was written out), multiplier +890, adder +558, FP16 multiply-add +282 (with the aim, after the deferred rounding), reciprocal +424, root +45, exponential +176, integer conversion +422 ps | `make synth-fp32-fma`, `make synth-fp`, `make synth-fp-mac` |
 | Units at 384 MHz | no negative register-to-register slack | met with the synthesis aim by `bw_mx` at `MX_DIM=8` (+26 ps, was -172) and at `MX_DIM=32` (+50 ps, `make synth-part-mx`), `bw_mx_pe` +257, `bw_tile` +168, `bw_ggu_pipe` +190, `bw_ggu_backproj` +125, `bw_ggu_extrinsic` +212, `bw_dcache` +143, `bw_cmd` +243, `bw_vec` +244 and `bw_smp` +42 (in the third stage of the matching cost's `bw_fp16_mac`, which has missed by up to 54 ps in runs of nearly the same RTL, see known issues), `bw_reg` +1,044 | `make synth-<unit>` and the rows of `doc/implementation.rst` |
 | One Gaussian pipeline | at most 300,000 cells | 396,498 (381,217 before the sums of `bw_ggu_mul` were written out) | `make synth-ggu-pipe` |
-| Layout at `MX_DIM=8`, `GGU_PIPES=8`, unit by unit | routed, no DRC violation, no negative slack at WC and BC, proved equal to the RTL | under port constraints with a driving cell on every input, a load on every output and the reset on the common input budget, met in full by `bw_reg` (+204 ps setup at WC, +22 ps hold at BC), `bw_cmd` (+671, +18), `bw_wr` (+11, +21), `bw_dma` (+26, +11), `bw_dcache` (+148, +11), `bw_mx_pe` (+451, +19), `bw_vec_lanes_fma`, the multiply-add lanes of `bw_vec` (+25, +16), and `bw_smp_dot`, the matching-cost dot product of `bw_smp` (+738, +18); routed and proved but 19 ps short of setup at WC on an input-to-output path for `bw_tile_lane`, the probe lane of `bw_tile` (-19, +15); `bw_ggu_pipe` (+240, +17, equivalence undecided) and `bw_spm` (placed with its clock tree but not routed) only under the earlier constraints without port drives and loads, and the rest of `bw_vec`, `bw_tile` and `bw_smp` without a target (see known issues) | `make pnr-<unit>`, `make pnr-report` |
+| Layout at `MX_DIM=8`, `GGU_PIPES=8`, unit by unit | routed, no DRC violation, no negative slack at WC and BC, proved equal to the RTL | under port constraints with a driving cell on every input, a load on every output and the reset on the common input budget, met in full by `bw_reg` (+204 ps setup at WC, +22 ps hold at BC), `bw_cmd` (+671, +18), `bw_wr` (+11, +21), `bw_dma` (+26, +11), `bw_dcache` (+148, +11), `bw_mx_pe` (+451, +19), `bw_vec_lanes_fma`, the multiply-add lanes of `bw_vec` (+25, +16), and `bw_smp_dot`, the matching-cost dot product of `bw_smp` (+738, +18); routed and proved but 19 ps short of setup at WC on an input-to-output path for `bw_tile_lane`, the probe lane of `bw_tile` (-19, +15); routed with no DRC violation and timing met for `bw_ggu_pipe` (+271, +17), whose routed netlist is proved equal to its synthesized one but whose proof against the RTL is undecided; `bw_spm` placed with its clock tree but not routed, under the earlier constraints without port drives and loads; and the rest of `bw_vec`, `bw_tile` and `bw_smp` without a target (see known issues) | `make pnr-<unit>`, `make pnr-report` |
 | RTL line and branch coverage | 90% | 98.9% of lines and 97.9% of branches merged over the unit and top-level tests, every unit above 90% (lowest `bw_mx`, 93.7% and 92.8%); 64 of 74 cover bins hit | `make coverage` (`make coverage-units`, `make coverage-top`, `make coverage-report`) |
 | Long top-level cases at 200 and 400 cycles of latency | complete, bit-exact | `e2e_medium` (13,558,112 and 13,912,439 cycles), `big_map` (4,387,713 and 4,445,735) and `t32_c256_d256` (6,377,196 and 6,830,252) pass at both on this RTL | `make test-top-long` |
 | Whole block at full size | no negative register-to-register slack at 384 MHz | by part on this RTL: `bw_ggu` -81 ps (12.8 million cells, was -558 from one dispatcher register broadcast to 32 pipelines and then -48), `bw_mx` +50 ps (was -294 in the elements and -274 in the drain); the other parts from the last whole run, where `bw_smp` missed by 27 ps and the rest met; the whole block was not summed again | `make synth-part-ggu`, `make synth-part-mx`, `make synth` |
@@ -398,9 +398,12 @@ with its reason. Failing top-level cases stay in the suite and are listed in
   with the routed netlist as `GATE_NETLIST`). A routed netlist is checked in two proofs, the RTL
   against the synthesized netlist with the synthesis stages as hints, then
   the synthesized netlist against the routed one (`tools/README.rst`).
-  `bw_ggu_pipe` routed with no DRC violation and met setup and hold under
-  the earlier constraints, which had no port drives or loads, but its proof
-  ended undecided and neither was repeated, for lack of memory. `bw_tile_lane`
+  `bw_ggu_pipe` routes with no DRC violation and meets setup (+271 ps at
+  WC) and hold (+17 ps at BC) under the same constraints (462,603 cells,
+  5.9 GB), and its routed netlist is proved equal to its synthesized one,
+  but the proof of the synthesized netlist against the RTL got no answer in
+  three runs of up to 27 minutes and 7.6 GB, one of them cut short by a full
+  disk. `bw_tile_lane`
   is routed and proved but misses setup at WC by 19 ps (27 endpoints) from
   `rd_attr` to `rd_data`, an input-to-output path that the unit-alone port
   budgets leave about 470 ps, after three attempts (-67 ps at medium

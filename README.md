@@ -153,13 +153,11 @@ formal` and `make mutants-proof` in one call, then `make elab` and `make
 mutants-ci`, each with as many jobs as the cores the run may use, and prints
 the wall and CPU time of each step. The top-level cases of CI are the short
 list of `dv/top/top.mk` at two latencies and two backpressure seeds.
-Restricted to two cores (`taskset -c 0,1`), `.ci/run` passed in 58.5
-minutes from a clean clone with an empty home folder: 945 s for the lint,
-2,221 s for the tests, proofs and mutant proofs, 12 s for the synthesis
-read and 319 s for the mutants, with a peak of 10.9 GB in the lint. That
-run was on this release's RTL before the two threshold cases and the
-counter hold check joined the short list, which added 5 of 259 top-level
-runs. CI
+Restricted to two cores (`taskset -c 0,1`), `.ci/run` passed in about 60
+minutes from a clean clone with an empty home folder: 913 s for the lint,
+2,332 s for the tests, proofs and mutant proofs (376 top-level case runs of
+188 cases), 11 s for the synthesis read and 301 s for the mutants, on this
+RTL. CI
 leaves out `make coverage` (and the CI form of it, `make ci-checks` and
 `make coverage-report`), `make accuracy`, the top-level throughput targets, `make
 test-top-sweep` (every case at three latencies and three seeds, including the
@@ -361,7 +359,7 @@ with its reason. Failing top-level cases stay in the suite and are listed in
 - Coverage is not part of CI, because its cost on two cores has not been
   measured in full. Its top-level part alone (build and runs) takes about
   27 CPU minutes and the unit tests with coverage 71 CPU minutes (Coverage,
-  section "Cost in CI"), against 58.5 minutes of wall time for the whole of
+  section "Cost in CI"), against about 60 minutes of wall time for the whole of
   `.ci/run` on two cores without coverage. Ten
   cover bins are not hit, because the Verilator list leaves out the encoder
   jobs and no case gets a DECERR on a write or runs without backpressure.

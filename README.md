@@ -355,7 +355,6 @@ with its reason. Failing top-level cases stay in the suite and are listed in
   quaternion norm exactly at `QUAT_THRESH`) pass at 60:2, 200:2, 400:1 and
   400:3 and are on the CI short list. Two calls must not run the same case
   at the same latency and seed at once, because they share its result files.
-  statistic exactly at the depth threshold `TAU_D`.
 - Coverage is not part of CI, because its cost on two cores has not been
   measured in full. Its top-level part alone (build and runs) takes about
   27 CPU minutes and the unit tests with coverage 71 CPU minutes (Coverage,

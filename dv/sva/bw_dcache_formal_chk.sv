@@ -12,6 +12,7 @@ module bw_dcache_formal_chk (
     input logic [31:0] sig_data,
     input logic [16:0] sig_seq,
     input logic        sig_null,
+    input logic        fault_pending,
     input logic        commit_valid,
     input logic        commit_ready,
     input logic [16:0] commit_seq,
@@ -88,19 +89,32 @@ module bw_dcache_formal_chk (
   wire [16:0] head_seq = queue_head[29:13];
   wire [32:0] head_lookup = lookup_sig[head_seq[7:0]];
 
+  // The lag checks are off from the first cycle of a pending fault until the next flush, because
+  // the cache drops commits then and the job is aborted. The applied count is cleared by the same
+  // flush and needs no fault handling of its own.
+  logic dropped;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) dropped <= 1'b0;
+    else if (flush) dropped <= 1'b0;
+    else if (fault_pending) dropped <= 1'b1;
+  end
+
+  wire lag_held = !dropped && !fault_pending;
+
   // a search sees commits 0 to n - L, all of them applied
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-                   state == ST_LOOK |-> applied == look_after(
+                   state == ST_LOOK && lag_held |-> applied == look_after(
       look_seq, lag
   ));
 
   // commit m is applied by lookup m + L with the signature of lookup m
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-                   state == ST_APPLY |-> head_seq == look_seq - {9'd0, lag});
+                   state == ST_APPLY && lag_held |-> head_seq == look_seq - {9'd0, lag});
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-                   state == ST_APPLY |-> commit_void == (head_lookup[32] || commit_was_null[head_seq[8:0]]));
+                   state == ST_APPLY && lag_held |->
+                   commit_void == (head_lookup[32] || commit_was_null[head_seq[8:0]]));
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-                   (state == ST_APPLY && !commit_void) |-> commit_sig == head_lookup[31:0]);
+                   state == ST_APPLY && lag_held && !commit_void |-> commit_sig == head_lookup[31:0]);
 
 endmodule
 

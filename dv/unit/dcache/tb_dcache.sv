@@ -316,9 +316,130 @@ module tb_dcache;
       if (win_valid) windows = windows + 1;
       cycles = cycles + 1;
     end
+    // The last window was seen at a falling edge and is taken only at the next rising one.
+    @(posedge clk);
     win_ready <= 0;
     check(windows == 8 && cycles < 2000, $sformatf("%0d of 8 windows after dropped commits", windows));
     fault_pending <= 0;
+  endtask
+
+  // Offers lookup seq as one slice and waits up to a number of cycles for it to be taken. As with
+  // commits, the caller drops slice_valid after its last lookup.
+  task automatic offer_lookup(input integer seq, input bit is_null, input integer wait_max, output bit taken);
+    integer waited;
+    slice_valid <= 1;
+    slice_data <= {16{$urandom}};
+    slice_last <= 1;
+    slice_null <= is_null;
+    slice_seq <= seq[16:0];
+    waited = 0;
+    @(negedge clk);
+    while (!slice_ready && waited < wait_max) begin
+      @(negedge clk);
+      waited = waited + 1;
+    end
+    taken = slice_ready;
+    @(posedge clk);
+  endtask
+
+  integer windows_taken = 0;
+  always @(posedge clk) if (rst_n && win_valid && win_ready) windows_taken = windows_taken + 1;
+
+  task automatic wait_windows(input integer first, input integer want, input string what);
+    integer cycles;
+    cycles = 0;
+    while (windows_taken - first < want && cycles < 2000) begin
+      @(posedge clk);
+      cycles = cycles + 1;
+    end
+    repeat (4) @(posedge clk);
+    check(windows_taken - first == want, $sformatf("%0d of %0d windows %s", windows_taken - first, want, what));
+  endtask
+
+  // At lag 2 the fault arrives while lookup 2 waits for commit 0. Once it has gone, commit 4 is
+  // taken and lookup 5 applies it in place of commit 3, which was dropped. After the flush a
+  // clean job must keep the lag again, with commits 5 and 6 still queued from before. There each
+  // commit m is held back until the window of lookup m + 1, so lookup m + 2 waits on an empty
+  // queue.
+  localparam [2:0] CAM_WAIT_COMMIT = 3'd1;  // ST_WAIT_COMMIT of bw_dcache_cam
+
+  task automatic fault_during_wait();
+    integer n, m, cycles, first;
+    bit taken, commit_taken;
+    job_cfg[BW_JOB_SIG_K+:BW_JOB_SIG_K_W] = 6'd8;
+    restart(2);
+    first = windows_taken;
+    win_ready <= 1;
+    for (n = 0; n < 3; n = n + 1) begin
+      offer_lookup(n, 0, 2000, taken);
+      check(taken, $sformatf("lookup %0d refused before the fault", n));
+    end
+    slice_valid <= 0;
+    cycles = 0;
+`ifndef BW_NO_DCACHE
+    while (dut.g_cache.u_cam.state != CAM_WAIT_COMMIT && cycles < 500) begin
+      @(posedge clk);
+      cycles = cycles + 1;
+    end
+    check(dut.g_cache.u_cam.state == CAM_WAIT_COMMIT && dut.g_cache.u_cam.look_seq == 17'd2,
+          "lookup 2 does not wait for commit 0");
+`endif
+    repeat (20) @(posedge clk);
+
+    fault_pending <= 1;
+    @(posedge clk);
+    for (n = 0; n < 4; n = n + 1) begin
+      offer_commit(n, 0, taken);
+      check(taken, $sformatf("commit %0d refused while a fault is pending", n));
+    end
+    commit_valid <= 0;
+    for (n = 3; n < 5; n = n + 1) begin
+      offer_lookup(n, 0, 2000, taken);
+      check(taken, $sformatf("lookup %0d refused while a fault is pending", n));
+    end
+    slice_valid <= 0;
+    wait_windows(first, 5, "under the fault");
+
+    fault_pending <= 0;
+    @(posedge clk);
+    for (n = 4; n < 7; n = n + 1) begin
+      offer_commit(n, 200, taken);
+      check(taken, $sformatf("commit %0d refused after the fault", n));
+    end
+    commit_valid <= 0;
+    offer_lookup(5, 0, 2000, taken);
+    slice_valid <= 0;
+    check(taken, "lookup 5 refused after the fault");
+    wait_windows(first, 6, "after the fault");
+
+    restart(2);
+    first = windows_taken;
+    fork
+      begin
+        for (n = 0; n < 10; n = n + 1) begin
+          while (chance(pressure)) begin
+            slice_valid <= 0;
+            @(posedge clk);
+          end
+          offer_lookup(n, n == 6, 2000, taken);
+          check(taken, $sformatf("lookup %0d refused after the flush", n));
+        end
+        slice_valid <= 0;
+      end
+      begin
+        for (m = 0; m < 8; m = m + 1) begin
+          while (windows_taken - first < m + 2 || chance(pressure + 20)) begin
+            commit_valid <= 0;
+            @(posedge clk);
+          end
+          offer_commit(m, 2000, commit_taken);
+          check(commit_taken, $sformatf("commit %0d refused after the flush", m));
+        end
+        commit_valid <= 0;
+      end
+    join
+    wait_windows(first, 10, "after the flush");
+    win_ready <= 0;
   endtask
 
   // PHASES
@@ -371,6 +492,7 @@ module tb_dcache;
     check_counters();
     queue_capacity();
     lookups_after_drop();
+    fault_during_wait();
     $display("dcache: %0d checks, %0d mismatches", checks, errors);
     if (errors != 0 || checks == 0) $fatal(1, "dcache test failed");
     $finish;

@@ -2,7 +2,8 @@ UNIT_TESTS += test-dcache
 
 DCACHE_BUILD := $(BUILD)/dcache
 DCACHE_SEEDS := 1 2 3
-DCACHE_SOURCES := $(shell cat rtl/common/common.f rtl/dcache/dcache.f) dv/sva/bw_dcache_chk.sv dv/unit/dcache/tb_dcache.sv
+DCACHE_SOURCES := $(shell cat rtl/common/common.f rtl/dcache/dcache.f) dv/sva/bw_dcache_chk.sv dv/sva/bw_dcache_formal_chk.sv \
+  dv/unit/dcache/tb_dcache.sv
 DCACHE_VL := verilator $(VL_FLAGS) -j 2 -Wno-lint -Wno-style --top-module tb_dcache
 
 $(DCACHE_BUILD)/obj/tb_dcache: $(DCACHE_SOURCES)

@@ -11,7 +11,7 @@ error counts as a failure.
 The proof properties are immediate assertions in the harness. The same
 properties are written as concurrent SVA in bound checkers
 (``dv/sva/bw_dcache_formal_chk.sv``, ``dv/sva/bw_tile_formal_chk.sv`` and
-``dv/sva/bw_dma_formal_chk.sv``), so they also run in the unit testbenches.
+``dv/sva/bw_dma_formal_chk.sv``), so they also run in simulation.
 
 Abstractions
 ------------
@@ -59,6 +59,18 @@ registered distances and the window start of the winner) from the proofs. A
 full-CAM search proof with both in it did not finish induction within ten
 minutes. The bound checker asserts the whole search, window start included,
 in simulation. The signature hash and the depth conversion are not covered.
+
+The harnesses tie ``fault_pending`` low. While a fault is pending the cache
+drops every commit, and a lookup that waits for a dropped commit goes on
+without it, so the lag rule does not hold in an aborted job. The Lag section
+of the depth-cache specification allows this, because every job starts with
+the cache invalidated. In simulation the bound checker therefore checks the
+count and the order only at lookups after the last flush or reset and before
+the first cycle with ``fault_pending`` high. The search properties are
+checked at every lookup. ``make test-dcache`` raises the fault while lookup 2
+waits for commit 0 at a lag of 2, lets a lookup apply a commit out of step
+after the fault has gone, and then checks the lag again in a clean job after
+the flush.
 
 Tile scheduler
 --------------
@@ -165,8 +177,10 @@ on its own with a longer time limit.
      - ``formal-dma``
      - PASS, 125 s
 
-The bound checkers were run with the depth-cache testbench (three seeds), the
-tile testbench (three seeds) and the DMA testbench (runs 1 and 4) in
-Verilator, and they passed. They have not been run in the team simulator yet.
+The depth-cache checker is bound in ``make test-dcache``, which passed with it
+(three seeds in Verilator and one run in the team simulator). The tile and
+DMA checkers were run with the tile testbench (three seeds) and the DMA
+testbench (runs 1 and 4) in Verilator, and they passed. They have not been
+run in the team simulator yet.
 The scratchpad arbiter and the command scoreboard have their own proofs
 (``formal-spm`` and the command processor's), which are not listed here.

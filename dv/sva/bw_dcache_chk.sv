@@ -3,8 +3,7 @@ module bw_dcache_chk (
     input logic clk,
     input logic rst_n,
     input logic [2585:0] job_cfg,
-    input logic job_start,
-    input logic frame_start,
+    input logic flush,
     input logic win_valid,
     input logic win_ready,
     input logic win_hit,
@@ -19,11 +18,11 @@ module bw_dcache_chk (
   wire [8:0] hyps = job_cfg[BW_JOB_HYPS+:BW_JOB_HYPS_W];
   wire [1:0] log2r = job_cfg[BW_JOB_LOG2R+:BW_JOB_LOG2R_W];
   wire [8:0] window = hyps >> log2r;
-  wire flushing = job_start || frame_start;
 
   // WINDOW STREAM
-  assert property (@(posedge clk) disable iff (!rst_n || flushing)
-                   (win_valid && !win_ready) |=> win_valid && $stable(win_hit) && $stable(win_start));
+  // The registered flush drops held windows, a cycle after job_start or frame_start.
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (win_valid && !win_ready && !flush) |=> win_valid && $stable(win_hit) && $stable(win_start));
   assert property (@(posedge clk) disable iff (!rst_n)
                    (win_valid && win_hit) |-> ({1'b0, win_start} + {1'b0, window}) <= {1'b0, hyps});
   assert property (@(posedge clk) disable iff (!rst_n) (win_valid && !win_hit) |-> win_start == 8'd0);

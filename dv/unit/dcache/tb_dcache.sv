@@ -321,6 +321,54 @@ module tb_dcache;
     fault_pending <= 0;
   endtask
 
+  // Offers null lookup seq and waits for the slice to be taken.
+  task automatic offer_null_lookup(input integer seq);
+    @(posedge clk);
+    slice_valid <= 1;
+    slice_data <= 512'd0;
+    slice_last <= 1;
+    slice_null <= 1;
+    slice_seq <= seq[16:0];
+    @(negedge clk);
+    while (!slice_ready) @(negedge clk);
+    @(posedge clk);
+    slice_valid <= 0;
+  endtask
+
+  // A window that the sampler has not taken by a frame start, as at the end of an abort, is
+  // dropped, and the next frame starts with an empty window queue.
+  task automatic window_across_flush();
+    integer cycles, windows;
+    win_ready <= 1;
+    repeat (4) @(posedge clk);
+    restart(4);
+    win_ready <= 0;
+    offer_null_lookup(0);
+    cycles = 0;
+    @(negedge clk);
+    while (!win_valid && cycles < 200) begin
+      @(negedge clk);
+      cycles = cycles + 1;
+    end
+    check(win_valid, "no window for a null lookup");
+    repeat (3) @(posedge clk);
+    frame_start <= 1;
+    @(posedge clk);
+    frame_start <= 0;
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    check(!win_valid, "window kept across a frame start");
+    offer_null_lookup(0);
+    win_ready <= 1;
+    windows = 0;
+    for (cycles = 0; cycles < 200; cycles = cycles + 1) begin
+      @(negedge clk);
+      if (win_valid) windows = windows + 1;
+    end
+    win_ready <= 0;
+    check(windows == 1, $sformatf("%0d windows for one lookup after a frame start", windows));
+  endtask
+
   // PHASES
   integer ph, t, guard;
   initial begin
@@ -371,6 +419,7 @@ module tb_dcache;
     check_counters();
     queue_capacity();
     lookups_after_drop();
+    window_across_flush();
     $display("dcache: %0d checks, %0d mismatches", checks, errors);
     if (errors != 0 || checks == 0) $fatal(1, "dcache test failed");
     $finish;

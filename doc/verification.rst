@@ -200,6 +200,48 @@ The depth cache drops the commits that arrive while a fault is pending. Only
 the memory of the aborted job can tell, and it is not compared. The next job
 (``dma_roundtrip``) starts with the cache invalidated.
 
+The ``commit_dropped_*`` cases run ``dropped_commits``, in which a REDUCE
+never makes the commits that later lookups wait for. The program loads the
+table and runs a cost-mode BILINEAR with ``SEQF``, a REDUCE in expectation
+mode with ``SEQF`` and reserved bit 127 set, and a second cost-mode BILINEAR
+with its own W range. The REDUCE passes decode and takes its commit numbers,
+and the vector unit then rejects it without a commit. The job registers stay
+at reset apart from ``MAP_SIZE``, ``SIG_K`` (8) and ``LAG``, and from the
+view 1 homography and the inverse-depth registers in the cases that sample
+their map. Every case must end with the illegal-instruction fault at the
+REDUCE with no failed assertion, and the following ``dma_roundtrip`` must
+pass.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Program
+     - Lookups left without their commits
+   * - ``commit_dropped_lookups``
+     - 8 by 2 map, ``NPIX`` 8, ``LAG`` 8
+     - 8 to 15
+   * - ``commit_dropped_lookups_shared``
+     - the same, with the second BILINEAR on the parameter slot of the
+       first, so that it follows the REDUCE in the ring
+     - 8 to 15
+   * - ``commit_dropped_lookups_scores``
+     - 16 by 16 map sampled through an identity homography, the REDUCE
+       reading the scores of the first BILINEAR
+     - 8 to 15
+   * - ``commit_dropped_lookups_lag64``
+     - 16 by 16 map sampled through an identity homography, ``NPIX`` 64,
+       ``LAG`` 64
+     - 64 to 127
+   * - ``commit_dropped_lookups_minimal``
+     - ``commit_dropped_lookups`` in the minimal build, where every lookup
+       misses and the fault and the next job are checked
+     - 8 to 15
+
+The model checks that the programs of ``commit_dropped_lookups`` and
+``commit_dropped_lookups_lag64`` complete when the reserved bit is clear
+(``make test-model``).
+
 Resets
 ------
 

@@ -750,9 +750,86 @@ def commit_steps(setup, case):
     setup.place()
 
 
+def dropped_commits(setup, case):
+    """Cost-mode lookups around a depth expectation that the vector unit rejects, in the order
+    of case["steps"]. ["cost", NPIX] is a cost-mode BILINEAR with SEQF and a W range of its own,
+    ["reserved", NPIX] a REDUCE of function 3 with SEQF and reserved bit 127 set, ["reduce", NPIX]
+    the same REDUCE without the reserved bit, ["table"] the hyperplane-table load and ["frame"] a
+    FENCE with FRAME. The job registers stay at reset except the map, SIG_K and LAG, and nothing
+    but the table is loaded, unless case["project"] sets an identity homography that samples the
+    map. With case["scores"] each REDUCE reads the scores of the BILINEAR before it, and with
+    case["shared_slot"] every BILINEAR uses the parameter slot of the first, so that no SET
+    separates it from the REDUCE before it."""
+    rng = setup.rng
+    r = setup.registers
+    width, height = case.get("map", [8, 2])
+    r.set("MAP_SIZE", (height << 16) | width)
+    r.set("VIEWS", 2)
+    r.set("CHANNELS", 32)
+    r.set("HYPS", 16)
+    r.set("SIG_K", 8)
+    r.set("LAG", case.get("lag", 8))
+    if case.get("project"):
+        r.set("INVD_BASE", 0.25)
+        r.set("INVD_STEP", 0.05)
+        r.set("INVD_SCALE", 20.0)
+        r.set("INVD_OFFSET", -5.0)
+        for i, value in enumerate((1, 0, 0, 0, 1, 0, 0, 0, 1)):
+            r.set(f"HOMO_M{i}_V1", float(value))
+    p = setup.program
+
+    # inputs
+    table = rng.normal(0, 1, 8 * 32).astype(np.float16)
+    setup.memory.write(DATA_BASE, table.tobytes(), track=False)
+    setup.region(DATA_BASE, 512, "hyperplane table")
+    image = rng.normal(0, 1, (height, width, 32)).astype(np.float16)
+    vstr = 4 * (((width + 1) // 2 + 3) // 4) * (((height + 1) // 2 + 1) // 2)
+    size = write_sampling_map(setup.memory, MAP_BASE + 512 * vstr, image)
+    setup.region(MAP_BASE + 512 * vstr, size, "sampled map view 1")
+    # The sampler can fetch lines for a BILINEAR that the model never reaches.
+    setup.checked.append((MAP_BASE + 512 * vstr, size))
+    slot = dict(dram_base=MAP_BASE, dram_bytes=2 * 512 * vstr, vstr=vstr, k0=0, kn=0)
+
+    costs = reduces = 0
+    scores = None
+    for step in case["steps"]:
+        kind = step[0]
+        if kind == "cost":
+            npix = step[1]
+            columns = min(npix, width)
+            scores = (0x100 + 64 * costs, npix)
+            fields = dict(ra_base=0x000, ra_len=npix, rb_base=0x400, rb_len=64, w_base=scores[0],
+                          w_len=npix, npix=npix, seqf=1, mode=1, rw=columns - 1)
+            note = f"BILINEAR {costs + 1}, NPIX {npix}"
+            if case.get("shared_slot") and costs:
+                p.op(isa.BILINEAR, xuse=1, xslot=first_slot, note=note, **fields)
+            else:
+                first_slot = p.next_slot
+                p.op(isa.BILINEAR, slot=slot, note=note, **fields)
+            costs += 1
+        elif kind in ("reserved", "reduce"):
+            npix = step[1]
+            source = scores if case.get("scores") and scores else (0x040, npix)
+            reserved = 0x20 if kind == "reserved" else 0
+            p.op(isa.REDUCE, ra_base=source[0], ra_len=source[1], w_base=0x080 + 4 * reduces,
+                 w_len=(npix + 15) // 16, npix=npix, seqf=1, func=3, cw=0, vec_rsvd=reserved,
+                 note=f"REDUCE {reduces + 1}, NPIX {npix}" + (", reserved bit" if reserved else ""))
+            reduces += 1
+        elif kind == "table":
+            load(p, 0, 0, DATA_BASE, 512, 512, table=1)
+        elif kind == "frame":
+            p.fence(frame=1)
+        else:
+            raise ValueError(f"unknown step {kind}")
+    assert costs <= 8 and reduces <= 16, "results would leave their scratchpad regions"
+    p.fence(end=1)
+    setup.place()
+
+
 DIRECTED["bilinear_sample"] = bilinear_sample
 DIRECTED["lag_violation"] = lag_violation
 DIRECTED["commit_steps"] = commit_steps
+DIRECTED["dropped_commits"] = dropped_commits
 
 
 # COMPUTE CLASSES

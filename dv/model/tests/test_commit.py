@@ -1,7 +1,7 @@
 import json
 import os
 
-from bwmodel import mkcase
+from bwmodel import mkcase, regs
 from bwmodel.dcache import DepthCache
 from bwmodel.machine import COMMIT_QUEUE, FAULT_ILLEGAL
 
@@ -113,6 +113,43 @@ def test_queue_holds_exactly_256():
         raise AssertionError("commit 256 entered a full queue")
 
 
+# COMMITS DROPPED UNDER A FAULT
+
+def _dropped(steps, **options):
+    case = dict({"name": "dropped", "program": "dropped_commits", "seed": 9, "lag": 8, "steps": steps}, **options)
+    setup, initial, machine, touched, checked = mkcase.run_case(case)
+    return machine, setup.program.notes
+
+
+def test_reserved_reduce_faults_at_itself():
+    steps = [["table"], ["cost", 8], ["reserved", 8], ["cost", 8]]
+    for options in ({}, {"shared_slot": True}, {"scores": True, "project": True, "map": [16, 16]}):
+        machine, notes = _dropped(steps, **options)
+        assert machine.fault == FAULT_ILLEGAL, options
+        assert notes[machine.fault_at] == "REDUCE 1, NPIX 8, reserved bit", options
+        assert machine.trace[-1] == (machine.fault_at, "illegal"), options
+        values = machine.registers.values
+        assert values[regs.STATUS] == 0x10 and values[regs.IRQ_STATUS] == 0x2
+        assert values[regs.FAULT_INDEX] == values[regs.RING_HEAD] == machine.fault_at
+        # the lookups of the first BILINEAR are made, and nothing after the REDUCE runs
+        assert machine.counters["dc_lookups"] == 8
+        assert [entry[1] for entry in machine.trace if entry[0] > machine.fault_at] == []
+
+
+def test_reserved_bit_alone_makes_the_fault():
+    machine, notes = _dropped([["table"], ["cost", 8], ["reduce", 8], ["cost", 8]])
+    assert machine.fault is None, machine.trace[-1]
+    assert machine.counters["dc_lookups"] == 16
+    machine, notes = _dropped([["table"], ["cost", 64], ["reduce", 64], ["cost", 64]], lag=64, map=[16, 16])
+    assert machine.fault is None, machine.trace[-1]
+    assert machine.counters["dc_lookups"] == 128
+
+
+def test_reserved_reduce_in_minimal_build():
+    machine, notes = _dropped([["table"], ["cost", 8], ["reserved", 8], ["cost", 8]], build=MINIMAL)
+    assert machine.fault == FAULT_ILLEGAL and notes[machine.fault_at] == "REDUCE 1, NPIX 8, reserved bit"
+
+
 # TOP-LEVEL CASES
 
 def test_case_outcomes():
@@ -128,6 +165,11 @@ def test_case_outcomes():
         "commit_queued_opcode": "illegal opcode", "commit_queue_full_opcode": "illegal opcode",
         "commit_queue_255": None, "commit_queue_255_opcode": "illegal opcode",
         "commit_queue_full_minimal": None, "commit_over_320_minimal": "REDUCE 5, NPIX 64",
+        "commit_dropped_lookups": "REDUCE 1, NPIX 8, reserved bit",
+        "commit_dropped_lookups_shared": "REDUCE 1, NPIX 8, reserved bit",
+        "commit_dropped_lookups_scores": "REDUCE 1, NPIX 8, reserved bit",
+        "commit_dropped_lookups_lag64": "REDUCE 1, NPIX 64, reserved bit",
+        "commit_dropped_lookups_minimal": "REDUCE 1, NPIX 8, reserved bit",
     }
     for name, note in expected.items():
         with open(os.path.join(cases, name + ".json")) as handle:

@@ -188,6 +188,38 @@ REDUCE writing its own four words) and BILINEARs in sample mode with ``SEQF``
      - REDUCEs of 64, 255 or 256 commits that wait in the queue, then an
        unknown opcode
      - illegal at the opcode
+   * - ``commit_fault_bilinear_lag8``
+     - a REDUCE and a cost BILINEAR at ``LAG`` 8, then a BILINEAR with a
+       reserved sampler bit set
+     - illegal at the second BILINEAR
+   * - ``commit_fault_reduce_lag1``
+     - a REDUCE and a sample BILINEAR at ``LAG`` 1, then a REDUCE with a
+       reserved vector-unit bit set and a second BILINEAR
+     - illegal at the second REDUCE
+   * - ``commit_fault_overlap_lag8``
+     - a REDUCE and a cost BILINEAR at ``LAG`` 8, then a REDUCE whose W
+       starts at its RA
+     - illegal at the second REDUCE
+   * - ``commit_fault_slverr_lag1``
+     - a REDUCE and a cost BILINEAR at ``LAG`` 1, then a DMA load answered
+       with SLVERR
+     - SLVERR at the load
+   * - ``commit_fault_decerr_sample``
+     - a REDUCE, a DMA load answered with DECERR, then sample BILINEARs and
+       a REDUCE at ``LAG`` 1
+     - DECERR at the load
+   * - ``commit_fault_opcode_lag128``
+     - two REDUCEs and three cost BILINEARs at ``LAG`` 128, then an unknown
+       opcode
+     - illegal at the opcode
+   * - ``commit_fault_queue_full_lag128``
+     - four REDUCEs, four cost BILINEARs and three REDUCEs at ``LAG`` 128,
+       the last one past the commit rule
+     - illegal at the last REDUCE
+   * - ``commit_fault_queued_lag1``
+     - four REDUCEs, a cost BILINEAR, a REDUCE of 63 and a second BILINEAR
+       at ``LAG`` 1, then an unknown opcode
+     - illegal at the opcode
 
 Note that the lag rule forbids lookups before the commits they wait for, so
 each ``commit_ahead`` case starts with REDUCEs. At ``LAG`` 1 the program is
@@ -199,6 +231,16 @@ and in the minimal build (``make test-model``).
 The depth cache drops the commits that arrive while a fault is pending. Only
 the memory of the aborted job can tell, and it is not compared. The next job
 (``dma_roundtrip``) starts with the cache invalidated.
+
+The ``commit_fault_*`` cases run ``fault_lookups``, which loads its inputs,
+waits at a FENCE and then starts REDUCEs with ``SEQF`` and BILINEARs with
+``SEQF`` together, so that lookups wait for commits that the vector unit is
+still making when the fault becomes pending. A REDUCE reads 16 probability
+words a pixel (``CW`` 15), which makes its commits slower than the lookups.
+In the first six cases the fault arrives while lookups still wait for
+commits. In the last two it arrives while commits made before it wait in the
+queue, which the lookups must still see, with a full queue at ``LAG`` 128 and
+with over 300 commits outstanding at ``LAG`` 1.
 
 Resets
 ------

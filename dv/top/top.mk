@@ -59,7 +59,9 @@ TOP_COMMIT_CASES := commit_queue_full commit_queue_full_lag1 commit_queue_full_l
   commit_over_opcode commit_over_activation commit_over_skipped commit_ahead_lag1 \
   commit_ahead_lag1_minimal commit_ahead_lag64 commit_ahead_lag128 commit_ahead_over_lag1 \
   commit_ahead_over_lag1_minimal commit_queued_opcode commit_queue_full_opcode commit_queue_255 \
-  commit_queue_255_opcode commit_queue_full_minimal commit_over_320_minimal
+  commit_queue_255_opcode commit_queue_full_minimal commit_over_320_minimal commit_fault_bilinear_lag8 \
+  commit_fault_reduce_lag1 commit_fault_overlap_lag8 commit_fault_slverr_lag1 commit_fault_decerr_sample \
+  commit_fault_opcode_lag128 commit_fault_queue_full_lag128 commit_fault_queued_lag1
 TOP_SHORT_CASES := fence_only ring_wrap dma_roundtrip store_then_load illegal_opcode bad_params \
   bad_params_lag lag_violation fetch_error_decoded fetch_error_after_end dma_read_decerr \
   dma_read_slverr dma_write_decerr dma_write_slverr dma_range_fault dma_spm_range_fault \

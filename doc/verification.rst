@@ -71,6 +71,14 @@ Errors
    * - Faults in two adjacent operations
      - ``faults_adjacent_ops``, ``faults_adjacent_range_first``,
        ``faults_adjacent_bilinear_first``, ``faults_store_then_load``
+   * - A fault pending while a ring CONV waits for chunks or streams
+     - ``mx_wsync_cut_load`` (an ordinary load right after the CONV, illegal
+       by the ring rules), ``mx_wsync_cut_opcode`` (an illegal opcode after
+       two ring loads), ``mx_wsync_cut_parts`` (an illegal opcode before the
+       second CONV, while the first still reads), ``mx_wsync_cut_before`` (an
+       illegal opcode before the CONV), ``mx_wsync_cold_decerr`` (DECERR on
+       the first ring load of a cold ring), ``mx_wsync_reject_cold`` (a cold
+       ring CONV that the MAC array rejects while its ring loads run)
 
 The FENCE fields that the specification ignores are exercised by
 ``fence_fields_ignored``, which sets every one of them and must complete.

@@ -143,7 +143,10 @@ def _conv_streamed(setup, case, space, image, weights, ra, ra_len):
     every later chunk by a ring load while the CONVs run. The tile rows are
     split over case["convs"] CONVs, each reading the whole weight stream. With
     case["wcold"] the first CONV starts the ring empty and ring load j brings
-    chunk j."""
+    chunk j. With case["cut_at"] an instruction that ends the job goes in once
+    that many ring loads are placed (-1 places it before the first CONV). It is
+    an illegal opcode, or with case["cut_op"] "load" an ordinary DMA load,
+    which only the ring rules make illegal."""
     from . import progs
 
     rng, p = setup.rng, setup.program
@@ -182,7 +185,23 @@ def _conv_streamed(setup, case, space, image, weights, ra, ra_len):
     convs = case.get("convs", 1)
     bounds = [ih * part // convs for part in range(convs + 1)]
     loads = 0
+    cut_at = case.get("cut_at")
+    spare = space.take(16) if case.get("cut_op") == "load" else None
+
+    def cut(placed):
+        nonlocal cut_at
+        if cut_at is None or placed != cut_at:
+            return
+        cut_at = None
+        if spare is None:
+            p.raw(isa.put_bits(0, 0, 6, 0x07), "illegal opcode")
+        else:
+            progs.load(p, spare, 16, source, 1024, 1024)
+
+    cut(-1)
     for part in range(convs):
+        if part:
+            cut(loads)
         oy0, th = bounds[part], bounds[part + 1] - bounds[part]
         slot = dict(inw=iw - 1, inh=ih - 1, ox0=0, oy0=oy0, otw=iw - 1, oth=th - 1, wfirst=(part * chunks) % 4)
         p.op(isa.CONV, slot=slot, ra_base=ra, ra_len=ra_len, rb_base=rb, rb_len=rb_len,
@@ -193,9 +212,11 @@ def _conv_streamed(setup, case, space, image, weights, ra, ra_len):
         while loads + preload < (part + 1) * chunks:
             chunk = (loads + preload) % chunks
             words = min(quarter, len(stream) - chunk * quarter)
+            cut(loads)
             _ring_load(setup, rb + (loads % 4) * quarter, words, source + 64 * quarter * chunk,
                        f"DMA_LOAD ring {loads}")
             loads += 1
+    cut(loads)
     space.store(w, w_len, "output tile")
     p.fence(end=1)
     setup.place()

@@ -15,10 +15,14 @@ reg_write_t case_regs[$];
 bit after_fault = 0;
 string case_meta[string];
 
+// The simulator reads the escape "\r" as the letter r, which cut a trailing r from every key
+// and value, so the carriage return is given as its byte value.
+localparam byte CARRIAGE_RETURN = 8'h0D;
+
 function bit is_blank(string line);
   for (int i = 0; i < line.len(); i++) begin
     if (line[i] == "#") return 1;
-    if (line[i] != " " && line[i] != "\t" && line[i] != "\n" && line[i] != "\r") return 0;
+    if (line[i] != " " && line[i] != "\t" && line[i] != "\n" && line[i] != CARRIAGE_RETURN) return 0;
   end
   return 1;
 endfunction
@@ -28,7 +32,7 @@ function string strip(string text);
   int last = text.len() - 1;
   while (first <= last && (text[first] == " " || text[first] == "\t")) first++;
   while (last >= first && (text[last] == " " || text[last] == "\t" || text[last] == "\n" ||
-                           text[last] == "\r"))
+                           text[last] == CARRIAGE_RETURN))
   last--;
   return (first > last) ? "" : text.substr(first, last);
 endfunction

@@ -272,7 +272,9 @@ task compare_case(string dir);
       continue;
     end
     // FAULT_INDEX keeps the last fault's index through a clean job
-    if (after_fault && addr[11:0] == REG_FAULT_INDEX) continue;
+    if (after_fault && addr[11:0] == REG_FAULT_INDEX && case_meta.exists("outcome") &&
+        case_meta["outcome"] == "done")
+      continue;
     apb_read(addr[11:0], data);
     check_value(data, value, mask, $sformatf("register %03h after the job", addr[11:0]));
   end
@@ -498,6 +500,7 @@ endtask
 task run_one_case(bit scribble, string after_dir);
   bit ok;
   string perf = "";
+  string previous_dir;
   void'($value$plusargs("perf=%s", perf));
   load_case(case_dir, ok);
   if (!ok) return;
@@ -516,21 +519,26 @@ task run_one_case(bit scribble, string after_dir);
   if (dump_path != "") mem.dump_written(dump_path);
 
   // A faulted job leaves its fault bit set until software clears it, and the next job must
-  // then pass without a reset.
-  if (after_dir != "") begin
+  // then pass without a reset. A follow-up job can name one of its own in its after key.
+  previous_dir = case_dir;
+  while (after_dir != "") begin
     check(ctl.irq === 1'b1, "interrupt not held after the job");
     cycles(20);
-    compare_status(case_dir);
+    compare_status(previous_dir);
     clear_status();
-    restore_job_registers(case_dir);
+    restore_job_registers(previous_dir);
     after_fault = 1;
     load_case(after_dir, ok);
     if (!ok) return;
+    $display("[%0d] follow-up job %s begins", cycle, after_dir);
     start_case(0);
-    finish_job({after_dir, " after the first job"});
+    finish_job({after_dir, " after the job before"});
     if (job_lost) return;
     check_port_counters(after_dir, after_dir);
     compare_case(after_dir);
+    previous_dir = after_dir;
+    if (case_meta.exists("after")) after_dir = {after_dir, "/", case_meta["after"]};
+    else after_dir = "";
   end
 endtask
 

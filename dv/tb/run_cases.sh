@@ -129,9 +129,14 @@ for run in $runs; do
     # the minimal binary is for cases that turn an option of the build off
     build=$(sed -n 's/^build=//p' "$dir/meta.txt")
     if echo "$build" | grep -q -E "(dcache|saes|sh23)=0"; then kind=minimal; else kind=default; fi
-    # a faulted job is followed by a clean one without a reset
+    # a faulted job is followed by a clean one without a reset, or by the case's own follow-up
     after=-
-    if grep -q "^outcome=fault" "$dir/meta.txt"; then after="$cases_dir/$AFTER_CASE"; fi
+    own_after=$(sed -n 's/^after=//p' "$dir/meta.txt")
+    if [ -n "$own_after" ]; then
+      after="$dir/$own_after"
+    elif grep -q "^outcome=fault" "$dir/meta.txt"; then
+      after="$cases_dir/$AFTER_CASE"
+    fi
     echo "$dir $stem $after" >>"$batch_dir/${kind}_lat${latency}_seed${seed}_$((chunk % lists)).list"
     chunk=$((chunk + 1))
   done

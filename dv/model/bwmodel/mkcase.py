@@ -141,6 +141,14 @@ def write_case(case, outdir, source=None):
     elif os.path.exists(os.path.join(outdir, "errors.txt")):
         os.remove(os.path.join(outdir, "errors.txt"))
 
+    # A follow-up job runs after this one without a reset, so it must use the same build.
+    follow = case.get("after")
+    if follow is not None:
+        follow = dict(follow, name=follow.get("name", case["name"] + "_after"))
+        if follow.get("build", {}) != case.get("build", {}):
+            raise ValueError(f"{case['name']}: the follow-up job has another build")
+        write_case(follow, os.path.join(outdir, "after"), source)
+
     with open(os.path.join(outdir, "meta.txt"), "w") as out:
         out.write(f"case={case['name']}\n")
         out.write(f"seed={case.get('seed', 1)}\n")
@@ -170,6 +178,8 @@ def write_case(case, outdir, source=None):
                 name += "_"
             names.add(name)
             out.write(f"{name}={start:010x} {end:010x}\n")
+        if follow is not None:
+            out.write("after=after\n")
         for key, value in setup.meta.items():
             out.write(f"{key}={value}\n")
         tile_unit = machine.units.get("tile")

@@ -12,7 +12,8 @@ checked in four steps:
   ``FAULT_INDEX`` read the same 20 cycles later.
 * ``STATUS`` is cleared, the job registers return to their reset values and
   ``dma_roundtrip`` runs as a new job without a reset, with its memory and
-  counters checked.
+  counters checked. A case can name a follow-up job of its own instead (see
+  Restart after a fault).
 
 Memory written by an aborted job is not compared, because the specification
 leaves it unspecified. Every case below runs at 60 cycles of memory latency
@@ -199,6 +200,65 @@ and in the minimal build (``make test-model``).
 The depth cache drops the commits that arrive while a fault is pending. Only
 the memory of the aborted job can tell, and it is not compared. The next job
 (``dma_roundtrip``) starts with the cache invalidated.
+
+Restart after a fault
+~~~~~~~~~~~~~~~~~~~~~
+
+The ``restart_*`` cases check that the job after an aborted one uses the
+depth cache correctly. A case file can hold a whole follow-up case in its
+``after`` field. The model writes it into the ``after`` folder of the case,
+and the testbench runs it after the first job without a reset, in the same
+steps as ``dma_roundtrip``. A follow-up can have a follow-up of its own.
+
+The cases run ``restart_steps``, which has the REDUCEs and BILINEARs of
+``commit_steps`` in either BILINEAR mode, a REDUCE with a reserved bit set
+(retired as illegal by the vector unit, so it makes no commits) and a ReLU
+over 1,536 words. The first job of every case is at ``LAG`` 8:
+
+#. the table load and a REDUCE of 64 commits;
+#. a sample-mode BILINEAR of 64 lookups;
+#. the ReLU, which keeps the vector unit busy;
+#. the illegal REDUCE (commits 64 to 127);
+#. a second sample-mode BILINEAR, whose lookups 72 to 127 wait for commits
+   that never come.
+
+Because the ReLU is ahead of it in the vector unit, the illegal REDUCE
+retires only after the second BILINEAR has been issued. The job ends with the
+illegal-instruction fault at the REDUCE (``FAULT_INDEX`` 23).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Follow-up jobs
+     - Outcome
+   * - ``restart_dropped_lag1``, ``restart_dropped_lag64``
+     - three pairs of a REDUCE of 64 and a cost-mode BILINEAR of 64, at
+       ``LAG`` 1 or 64
+     - DONE
+   * - ``restart_dropped_frame``
+     - two pairs, a FRAME fence and two more pairs, at ``LAG`` 8
+     - DONE
+   * - ``restart_two_faults``
+     - the first job again at ``LAG`` 1, where lookup 65 waits for the
+       illegal REDUCE, then the three pairs at ``LAG`` 64
+     - fault at the REDUCE, then DONE
+
+Every job of a case has the same seed, and so the same table, features and
+probabilities. An entry that the aborted job left in the cache would
+therefore hit in the next job and change its windows and costs. The model
+checks that for every case (``make test-model``).
+
+We ran the four cases at the nine memory timings of the sweep on the default
+build, together with a variant whose follow-up job has the three pairs at
+``LAG`` 8. In the minimal build we ran that variant and the programs of
+``restart_two_faults``. Every follow-up job matched the model in memory and
+counters. On the default build every faulted job failed in the bound checker
+of the depth cache at "a search sees commits 0 to n - L, all of them
+applied", because that property still applies to the lookups that go on
+without their commits under a pending fault. The four cases are listed in
+the known failures for that reason. The minimal build has no cache, and its
+runs passed.
 
 Resets
 ------

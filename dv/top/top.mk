@@ -59,7 +59,8 @@ TOP_COMMIT_CASES := commit_queue_full commit_queue_full_lag1 commit_queue_full_l
   commit_over_opcode commit_over_activation commit_over_skipped commit_ahead_lag1 \
   commit_ahead_lag1_minimal commit_ahead_lag64 commit_ahead_lag128 commit_ahead_over_lag1 \
   commit_ahead_over_lag1_minimal commit_queued_opcode commit_queue_full_opcode commit_queue_255 \
-  commit_queue_255_opcode commit_queue_full_minimal commit_over_320_minimal
+  commit_queue_255_opcode commit_queue_full_minimal commit_over_320_minimal restart_dropped_lag1 \
+  restart_dropped_lag64 restart_dropped_frame restart_two_faults
 TOP_SHORT_CASES := fence_only ring_wrap dma_roundtrip store_then_load illegal_opcode bad_params \
   bad_params_lag lag_violation fetch_error_decoded fetch_error_after_end dma_read_decerr \
   dma_read_slverr dma_write_decerr dma_write_slverr dma_range_fault dma_spm_range_fault \
@@ -80,7 +81,7 @@ TOP_SHADOW_CASE := decide_paths
 TOP_FULL_CASE := e2e_small
 TOP_EXPLAIN := env PYTHONPATH=dv/model $(abspath $(PY)) -m bwmodel.explain
 # The case folders that a target reads, so that CI makes only the cases it runs. A faulted case
-# is followed by dma_roundtrip.
+# is followed by dma_roundtrip, unless it has a follow-up job of its own, which its folder holds.
 top_case_meta = $(foreach case,$(sort $(1)),$(BUILD)/cases/$(case)/meta.txt)
 
 TOP_TESTS += test-top-regs test-top-jobs test-top-reset test-top-cases

@@ -64,7 +64,8 @@ TOP_COMMIT_CASES := commit_queue_full commit_queue_full_lag1 commit_queue_full_l
   commit_dropped_lookups_shared commit_dropped_lookups_scores commit_dropped_lookups_lag64 \
   commit_dropped_lookups_minimal commit_fault_bilinear_lag8 commit_fault_reduce_lag1 \
   commit_fault_overlap_lag8 commit_fault_slverr_lag1 commit_fault_decerr_sample commit_fault_opcode_lag128 \
-  commit_fault_queue_full_lag128 commit_fault_queued_lag1
+  commit_fault_queue_full_lag128 commit_fault_queued_lag1 restart_dropped_lag1 restart_dropped_lag64 \
+  restart_dropped_frame restart_two_faults
 TOP_SHORT_CASES := fence_only ring_wrap dma_roundtrip store_then_load illegal_opcode bad_params \
   bad_params_lag lag_violation fetch_error_decoded fetch_error_after_end dma_read_decerr \
   dma_read_slverr dma_write_decerr dma_write_slverr dma_range_fault dma_spm_range_fault \
@@ -85,7 +86,7 @@ TOP_SHADOW_CASE := decide_paths
 TOP_FULL_CASE := e2e_small
 TOP_EXPLAIN := env PYTHONPATH=dv/model $(abspath $(PY)) -m bwmodel.explain
 # The case folders that a target reads, so that CI makes only the cases it runs. A faulted case
-# is followed by dma_roundtrip.
+# is followed by dma_roundtrip, unless it has a follow-up job of its own, which its folder holds.
 top_case_meta = $(foreach case,$(sort $(1)),$(BUILD)/cases/$(case)/meta.txt)
 
 TOP_TESTS += test-top-regs test-top-jobs test-top-reset test-top-cases

@@ -1,6 +1,7 @@
 import numpy as np
 
-from . import edgecases, faultcases, fusedcases, isa, mxcases, regs, scene, shdirected, sparsecases, stallfree
+from . import edgecases, faultcases, fusedcases, isa, mxcases, regs, restartcases, scene, shdirected, sparsecases, \
+    stallfree
 from .mem import Memory
 from .path import Tile
 
@@ -1159,6 +1160,7 @@ DIRECTED["vec_fused"] = fusedcases.vec_fused
 DIRECTED["bilinear_outside"] = edgecases.bilinear_outside
 DIRECTED["tile_cut"] = edgecases.tile_cut
 DIRECTED["fault_lookups"] = faultcases.fault_lookups
+DIRECTED["restart_steps"] = restartcases.restart_steps
 
 
 def _case_errors(setup, case):

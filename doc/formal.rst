@@ -177,10 +177,9 @@ on its own with a longer time limit.
      - ``formal-dma``
      - PASS, 125 s
 
-The depth-cache checker is bound in ``make test-dcache``, which passed with it
-(three seeds in Verilator and one run in the team simulator). The tile and
-DMA checkers were run with the tile testbench (three seeds) and the DMA
-testbench (runs 1 and 4) in Verilator, and they passed. They have not been
-run in the team simulator yet.
+All three checkers are bound in the top-level testbench, which compiles every
+file of ``dv/sva``. The depth-cache checker is also bound in ``make
+test-dcache`` and the DMA checker in ``make test-dma``, both in Verilator and
+in the team simulator. The tile testbench does not bind the tile checker.
 The scratchpad arbiter and the command scoreboard have their own proofs
 (``formal-spm`` and the command processor's), which are not listed here.

@@ -457,7 +457,21 @@ with its reason. Failing top-level cases stay in the suite and are listed in
   converted once. No test runs such a program.
 - The proofs tie the depth cache's pending-fault input low, so the commits
   dropped while a fault is pending are checked only by the bound assertions
-  and the unit tests of `bw_dcache` and `bw_cmd`.
+  and the unit tests of `bw_dcache` and `bw_cmd`. The lag assertions of the
+  depth-cache checker are off from the first cycle of a pending fault until
+  the flush of the abort, and its order assertion from then until the next
+  flush even where no commit was dropped.
+- No top-level case makes a lookup wait on an empty commit queue outside a
+  fault, and none makes null commits, so a lookup that leaves its wait too
+  early is caught only by `make test-dcache`. The window-hold assertion of
+  the depth-cache checker cannot fire at the top level, where the sampler
+  takes every window, and its window-range assertion reads the live job
+  registers. `bw_dcache_hash` has no checker of its own, and the decode
+  checker of the commit rule reuses the counters of `bw_cmd_decode`.
+- The matrix unit's testbench ties the weight ring's pending-fault input low,
+  so the ring under a pending fault is checked only at the top level
+  (`mx_wsync_cut_*`, `mx_wsync_cold_decerr`, `mx_wsync_reject_cold`). A ring
+  job after an aborted one was run by hand, not as a committed case.
 - BUSY now covers the cycle of the START write and the cycle in which the
   job ends, so the busy-cycle counter reads two more per job. The
   throughput figures above that divide by it were taken before and were not

@@ -71,6 +71,9 @@ Errors
    * - Faults in two adjacent operations
      - ``faults_adjacent_ops``, ``faults_adjacent_range_first``,
        ``faults_adjacent_bilinear_first``, ``faults_store_then_load``
+   * - A sampler retire in the first cycle of the abort
+     - ``abort_smp_retire`` (a DMA load that faults while skipped BILINEARs
+       retire every few cycles)
 
 The FENCE fields that the specification ignores are exercised by
 ``fence_fields_ignored``, which sets every one of them and must complete.

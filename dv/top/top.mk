@@ -32,7 +32,7 @@ TOP_ERROR_CASES := illegal_conv illegal_gemm illegal_norm illegal_activation ill
   minimal_rejects_sh3 two_faults_range_axi two_faults_one_store faults_store_then_load \
   faults_adjacent_bilinear_first mx_wsync_load_decerr quat_inf quat_neg_inf gather_range \
   gather_batch_range illegal_fence illegal_npix illegal_range_end emit_quat_slverr emit_range_decerr \
-  quat_at_thresh
+  quat_at_thresh abort_smp_retire
 TOP_MODE_CASES := sh_near_zero sh_near_zero_camera sh_near_zero_d1 sh_near_zero_d2 sparse_l0 sparse_l1 \
   sparse_l1_border sparse_l0_t32 mx_deconv_k2 mx_deconv_k3 mx_deconv_k4 mx_deconv_int8 mx_weight_ring \
   mx_int8_gemm_layouts mx_scores_h1 mx_scores_h3 mx_scores_h8 mx_context_h3 mx_context_h8 mx_context_int8 \

@@ -1,6 +1,6 @@
 import numpy as np
 
-from . import edgecases, fusedcases, isa, mxcases, regs, scene, shdirected, sparsecases, stallfree
+from . import abortcases, edgecases, fusedcases, isa, mxcases, regs, scene, shdirected, sparsecases, stallfree
 from .mem import Memory
 from .path import Tile
 
@@ -1081,6 +1081,7 @@ DIRECTED["stats_paths"] = fusedcases.stats_paths
 DIRECTED["vec_fused"] = fusedcases.vec_fused
 DIRECTED["bilinear_outside"] = edgecases.bilinear_outside
 DIRECTED["tile_cut"] = edgecases.tile_cut
+DIRECTED["retire_at_abort"] = abortcases.retire_at_abort
 
 
 def _case_errors(setup, case):

@@ -137,9 +137,11 @@ The command processor has one issue port for each of ``bw_dma``, ``bw_mx``,
 
 A unit accepts the next operation while finishing the last and retires its own
 operations in issue order. ``bw_dma`` retires in order per DMA stream only.
-During ``abort`` a unit accepts no operation, returns no retire and raises
-``idle`` once every request it has made elsewhere (scratchpad reads, AXI
-bursts, fills, record writes) has completed.
+During ``abort`` a unit accepts no operation and, from the second cycle on,
+returns no retire. A retire in the first cycle was decided before the abort,
+and the command processor ignores it. A unit raises ``idle`` once every
+request it has made elsewhere (scratchpad reads, AXI bursts, fills, record
+writes) has completed.
 
 The command processor also drives ``job_start`` (one cycle, after the shadow
 copy), ``frame_start`` (one cycle at a FENCE with FRAME, after the drain) and a

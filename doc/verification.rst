@@ -75,6 +75,18 @@ Errors
      - ``abort_smp_retire`` (a DMA load that faults while skipped BILINEARs
        retire every few cycles)
 
+A unit can retire an operation in the first cycle of ``abort``, because its
+retire register is loaded in the cycle before. The command processor ignores
+that retire, and the sampler and DMA checkers allow it. ``abort_smp_retire``
+places a sampler retire in that cycle at 60 cycles of latency with every
+backpressure seed, and it passes at all nine memory timings of the sweep
+(latency 60, 200 and 400, each with backpressure seeds 1 to 3).
+
+We also ran the other 37 cases of ``TOP_ERROR_CASES`` at those nine timings.
+All 333 runs passed on the default build. The 17 of them that use the
+sampler, REDUCE or the tile scheduler were built again for the minimal build,
+and all 153 runs passed.
+
 The FENCE fields that the specification ignores are exercised by
 ``fence_fields_ignored``, which sets every one of them and must complete.
 Two FRAME fences in a row are run by ``frame_twice``, an encoder program

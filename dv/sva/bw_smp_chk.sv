@@ -70,7 +70,10 @@ module bw_smp_chk (
   assert property (@(posedge clk) disable iff (!rst_n) dc_slice_valid && dc_slice_null |-> dc_slice_last);
 
   // ABORT AND IDLE
-  assert property (@(posedge clk) disable iff (!rst_n) abort |-> !op_ready && !ret_valid);
+  // A retire decided in the cycle before the abort leaves in its first cycle, and the command
+  // processor ignores it.
+  assert property (@(posedge clk) disable iff (!rst_n) abort |-> !op_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) abort && $past(abort) |-> !ret_valid);
   assert property (@(posedge clk) disable iff (!rst_n) idle |-> spm_req_valid == 4'd0 && !fill_req_valid);
 
   // RESET

@@ -80,6 +80,21 @@ Errors
        illegal opcode before the CONV), ``mx_wsync_cold_decerr`` (DECERR on
        the first ring load of a cold ring), ``mx_wsync_reject_cold`` (a cold
        ring CONV that the MAC array rejects while its ring loads run)
+   * - A sampler retire in the first cycle of the abort
+     - ``abort_smp_retire`` (a DMA load that faults while skipped BILINEARs
+       retire every few cycles)
+
+A unit can retire an operation in the first cycle of ``abort``, because its
+retire register is loaded in the cycle before. The command processor ignores
+that retire, and the sampler and DMA checkers allow it. ``abort_smp_retire``
+places a sampler retire in that cycle at 60 cycles of latency with every
+backpressure seed, and it passes at all nine memory timings of the sweep
+(latency 60, 200 and 400, each with backpressure seeds 1 to 3).
+
+The other 37 error cases, apart from the six weight-ring cases, also ran at
+those nine timings, and all 333 runs passed on the default build. The 17 of them that use the
+sampler, REDUCE or the tile scheduler were built again for the minimal build,
+and all 153 runs passed.
 
 The FENCE fields that the specification ignores are exercised by
 ``fence_fields_ignored``, which sets every one of them and must complete.

@@ -1,7 +1,7 @@
 import numpy as np
 
-from . import edgecases, faultcases, fusedcases, isa, mxcases, regs, restartcases, scene, shdirected, sparsecases, \
-    stallfree
+from . import abortcases, edgecases, faultcases, fusedcases, isa, mxcases, regs, restartcases, scene, shdirected, \
+    sparsecases, stallfree
 from .mem import Memory
 from .path import Tile
 
@@ -1161,6 +1161,7 @@ DIRECTED["bilinear_outside"] = edgecases.bilinear_outside
 DIRECTED["tile_cut"] = edgecases.tile_cut
 DIRECTED["fault_lookups"] = faultcases.fault_lookups
 DIRECTED["restart_steps"] = restartcases.restart_steps
+DIRECTED["retire_at_abort"] = abortcases.retire_at_abort
 
 
 def _case_errors(setup, case):

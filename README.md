@@ -468,6 +468,14 @@ with its reason. Failing top-level cases stay in the suite and are listed in
   takes every window, and its window-range assertion reads the live job
   registers. `bw_dcache_hash` has no checker of its own, and the decode
   checker of the commit rule reuses the counters of `bw_cmd_decode`.
+- Only the sampler and DMA checkers check that a unit returns no retire from
+  the second cycle of an abort on. The tile, vector, Gaussian and MAC-array
+  checkers do not.
+- From a reading of the tile sequencer, an EMIT or PATH.GATHER with a BATCH
+  of 16 to 31 is retired as illegal but still converts batch BATCH mod 16,
+  where the specification says an illegal operation has no effect. No test
+  can see it, because the memory of an aborted job is not compared, and no
+  test runs such a program.
 - The matrix unit's testbench ties the weight ring's pending-fault input low,
   so the ring under a pending fault is checked only at the top level
   (`mx_wsync_cut_*`, `mx_wsync_cold_decerr`, `mx_wsync_reject_cold`). A ring

@@ -153,11 +153,13 @@ formal` and `make mutants-proof` in one call, then `make elab` and `make
 mutants-ci`, each with as many jobs as the cores the run may use, and prints
 the wall and CPU time of each step. The top-level cases of CI are the short
 list of `dv/top/top.mk` at two latencies and two backpressure seeds.
-Restricted to two cores (`taskset -c 0,1`), `.ci/run` passed in about 60
-minutes from a clean clone with an empty home folder: 913 s for the lint,
-2,332 s for the tests, proofs and mutant proofs (376 top-level case runs of
-188 cases), 11 s for the synthesis read and 301 s for the mutants, on this
-RTL. CI
+Restricted to two cores (`taskset -c 0,1`), `.ci/run` took about 121
+minutes and passed, from a clean clone with an empty home folder on the last machine it
+was measured on: 1,287 s for the lint (while another simulation load ran on
+the other six cores), 5,478 s for the tests, proofs and mutant proofs (424
+top-level case runs of 212 cases), 19 s for the synthesis read and 427 s for
+the mutants. That is over the 90 minutes that two cores are allowed (see
+Known issues). CI CI
 leaves out `make coverage` (and the CI form of it, `make ci-checks` and
 `make coverage-report`), `make accuracy`, the top-level throughput targets, `make
 test-top-sweep` (every case at three latencies and three seeds, including the
@@ -355,6 +357,14 @@ with its reason. Failing top-level cases stay in the suite and are listed in
   quaternion norm exactly at `QUAT_THRESH`) pass at 60:2, 200:2, 400:1 and
   400:3 and are on the CI short list. Two calls must not run the same case
   at the same latency and seed at once, because they share its result files.
+- `.ci/run` on two cores took about 121 minutes on the last machine it was
+  measured on, against 90, which leaves no margin to the 120-minute limit
+  of CI. The run of the RTL before the last corrections took about 60
+  minutes on an earlier machine, with 913 s for the lint and 2,332 s for
+  the tests, against 1,287 s and 5,478 s on the last one. The 24 top-level
+  cases added with the corrections account for about 1,100 CPU seconds of
+  the 10,484 of the test step. The rest of the rise was not traced, and no
+  attempt to shorten the run has been made.
 - Coverage is not part of CI, because its cost on two cores has not been
   measured in full. Its top-level part alone (build and runs) takes about
   27 CPU minutes and the unit tests with coverage 71 CPU minutes (Coverage,

@@ -159,7 +159,7 @@ was measured on: 1,287 s for the lint (while another simulation load ran on
 the other six cores), 5,478 s for the tests, proofs and mutant proofs (424
 top-level case runs of 212 cases), 19 s for the synthesis read and 427 s for
 the mutants. That is over the 90 minutes that two cores are allowed (see
-Known issues). CI CI
+Known issues). CI
 leaves out `make coverage` (and the CI form of it, `make ci-checks` and
 `make coverage-report`), `make accuracy`, the top-level throughput targets, `make
 test-top-sweep` (every case at three latencies and three seeds, including the

@@ -6,9 +6,30 @@ foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
     set slack [worst_slack -corner $corner -$delay]
     set total [total_negative_slack -corner $corner -$delay]
-    puts $report [format "slack %s %s %.1f tns %.1f" $corner $check $slack $total]
+    puts $report [format "slack %s %s %.3f tns %.3f" $corner $check $slack $total]
   }
 }
+
+# CLOCKS AND CONSTRAINTS
+foreach clock [all_clocks] {
+  puts $report [format "clock %s period %.3f" [get_name $clock] [get_property $clock period]]
+}
+check_setup -verbose -no_input_delay -no_output_delay -multiple_clock -no_clock -unconstrained_endpoints \
+  -loops -generated_clocks > $::env(REPORTS_DIR)/6_check_setup.rpt
+
+# Exceptions are counted from the constraints as the router holds them, because a false path or a
+# disabled arc hides its paths from the slack figures above.
+set sdc_copy $::env(REPORTS_DIR)/6_layout.sdc
+write_sdc -no_timestamp $sdc_copy
+set sdc [open $sdc_copy]
+set exceptions 0
+foreach line [split [read $sdc] "\n"] {
+  if {[regexp {^(set_false_path|set_multicycle_path|set_max_delay|set_min_delay|set_disable_timing|set_case_analysis|set_clock_groups)\M} $line]} {
+    incr exceptions
+  }
+}
+close $sdc
+puts $report [format "exceptions %d" $exceptions]
 
 # AREA
 set block [ord::get_db_block]
@@ -39,4 +60,5 @@ foreach net [$block getNets] {
   }
 }
 puts $report [format "unrouted %d" $unrouted]
+puts $report [format "antennas %d" [check_antennas]]
 close $report

@@ -8,10 +8,18 @@ import sys
 
 LAYOUT_LINE = re.compile(
     r"^(?:slack (?P<corner>\S+) (?P<check>setup|hold) (?P<slack>-?[0-9.eE+]+) tns (?P<tns>-?[0-9.eE+]+)"
-    r"|(?P<key>cells|area|utilization|unrouted) (?P<value>-?[0-9.]+))$"
+    r"|clock (?P<clock>\S+) period (?P<period>[0-9.]+)"
+    r"|(?P<key>cells|area|utilization|unrouted|exceptions|antennas) (?P<value>-?[0-9.]+))$"
 )
 DRC_LINE = re.compile(r"^\s*(violation type:|srcs:|bbox =|congestion information:|$)")
 CORNERS = ("WC", "BC")
+
+# One clock of 384 MHz for the whole block
+CLOCK_PERIOD_PS = 2604.0
+
+# The timer gives a slack of about 1e30 where no path of that check is timed at all.
+NO_PATH_SLACK = 1e29
+
 HEADER = (
     "Unit",
     "Cells",
@@ -23,6 +31,7 @@ HEADER = (
     "Hold BC (ps)",
     "Unrouted nets",
     "DRC violations",
+    "Antenna violations",
     "Equivalence",
     "Target",
 )
@@ -39,21 +48,42 @@ def read(path):
 
 
 def layout_figures(path):
-    figures = {}
+    figures = {"clocks": {}, "negative": set()}
     for line in read(path):
         match = LAYOUT_LINE.match(line.strip())
         if not match:
             raise ReportError(f"{path}: unparsed line '{line}'")
         if match["corner"]:
-            figures[(match["corner"], match["check"])] = float(match["slack"])
+            key = (match["corner"], match["check"])
+            figures[key] = float(match["slack"])
+            # A slack printed as -0.000 is still negative.
+            if match["slack"].startswith("-"):
+                figures["negative"].add(key)
+        elif match["clock"]:
+            figures["clocks"][match["clock"]] = float(match["period"])
         else:
             figures[match["key"]] = float(match["value"])
     needed = [(corner, check) for corner in CORNERS for check in ("setup", "hold")]
-    needed += ["cells", "area", "utilization", "unrouted"]
+    needed += ["cells", "area", "utilization", "unrouted", "exceptions", "antennas"]
     for key in needed:
         if key not in figures:
             raise ReportError(f"{path}: no figure for {key}")
+    if not figures["clocks"]:
+        raise ReportError(f"{path}: no clock")
     return figures
+
+
+def constraint_findings(path):
+    return [line.strip() for line in read(path) if line.strip()]
+
+
+def check_order(earlier, later):
+    """A report older than its input belongs to an earlier run."""
+    for path in (earlier, later):
+        if not path.is_file():
+            raise ReportError(f"missing file {path}")
+    if later.stat().st_mtime < earlier.stat().st_mtime:
+        raise ReportError(f"{later} is older than {earlier}, so it is left from an earlier run")
 
 
 def drc_count(path):
@@ -82,18 +112,43 @@ def equivalence(path):
 
 def unit_row(root, unit, top):
     base = root / unit / "flow" / "reports" / "asap7" / top / "base"
+    netlist = root / unit / "synth" / f"{top}.v"
+    routed = root / unit / "flow" / "results" / "asap7" / top / "base" / "6_final.v"
+    for earlier, later in [
+        (netlist, base / "5_route_drc.rpt"),
+        (netlist, routed),
+        (routed, base / "6_layout.rpt"),
+        (routed, base / "6_check_setup.rpt"),
+        (routed, root / unit / "equiv.rc"),
+    ]:
+        check_order(earlier, later)
     figures = layout_figures(base / "6_layout.rpt")
+    constraints = constraint_findings(base / "6_check_setup.rpt")
     drc = drc_count(base / "5_route_drc.rpt")
     result, proof_failure = equivalence(root / unit / "equiv.rc")
     failures = [proof_failure] if proof_failure else []
-    for corner in CORNERS:
-        for check in ("setup", "hold"):
-            if figures[(corner, check)] < 0:
-                failures.append(f"{check} at {corner}")
+    for key, slack in figures.items():
+        if not isinstance(key, tuple):
+            continue
+        corner, check = key
+        if slack < 0 or key in figures["negative"]:
+            failures.append(f"{check} at {corner}")
+        elif slack >= NO_PATH_SLACK:
+            failures.append(f"no {check} path timed at {corner}")
+    for clock, period in figures["clocks"].items():
+        if period != CLOCK_PERIOD_PS:
+            failures.append(f"clock {clock} at {period:g} ps, not {CLOCK_PERIOD_PS:g}")
+    if constraints:
+        failures.append(f"constraint check: {constraints[0]}")
+    # The constraints declare no exception, so one found in the layout was added on the way.
+    if figures["exceptions"] > 0:
+        failures.append(f"{int(figures['exceptions'])} timing exceptions")
     if figures["unrouted"] > 0:
         failures.append("unrouted nets")
     if drc > 0:
         failures.append("DRC violations")
+    if figures["antennas"] > 0:
+        failures.append("antenna violations")
     row = [
         f"``{top}``",
         f"{int(figures['cells']):,}",
@@ -103,7 +158,13 @@ def unit_row(root, unit, top):
     for corner in CORNERS:
         for check in ("setup", "hold"):
             row.append(f"{figures[(corner, check)]:+.0f}")
-    row += [f"{int(figures['unrouted'])}", f"{drc}", result, f"``make pnr-{unit}``"]
+    row += [
+        f"{int(figures['unrouted'])}",
+        f"{drc}",
+        f"{int(figures['antennas'])}",
+        result,
+        f"``make pnr-{unit}``",
+    ]
     return row, failures
 
 

@@ -50,10 +50,11 @@ puts $report [format "area %.1f" $cell_area]
 puts $report [format "utilization %.1f" [expr {100.0 * $cell_area / $core_area}]]
 
 # ROUTING
-# A signal net with two or more pins and no wire is unrouted.
+# A net other than power or ground with two or more pins and no wire is unrouted. Clock nets count
+# too, and the clock tree's own nets are of that type.
 set unrouted 0
 foreach net [$block getNets] {
-  if {[$net getSigType] ne "SIGNAL"} continue
+  if {[$net getSigType] in {POWER GROUND}} continue
   if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} continue
   if {[$net getWire] eq "NULL" || [$net getWire] eq ""} {
     incr unrouted

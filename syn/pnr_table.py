@@ -114,7 +114,11 @@ def unit_row(root, unit, top):
     base = root / unit / "flow" / "reports" / "asap7" / top / "base"
     netlist = root / unit / "synth" / f"{top}.v"
     routed = root / unit / "flow" / "results" / "asap7" / top / "base" / "6_final.v"
+    # The logs are rewritten from their start by each run, so a synthesis that failed leaves its log
+    # newer than the layout log of the run before.
     for earlier, later in [
+        (root / unit / "synth" / "synth.log", root / unit / "flow.log"),
+        (root / unit / "flow.log", root / unit / "equiv.rc"),
         (netlist, base / "5_route_drc.rpt"),
         (netlist, routed),
         (routed, base / "6_layout.rpt"),

@@ -1807,15 +1807,116 @@ That is far past the 40,000 cells at which a layout is taken unit by unit, so
   are not a module that could be laid out alone.
 * ``make pnr`` runs every unit, one after the other, and then
   ``make pnr-report``. That runs ``syn/pnr_table.py``, which reads each
-  unit's reports and writes the table below to ``build/pnr/table.rst``. A
-  missing report, a line it cannot parse, a failed or undecided proof, a
-  negative slack, an unrouted net or a DRC violation fails the target.
+  unit's reports and writes the table below to ``build/pnr/table.rst``. Any
+  of the misses listed under "Checks of the layout table" fails the target.
 
 The figures come from a report that ``syn/pnr_report.tcl`` writes at the end
 of the flow (``POST_FINAL_REPORT_TCL``): the worst setup and hold slack at
-each corner, the cells without fill and taps, their area and the core
-utilization, and the signal nets with pins but no wire. DRC violations are
-counted in the router's own report.
+each corner, the period of each clock, the timing exceptions found in the
+constraints as the router holds them, the cells without fill and taps, their
+area and the core utilization, the nets other than power and ground with
+pins but no wire, and the antenna violations. Beside it the router's own
+constraint check (``check_setup``, with every check on) writes
+``6_check_setup.rpt``, which must stay empty. DRC violations are counted in
+the router's own report.
+
+Checks of the layout table
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We planted each miss in a copy of the ``bw_reg`` layout folder (``make
+pnr-reg``) and ran ``syn/pnr_table.py`` on the copy. Misses of the
+constraints were planted in the copy's ``6_final.sdc``, and of the routing in
+its ``6_final.odb``, and the report of ``syn/pnr_report.tcl`` was then
+written again in the router. The table fails on every row below. The rows
+marked "passed before" went through the table before this round's changes
+to the two scripts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Planted miss
+     - Message of the table
+     - Before
+   * - setup slack of -12.3 ps at WC, hold of -1 ps at BC
+     - ``setup at WC``, ``hold at BC``
+     - failed
+   * - a setup slack between -0.05 and 0 ps, which the report printed as -0.0
+     - ``setup at WC``
+     - passed before
+   * - a negative slack at a third corner
+     - ``setup at TC``
+     - passed before
+   * - a report line, or the whole report, missing
+     - ``no figure for ...``, ``missing report ...``
+     - failed
+   * - one unrouted signal net
+     - ``unrouted nets``
+     - failed
+   * - the wire of the clock net ``clknet_0_clk`` removed
+     - ``unrouted nets``
+     - passed before
+   * - one DRC violation, or a DRC line of another form
+     - ``DRC violations``, ``unparsed line``
+     - failed
+   * - one antenna violation
+     - ``antenna violations``
+     - not counted before
+   * - proof exit code 1, 2, 3, 137, empty or missing
+     - ``not equivalent``, ``proof undecided``, ``proof did not run``,
+       ``unparsed exit code``, ``missing report``
+     - failed
+   * - no minimum delay on ``apb_psel`` and ``apb_pready``, no maximum delay
+       on ``apb_psel``, no minimum delay on any port
+     - ``constraint check`` (input or output port missing its delay)
+     - passed before
+   * - no output delay on any output
+     - ``constraint check`` (2,685 ports and unconstrained endpoints)
+     - passed before
+   * - ``set_false_path -hold`` over the clock
+     - ``no hold path timed at WC`` and at BC, ``1 timing exceptions``
+     - passed before (hold slack read as 1e30)
+   * - ``set_false_path -from apb_psel``
+     - ``1 timing exceptions``
+     - passed before
+   * - clock period doubled to 5,208 ps
+     - ``clock clk at 5208 ps, not 2604``
+     - passed before
+   * - ``6_final.v`` deleted
+     - ``missing file``
+     - passed before
+   * - synthesis run again, the layout or the proof left from the run before
+       (a stopped synthesis, a stopped layout, a proof older than the routed
+       netlist)
+     - ``... is older than ..., so it is left from an earlier run``
+     - passed before
+
+The order of the files is taken from their times of change, so a copy of a
+layout folder must keep them (``cp -a``). The proof itself was probed on
+copies of the ``bw_reg`` netlists with ``tools/equiv.sh``: a routed output
+buffer turned into an inverter and the reset and set pins of the
+``job_start`` register swapped each failed the second job, and the same swap
+or an inverter on that register's data input in the synthesized netlist
+failed the first job. Each ended with exit code 1.
+
+With these scripts we laid out ``bw_reg``, ``bw_cmd``, ``bw_wr``,
+``bw_dma``, ``bw_mx_pe`` and ``bw_dcache`` again on two threads. Each gave
+the figures of the results table below (hold at BC of ``bw_reg`` now reads
++21 ps, printed from 21.454 ps), no antenna violation, no timing exception,
+one clock of 2,604 ps and an empty constraint check, and each routed netlist
+was proved in both jobs. The reports of ``bw_cmd``, ``bw_wr``, ``bw_dma`` and
+``bw_mx_pe`` were written again in the router from their final layouts after
+the clock nets joined the count of unrouted nets. The other rows were not
+laid out again, and the table has no antenna figure for them.
+
+The table cannot see the following, and they are in the known issues:
+
+* It checks the units that the Makefile lists. ``make pnr`` passes without
+  a layout of ``bw_mx``, ``bw_ggu``, ``bw_vec``, ``bw_tile`` and ``bw_smp``
+  around their elements, and of the top-level glue.
+* ``make pnr`` runs no gate-level test. ``make gate-reset`` and ``make
+  gate-top`` are separate targets.
+* A net counts as routed when it has any wire, so a route that leaves a pin
+  open is not checked by the table.
 
 Constraints
 ~~~~~~~~~~~

@@ -30,6 +30,15 @@ done
 for lib in "${libs[@]}"; do
   ref_args+=(--lib "$lib")
 done
+
+# EQ_BLACKBOX names the elements that a parent places as macros. They are boxes in the reference,
+# and the ports that ref.v.boxes declares for them stand in for the macros in both netlists, so
+# each is compared at its pins. The element's own layout has its own proof.
+boxes=()
+for box in ${EQ_BLACKBOX:-}; do
+  ref_args+=(--blackbox "$box")
+  boxes+=("$box")
+done
 gatesyn ref "${ref_args[@]}"
 
 # SETTINGS
@@ -107,7 +116,11 @@ run_job() {
 # routed one, where registers pair by name. Both jobs must pass.
 write_job rtl_synth "['in/ref.v', 'in/ref.v.boxes']" "['in/syn.v', 'in/ref.v.boxes']" "$golden_x" \
   "coarse_cells: true" "hints: ['in/stages']"
-write_job synth_routed "['in/syn.v']" "['in/net.v']" free
+if [ ${#boxes[@]} -gt 0 ]; then
+  write_job synth_routed "['in/syn.v', 'in/ref.v.boxes']" "['in/net.v', 'in/ref.v.boxes']" free
+else
+  write_job synth_routed "['in/syn.v']" "['in/net.v']" free
+fi
 
 first=0
 run_job rtl_synth || first=$?

@@ -72,19 +72,39 @@ PNR_BIN ?= $(shell command -v laypnr)
 PNR_THREADS ?= 2
 PNR_TARGET ?= finish
 
-# $(call pnr_run,FILELIST,TOP,PARAMS,OUTDIR,SDC,CONFIG[,KEEP]): synthesis, layout and equivalence of
-# the routed netlist of TOP, each step logged in OUTDIR; only a proof (exit 0) passes
-pnr_run = $(call synth_run,$(1),$(2),$(3),$(4)/synth,$(5),stages=$(4)/synth/stages "keep=$(7)") && \
-	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(6)) WORK_HOME=$(abspath $(4)/flow) \
-	DESIGN_NAME=$(2) OPENROAD_EXE=$(PNR_BIN) SYNTH_NETLIST_FILES=$(abspath $(4)/synth/$(2).v) \
-	NUM_CORES=$(PNR_THREADS) $(PNR_TARGET) > $(4)/flow.log 2>&1 && \
-	$(call pnr_equiv,$(1),$(2),$(3),$(4))
+# $(call pnr_flow,TOP,OUTDIR,CONFIG,ABSTRACTS,VARIABLES): the stock flow's make with the router as
+# OPENROAD_EXE, on the synthesized netlist of TOP in OUTDIR; the targets follow the call
+pnr_flow = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(3)) WORK_HOME=$(abspath $(2)/flow) \
+	DESIGN_NAME=$(1) OPENROAD_EXE=$(PNR_BIN) SYNTH_NETLIST_FILES=$(abspath $(2)/synth/$(1).v) \
+	NUM_CORES=$(PNR_THREADS) "LAYOUT_ABSTRACTS=$(abspath $(4))" $(5)
 
-# $(call pnr_equiv,FILELIST,TOP,PARAMS,OUTDIR): equivalence of the routed netlist alone, in two
-# proofs through the synthesized netlist
-pnr_equiv = tools/equiv.sh $(4)/equiv $(4)/flow/results/asap7/$(2)/base/6_final.v $(4)/synth/$(2).v \
+# Abstracts of elements, by their folders: one LEF, WC and BC Liberty model and GDS for each
+abstract_modules = $(patsubst %.lef,%,$(notdir $(foreach dir,$(1),$(wildcard $(dir)/*.lef))))
+abstract_libs = $(foreach dir,$(1),$(wildcard $(dir)/*_WC.lib))
+abstract_lefs = $(foreach dir,$(1),$(wildcard $(dir)/*.lef))
+
+# $(call pnr_run,FILELIST,TOP,PARAMS,OUTDIR,SDC,CONFIG[,KEEP[,ABSTRACTS[,VARIABLES]]]): synthesis,
+# layout and equivalence of the routed netlist of TOP, each step logged in OUTDIR; only a proof
+# (exit 0) passes. The elements in ABSTRACTS are black boxes bound to their WC models and LEFs in
+# synthesis, macros in the layout and black boxes on both sides of the proof. VARIABLES go to the
+# flow's make.
+pnr_run = rm -rf $(4)/flow $(4)/equiv.rc && $(call synth_run,$(1),$(2),$(3),$(4)/synth,$(5),stages=$(4)/synth/stages "keep=$(7)" \
+	$(if $(strip $(8)),"libs=$(SYN_LIBS) $(call abstract_libs,$(8))" "lefs=$(SYN_LEFS) $(call abstract_lefs,$(8))" \
+	"blackbox=$(call abstract_modules,$(8))")) && \
+	$(call pnr_flow,$(2),$(4),$(6),$(8),$(9)) $(PNR_TARGET) > $(4)/flow.log 2>&1 && \
+	$(call pnr_equiv,$(1),$(2),$(3),$(4),$(call abstract_modules,$(8)))
+
+# $(call pnr_abstract,TOP,OUTDIR,CONFIG,SCRIPT[,VARIABLES]): abstract of a finished layout in
+# OUTDIR/abstract, written by SCRIPT in the router from the final database
+pnr_abstract = rm -rf $(2)/abstract && mkdir -p $(2)/abstract && \
+	$(call pnr_flow,$(1),$(2),$(3),,$(5)) run RUN_SCRIPT=$(abspath $(4)) RUN_LOG_NAME_STEM=7_abstract \
+	ABSTRACT_DIR=$(abspath $(2)/abstract) > $(2)/abstract.log 2>&1
+
+# $(call pnr_equiv,FILELIST,TOP,PARAMS,OUTDIR[,BOXES]): equivalence of the routed netlist alone, in
+# two proofs through the synthesized netlist, with the modules in BOXES black boxes on both sides
+pnr_equiv = { EQ_BLACKBOX="$(5)" tools/equiv.sh $(4)/equiv $(4)/flow/results/asap7/$(2)/base/6_final.v $(4)/synth/$(2).v \
 	$(4)/synth/stages $(1) $(2) "$(3)" $(SYN_LIBS) > $(4)/equiv.log 2>&1; echo $$? > $(4)/equiv.rc; \
-	test `cat $(4)/equiv.rc` -eq 0
+	test `cat $(4)/equiv.rc` -eq 0; }
 
 # $(call gate_sim,SOURCES,TOP): a netlist from unknown register contents, with the kit's functional
 # cell models and their timing left out

@@ -132,29 +132,77 @@ $(SYN_TOP)/glue/done: $(SYN_FLOW) rtl/top/bw_top.v
 	touch $@
 
 # LAYOUT: unit by unit at MX_DIM=8 and GGU_PIPES=8, each unit a layout of its own from one config and
-# SDC. The matrix array, the Gaussian pipelines, the vector unit, the tile and the sampler are laid
-# out as their repeated element, because their flat layouts are far past what the router finishes
-# in an hour within the 9 GB that a layout job may take. The small units come first.
+# SDC. A unit whose flat layout is past what the router finishes within the memory of a layout job is
+# laid out hierarchically: its repeated element is laid out once, and the unit around it is
+# synthesized with the element as a black box and laid out with the element's abstract placed as a
+# macro wherever the RTL instantiates it.
 PNR := $(BUILD)/pnr
-PNR_UNITS := reg cmd wr dma dcache spm mx_pe ggu_pipe vec_lanes_fma tile_lane smp_dot
+
+# UNITS
+# PNR_TOP_<unit> is the module (bw_<unit> by default), PNR_PARAMS_<unit> its parameters and
+# PNR_MACROS_<unit> the elements that the unit places as macros. Keep one line per setting here.
+PNR_UNITS := reg cmd wr dma dcache spm mx_pe ggu_pipe vec_lanes_fma tile_lane smp_dot mx
 PNR_TOP_mx_pe := bw_mx_pe
 PNR_TOP_ggu_pipe := bw_ggu_pipe
 PNR_TOP_vec_lanes_fma := bw_vec_lanes_fma
-PNR_PARAMS_reg := MX_DIM=8 GGU_PIPES=8
-PNR_PARAMS_spm := $(SYN_PARAMS_spm)
 PNR_TOP_tile_lane := bw_tile_lane
 PNR_TOP_smp_dot := bw_smp_dot
+PNR_PARAMS_reg := MX_DIM=8 GGU_PIPES=8
+PNR_PARAMS_spm := $(SYN_PARAMS_spm)
+PNR_PARAMS_mx := DIM=8
+PNR_MACROS_mx := mx_pe
 # High effort for the two elements whose worst paths start at a port: the probe lane's read-out
 # select runs from input to output, and the multiply-add lanes align the addend straight from c.
 # At medium effort their routed setup at WC was -67 and -19 ps.
 pnr-tile_lane pnr-vec_lanes_fma: SYN_EFFORT = high
-.PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_UNITS))
-pnr: $(addprefix pnr-,$(PNR_UNITS))
-	$(MAKE) --no-print-directory pnr-report
-$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
-	$(call pnr_run,rtl/bw_default.f,$(or $(PNR_TOP_$*),bw_$*),$(PNR_PARAMS_$*),$(PNR)/$*,syn/bw_top.sdc,syn/config.mk)
+
+# ELEMENTS AND PARENTS
+# Elements are laid out first, with the other units, then the parents. A parent reads the abstract of
+# each element from $(PNR)/<element>/abstract, which the element's layout writes at its end. An
+# element is not a parent itself.
+pnr_top = $(or $(PNR_TOP_$(1)),bw_$(1))
+PNR_ELEMENTS := $(sort $(foreach unit,$(PNR_UNITS),$(PNR_MACROS_$(unit))))
+PNR_PARENTS := $(foreach unit,$(PNR_UNITS),$(if $(PNR_MACROS_$(unit)),$(unit)))
+PNR_PLAIN := $(filter-out $(PNR_ELEMENTS) $(PNR_PARENTS),$(PNR_UNITS))
+pnr_abstract_dirs = $(foreach element,$(PNR_MACROS_$(1)),$(PNR)/$(element)/abstract)
+pnr_variables = $(if $(filter $(1),$(PNR_ELEMENTS)),LAYOUT_ELEMENT=1)
+
+# PNR_JOBS layouts run at once within each of the two rounds, so that independent units can share
+# the machine. A flat layout of about 450,000 cells takes about 6 GB.
+PNR_JOBS ?= 1
+
+.PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-abstract-,$(PNR_ELEMENTS))
+pnr:
+	@status=0; \
+	  $(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-,$(PNR_ELEMENTS) $(PNR_PLAIN)) || status=1; \
+	  $(MAKE) --no-print-directory -k -j$(PNR_JOBS) PNR_ELEMENTS_RUN=no $(addprefix pnr-,$(PNR_PARENTS)) || status=1; \
+	  $(MAKE) --no-print-directory pnr-report || status=1; \
+	  exit $$status
+$(addprefix pnr-,$(PNR_PLAIN)): pnr-%:
+	$(call pnr_run,rtl/bw_default.f,$(call pnr_top,$*),$(PNR_PARAMS_$*),$(PNR)/$*,syn/bw_top.sdc,syn/config.mk)
+# An element writes its abstract whenever its flow has finished, also where its proof or a check of
+# its row fails, so that the parent can still be laid out; the element's own row reports the miss.
+pnr_final_db = $(PNR)/$(1)/flow/results/asap7/$(call pnr_top,$(1))/base/6_final.odb
+$(addprefix pnr-,$(PNR_ELEMENTS)): pnr-%:
+	rm -rf $(PNR)/$*/abstract
+	@status=0; \
+	  $(call pnr_run,rtl/bw_default.f,$(call pnr_top,$*),$(PNR_PARAMS_$*),$(PNR)/$*,syn/bw_top.sdc,syn/config.mk,,,$(call pnr_variables,$*)) \
+	  || status=1; \
+	  if test $(call pnr_final_db,$*) -nt $(PNR)/$*/synth/$(call pnr_top,$*).v; then \
+	    $(MAKE) --no-print-directory pnr-abstract-$* || status=1; \
+	  else echo "pnr-$*: no final layout, so no abstract"; status=1; fi; \
+	  exit $$status
+$(addprefix pnr-abstract-,$(PNR_ELEMENTS)): pnr-abstract-%:
+	$(call pnr_abstract,$(call pnr_top,$*),$(PNR)/$*,syn/config.mk,syn/pnr_abstract.tcl,$(call pnr_variables,$*))
+	touch $(PNR)/$*/abstract/done
+$(addprefix pnr-,$(PNR_PARENTS)): pnr-%: $$(addsuffix /done,$$(call pnr_abstract_dirs,$$*))
+	$(call pnr_run,rtl/bw_default.f,$(call pnr_top,$*),$(PNR_PARAMS_$*),$(PNR)/$*,syn/bw_top.sdc,syn/config.mk,,$(call pnr_abstract_dirs,$*))
+# Inside make pnr the elements have had their turn, so a missing abstract fails the parent there.
+$(PNR)/%/abstract/done:
+	$(if $(PNR_ELEMENTS_RUN),@echo "no abstract of $*: make pnr-$* did not finish its layout"; exit 1,$(MAKE) --no-print-directory pnr-$*)
+	@test -f $@
 pnr-equiv-%:
-	$(call pnr_equiv,rtl/bw_default.f,$(or $(PNR_TOP_$*),bw_$*),$(PNR_PARAMS_$*),$(PNR)/$*)
+	$(call pnr_equiv,rtl/bw_default.f,$(call pnr_top,$*),$(PNR_PARAMS_$*),$(PNR)/$*,$(foreach element,$(PNR_MACROS_$*),$(call pnr_top,$(element))))
 
 # GATE LEVEL: the synthesized netlist of each laid-out unit leaves reset with every control output
 # known. GATE_NETLIST takes another netlist of the unit, such as the routed one.

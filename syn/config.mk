@@ -12,6 +12,28 @@ export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
+# ELEMENTS AND PARENTS
+# An element (LAYOUT_ELEMENT=1) is laid out to become a macro of its parent. Its grid and ring stop at
+# M5, where its power pins are, and its signals stay at M5 and below, so the parent can run its own M6
+# stripes over it and connect to the element's M5 grid there.
+ifeq ($(LAYOUT_ELEMENT),1)
+export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+export MIN_ROUTING_LAYER = M2
+export MAX_ROUTING_LAYER = M5
+endif
+
+# A parent names the abstract folders of its elements in LAYOUT_ABSTRACTS. Each folder holds one
+# element's LEF, its Liberty models at WC and BC, and its GDS.
+ABSTRACT_LEFS = $(foreach dir,$(LAYOUT_ABSTRACTS),$(wildcard $(dir)/*.lef))
+ABSTRACT_GDS = $(foreach dir,$(LAYOUT_ABSTRACTS),$(wildcard $(dir)/*.gds))
+ABSTRACT_LIBS_WC = $(foreach dir,$(LAYOUT_ABSTRACTS),$(wildcard $(dir)/*_WC.lib))
+ABSTRACT_LIBS_BC = $(foreach dir,$(LAYOUT_ABSTRACTS),$(wildcard $(dir)/*_BC.lib))
+ifneq ($(strip $(LAYOUT_ABSTRACTS)),)
+export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
+export ADDITIONAL_LEFS += $(ABSTRACT_LEFS)
+export ADDITIONAL_GDS += $(ABSTRACT_GDS)
+endif
+
 # The automatic macro placer took 6 minutes on the 56 macros of bw_spm and foresaw 4,575 wires too
 # many in the passages between them, so that unit places them in fixed columns with a channel on the
 # pin side of each.
@@ -21,8 +43,8 @@ export MACRO_PLACEMENT_TCL = $(MACRO_PLACEMENT_$(DESIGN_NAME))
 # CORNERS
 export CORNER = WC
 export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(ABSTRACT_LIBS_WC)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(ABSTRACT_LIBS_BC)
 
 # FLOORPLAN
 # Units with many port bits for their area need a lower utilization, so that the die perimeter

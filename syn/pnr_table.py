@@ -8,13 +8,20 @@ import sys
 
 LAYOUT_LINE = re.compile(
     r"^(?:slack (?P<corner>\S+) (?P<check>setup|hold) (?P<slack>-?[0-9.eE+]+) tns (?P<tns>-?[0-9.eE+]+)"
-    r"|(?P<key>cells|area|utilization|unrouted) (?P<value>-?[0-9.]+))$"
+    r"|(?P<key>cells|macros|area|utilization|unrouted|unconstrained_inputs|unconstrained_outputs"
+    r"|unconstrained_endpoints) (?P<value>-?[0-9.]+))$"
 )
 DRC_LINE = re.compile(r"^\s*(violation type:|srcs:|bbox =|congestion information:|$)")
 CORNERS = ("WC", "BC")
+GAPS = {
+    "unconstrained_inputs": "inputs without a minimum or maximum delay",
+    "unconstrained_outputs": "outputs without a minimum or maximum delay",
+    "unconstrained_endpoints": "unconstrained endpoints",
+}
 HEADER = (
     "Unit",
     "Cells",
+    "Macros",
     "Area (um2)",
     "Utilization (%)",
     "Setup WC (ps)",
@@ -22,6 +29,7 @@ HEADER = (
     "Setup BC (ps)",
     "Hold BC (ps)",
     "Unrouted nets",
+    "Unconstrained ports and endpoints",
     "DRC violations",
     "Equivalence",
     "Target",
@@ -49,7 +57,7 @@ def layout_figures(path):
         else:
             figures[match["key"]] = float(match["value"])
     needed = [(corner, check) for corner in CORNERS for check in ("setup", "hold")]
-    needed += ["cells", "area", "utilization", "unrouted"]
+    needed += ["cells", "macros", "area", "utilization", "unrouted"] + list(GAPS)
     for key in needed:
         if key not in figures:
             raise ReportError(f"{path}: no figure for {key}")
@@ -92,18 +100,23 @@ def unit_row(root, unit, top):
                 failures.append(f"{check} at {corner}")
     if figures["unrouted"] > 0:
         failures.append("unrouted nets")
+    for key, text in GAPS.items():
+        if figures[key] > 0:
+            failures.append(f"{int(figures[key])} {text}")
     if drc > 0:
         failures.append("DRC violations")
     row = [
         f"``{top}``",
         f"{int(figures['cells']):,}",
+        f"{int(figures['macros'])}",
         f"{figures['area']:,.0f}",
         f"{figures['utilization']:.1f}",
     ]
     for corner in CORNERS:
         for check in ("setup", "hold"):
             row.append(f"{figures[(corner, check)]:+.0f}")
-    row += [f"{int(figures['unrouted'])}", f"{drc}", result, f"``make pnr-{unit}``"]
+    gaps = sum(int(figures[key]) for key in GAPS)
+    row += [f"{int(figures['unrouted'])}", f"{gaps}", f"{drc}", result, f"``make pnr-{unit}``"]
     return row, failures
 
 

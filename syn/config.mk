@@ -38,6 +38,11 @@ endif
 # many in the passages between them, so that unit places them in fixed columns with a channel on the
 # pin side of each.
 MACRO_PLACEMENT_bw_spm = $(abspath $(SYN_DIR))/macro_columns.tcl
+
+# The 64 elements of bw_mx stand in a grid as in the RTL's array, with 10 um channels between them.
+# The automatic placer left channels of uneven width, some of which the power grid could not reach.
+MACRO_PLACEMENT_bw_mx = $(abspath $(SYN_DIR))/macro_grid.tcl
+export MACRO_GRID_CHANNEL = 10
 export MACRO_PLACEMENT_TCL = $(MACRO_PLACEMENT_$(DESIGN_NAME))
 
 # CORNERS

@@ -197,10 +197,11 @@ $(addprefix pnr-abstract-,$(PNR_ELEMENTS)): pnr-abstract-%:
 	touch $(PNR)/$*/abstract/done
 $(addprefix pnr-,$(PNR_PARENTS)): pnr-%: $$(addsuffix /done,$$(call pnr_abstract_dirs,$$*))
 	$(call pnr_run,rtl/bw_default.f,$(call pnr_top,$*),$(PNR_PARAMS_$*),$(PNR)/$*,syn/bw_top.sdc,syn/config.mk,,$(call pnr_abstract_dirs,$*))
-# Inside make pnr the elements have had their turn, so a missing abstract fails the parent there.
+# A missing abstract is made by the element's layout, which writes it even where the element's own
+# row fails. Inside make pnr the elements have had their turn, so a missing abstract fails the parent.
 $(PNR)/%/abstract/done:
-	$(if $(PNR_ELEMENTS_RUN),@echo "no abstract of $*: make pnr-$* did not finish its layout"; exit 1,$(MAKE) --no-print-directory pnr-$*)
-	@test -f $@
+	$(if $(PNR_ELEMENTS_RUN),@echo "no abstract of $*: make pnr-$* did not finish its layout"; exit 1,$(MAKE) --no-print-directory pnr-$* || true)
+	@test -f $@ || { echo "no abstract of $*: make pnr-$* did not finish its layout"; exit 1; }
 pnr-equiv-%:
 	$(call pnr_equiv,rtl/bw_default.f,$(call pnr_top,$*),$(PNR_PARAMS_$*),$(PNR)/$*,$(foreach element,$(PNR_MACROS_$*),$(call pnr_top,$(element))))
 
@@ -233,7 +234,13 @@ GATE_RUNS ?= 60:1
 gate_netlist = $(firstword $(wildcard $(PNR)/$(1)/flow/results/asap7/bw_$(1)/base/6_final.v \
   $(PNR)/$(1)/synth/bw_$(1).v) $(GATE)/syn/$(1)/bw_$(1).v)
 GATE_OWN := $(foreach part,$(GATE_PARTS),$(if $(filter $(GATE)/syn/%,$(call gate_netlist,$(part))),$(part)))
-GATE_NETLISTS := $(foreach part,$(GATE_PARTS),$(call gate_netlist,$(part)))
+# A parent's netlist from its layout run leaves its elements as black boxes, so their own netlists
+# go in beside it.
+gate_element_netlist = $(firstword $(wildcard $(PNR)/$(1)/flow/results/asap7/$(call pnr_top,$(1))/base/6_final.v \
+  $(PNR)/$(1)/synth/$(call pnr_top,$(1)).v))
+gate_element_netlists = $(if $(filter $(PNR)/%,$(call gate_netlist,$(1))),$(foreach element,$(PNR_MACROS_$(1)),\
+  $(call gate_element_netlist,$(element))))
+GATE_NETLISTS := $(foreach part,$(GATE_PARTS),$(call gate_netlist,$(part)) $(call gate_element_netlists,$(part)))
 GATE_SOURCES := -Irtl/include -Idv/tb $(GATE_MACRO_MODELS) $(GATE_NETLISTS) $(GATE)/glue.v dv/gate/bw_top_gates.sv
 
 # LEAN CELL MODELS

@@ -29,7 +29,8 @@ ABSTRACT_GDS = $(foreach dir,$(LAYOUT_ABSTRACTS),$(wildcard $(dir)/*.gds))
 ABSTRACT_LIBS_WC = $(foreach dir,$(LAYOUT_ABSTRACTS),$(wildcard $(dir)/*_WC.lib))
 ABSTRACT_LIBS_BC = $(foreach dir,$(LAYOUT_ABSTRACTS),$(wildcard $(dir)/*_BC.lib))
 ifneq ($(strip $(LAYOUT_ABSTRACTS)),)
-export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
+export PDN_TCL = $(abspath $(SYN_DIR))/pdn_parent.tcl
+export LAYOUT_ELEMENT_CELLS = $(basename $(notdir $(ABSTRACT_LEFS)))
 export ADDITIONAL_LEFS += $(ABSTRACT_LEFS)
 export ADDITIONAL_GDS += $(ABSTRACT_GDS)
 endif

@@ -56,10 +56,25 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(ABSTRACT_LIBS_BC
 # Units with many port bits for their area need a lower utilization, so that the die perimeter
 # holds every pin on the M4 and M5 tracks.
 UTILIZATION_bw_tile = 10
+# bw_mx at 40 percent had a die of 587 um and a clock tree of 496 to 734 ps at WC. At 60 percent the
+# die is 480 um and every input needs less hold padding.
+UTILIZATION_bw_mx = 60
 export CORE_UTILIZATION ?= $(or $(UTILIZATION_$(DESIGN_NAME)),40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
+
+# HOLD REPAIR CAP
+# Hold repair stops at 20 percent of the instances in added buffers. Where the unit's tree is much
+# longer than the 40 ps that the minimum input delays count from, every input needs padding of about
+# the tree's latency, which runs past that cap, so such a unit names a higher one and the hooks go on
+# with the same margin.
+HOLD_BUFFER_PERCENT_bw_mx = 50
+ifneq ($(HOLD_BUFFER_PERCENT_$(DESIGN_NAME)),)
+export HOLD_BUFFER_PERCENT = $(HOLD_BUFFER_PERCENT_$(DESIGN_NAME))
+export POST_CTS_TCL = $(abspath $(SYN_DIR))/hold_cts.tcl
+export POST_GLOBAL_ROUTE_TCL = $(abspath $(SYN_DIR))/hold_grt.tcl
+endif
 
 # TIMING REPAIR
 # Hold is repaired 20 ps past zero, because the repair after global routing is timed on estimated

@@ -1,0 +1,4 @@
+# Hold repair past the flow's own cap of added buffers, then legalization.
+repair_timing -hold -hold_margin $::env(HOLD_SLACK_MARGIN) -max_buffer_percent $::env(HOLD_BUFFER_PERCENT) -verbose
+detailed_placement
+check_placement -verbose

@@ -41,6 +41,19 @@ for box in ${EQ_BLACKBOX:-}; do
 done
 gatesyn ref "${ref_args[@]}"
 
+# The stages of a parent's synthesis instantiate the boxes without declaring them, and eqcheck then
+# leaves the whole ladder out ("bw_mx_pe is defined nowhere"). Each stage file named by the ladder or
+# the hints gets the declarations of ref.v.boxes, once.
+if [ ${#boxes[@]} -gt 0 ]; then
+  stage_files=$( (awk '$1 == "stage" {print $3}' "$work/in/stages/ladder.txt"; \
+    awk '$1 == "middle" {print $3}' "$work/in/stages/hints.lec") 2>/dev/null | sort -u)
+  for file in $stage_files; do
+    if [ -f "$work/in/stages/$file" ]; then
+      grep -v '^/\* generated-by' "$work/in/ref.v.boxes" >> "$work/in/stages/$file"
+    fi
+  done
+fi
+
 # SETTINGS
 # An index that can pass the end of an array reads as x in the reference, and the netlist gives any
 # value there. The reference also writes an x constant ("x Const") as the unused default of each

@@ -9,7 +9,8 @@ import sys
 LAYOUT_LINE = re.compile(
     r"^(?:slack (?P<corner>\S+) (?P<check>setup|hold) (?P<slack>-?[0-9.eE+]+) tns (?P<tns>-?[0-9.eE+]+)"
     r"|clock (?P<clock>\S+) period (?P<period>[0-9.]+)"
-    r"|(?P<key>cells|area|utilization|unrouted|exceptions|antennas) (?P<value>-?[0-9.]+))$"
+    r"|(?P<key>cells|macros|area|utilization|unrouted|unconstrained_inputs|unconstrained_outputs"
+    r"|unconstrained_endpoints|exceptions|antennas) (?P<value>-?[0-9.]+))$"
 )
 DRC_LINE = re.compile(r"^\s*(violation type:|srcs:|bbox =|congestion information:|$)")
 CORNERS = ("WC", "BC")
@@ -20,9 +21,15 @@ CLOCK_PERIOD_PS = 2604.0
 # The timer gives a slack of about 1e30 where no path of that check is timed at all.
 NO_PATH_SLACK = 1e29
 
+GAPS = {
+    "unconstrained_inputs": "inputs without a minimum or maximum delay",
+    "unconstrained_outputs": "outputs without a minimum or maximum delay",
+    "unconstrained_endpoints": "unconstrained endpoints",
+}
 HEADER = (
     "Unit",
     "Cells",
+    "Macros",
     "Area (um2)",
     "Utilization (%)",
     "Setup WC (ps)",
@@ -30,6 +37,7 @@ HEADER = (
     "Setup BC (ps)",
     "Hold BC (ps)",
     "Unrouted nets",
+    "Unconstrained ports and endpoints",
     "DRC violations",
     "Antenna violations",
     "Equivalence",
@@ -64,17 +72,14 @@ def layout_figures(path):
         else:
             figures[match["key"]] = float(match["value"])
     needed = [(corner, check) for corner in CORNERS for check in ("setup", "hold")]
-    needed += ["cells", "area", "utilization", "unrouted", "exceptions", "antennas"]
+    needed += ["cells", "macros", "area", "utilization", "unrouted", "exceptions", "antennas"]
+    needed += list(GAPS)
     for key in needed:
         if key not in figures:
             raise ReportError(f"{path}: no figure for {key}")
     if not figures["clocks"]:
         raise ReportError(f"{path}: no clock")
     return figures
-
-
-def constraint_findings(path):
-    return [line.strip() for line in read(path) if line.strip()]
 
 
 def check_order(earlier, later):
@@ -122,12 +127,10 @@ def unit_row(root, unit, top):
         (netlist, base / "5_route_drc.rpt"),
         (netlist, routed),
         (routed, base / "6_layout.rpt"),
-        (routed, base / "6_check_setup.rpt"),
         (routed, root / unit / "equiv.rc"),
     ]:
         check_order(earlier, later)
     figures = layout_figures(base / "6_layout.rpt")
-    constraints = constraint_findings(base / "6_check_setup.rpt")
     drc = drc_count(base / "5_route_drc.rpt")
     result, proof_failure = equivalence(root / unit / "equiv.rc")
     failures = [proof_failure] if proof_failure else []
@@ -142,13 +145,14 @@ def unit_row(root, unit, top):
     for clock, period in figures["clocks"].items():
         if period != CLOCK_PERIOD_PS:
             failures.append(f"clock {clock} at {period:g} ps, not {CLOCK_PERIOD_PS:g}")
-    if constraints:
-        failures.append(f"constraint check: {constraints[0]}")
     # The constraints declare no exception, so one found in the layout was added on the way.
     if figures["exceptions"] > 0:
         failures.append(f"{int(figures['exceptions'])} timing exceptions")
     if figures["unrouted"] > 0:
         failures.append("unrouted nets")
+    for key, text in GAPS.items():
+        if figures[key] > 0:
+            failures.append(f"{int(figures[key])} {text}")
     if drc > 0:
         failures.append("DRC violations")
     if figures["antennas"] > 0:
@@ -156,14 +160,17 @@ def unit_row(root, unit, top):
     row = [
         f"``{top}``",
         f"{int(figures['cells']):,}",
+        f"{int(figures['macros'])}",
         f"{figures['area']:,.0f}",
         f"{figures['utilization']:.1f}",
     ]
     for corner in CORNERS:
         for check in ("setup", "hold"):
             row.append(f"{figures[(corner, check)]:+.0f}")
+    gaps = sum(int(figures[key]) for key in GAPS)
     row += [
         f"{int(figures['unrouted'])}",
+        f"{gaps}",
         f"{drc}",
         f"{int(figures['antennas'])}",
         result,

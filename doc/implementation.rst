@@ -1812,13 +1812,15 @@ That is far past the 40,000 cells at which a layout is taken unit by unit, so
 
 The figures come from a report that ``syn/pnr_report.tcl`` writes at the end
 of the flow (``POST_FINAL_REPORT_TCL``): the worst setup and hold slack at
-each corner, the period of each clock, the timing exceptions found in the
-constraints as the router holds them, the cells without fill and taps, their
-area and the core utilization, the nets other than power and ground with
-pins but no wire, and the antenna violations. Beside it the router's own
-constraint check (``check_setup``, with every check on) writes
-``6_check_setup.rpt``, which must stay empty. DRC violations are counted in
-the router's own report.
+each corner, the period of each clock, the inputs and outputs without a
+minimum or a maximum delay and the unconstrained endpoints, the timing
+exceptions found in the constraints as the router holds them, the cells
+without fill and taps, the macros, their area and the core utilization, the
+nets other than power and ground with pins but no wire, and the antenna
+violations. The port and endpoint figures are counted from the router's own
+constraint check (``check_setup``, written to ``6_check_setup.rpt``), which
+also runs its checks of clocks and loops, and any other finding of it stops
+the report. DRC violations are counted in the router's own report.
 
 Checks of the layout table
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1865,12 +1867,13 @@ to the two scripts.
      - ``not equivalent``, ``proof undecided``, ``proof did not run``,
        ``unparsed exit code``, ``missing report``
      - failed
-   * - no minimum delay on ``apb_psel`` and ``apb_pready``, no maximum delay
-       on ``apb_psel``, no minimum delay on any port
-     - ``constraint check`` (input or output port missing its delay)
+   * - no minimum delay on ``apb_psel`` and ``apb_pready``
+     - ``1 inputs without a minimum or maximum delay``, and the same for
+       outputs
      - passed before
    * - no output delay on any output
-     - ``constraint check`` (2,685 ports and unconstrained endpoints)
+     - ``2685 outputs without a minimum or maximum delay``, ``2685
+       unconstrained endpoints``
      - passed before
    * - ``set_false_path -hold`` over the clock
      - ``no hold path timed at WC`` and at BC, ``1 timing exceptions``
@@ -1898,21 +1901,22 @@ buffer turned into an inverter and the reset and set pins of the
 or an inverter on that register's data input in the synthesized netlist
 failed the first job. Each ended with exit code 1.
 
-With these scripts we laid out ``bw_reg``, ``bw_cmd``, ``bw_wr``,
-``bw_dma``, ``bw_mx_pe`` and ``bw_dcache`` again on two threads. Each gave
-the figures of the results table below (hold at BC of ``bw_reg`` now reads
-+21 ps, printed from 21.454 ps), no antenna violation, no timing exception,
-one clock of 2,604 ps and an empty constraint check, and each routed netlist
-was proved in both jobs. The reports of ``bw_cmd``, ``bw_wr``, ``bw_dma`` and
-``bw_mx_pe`` were written again in the router from their final layouts after
-the clock nets joined the count of unrouted nets. The other rows were not
-laid out again, and the table has no antenna figure for them.
+We laid out ``bw_reg``, ``bw_cmd``, ``bw_wr``, ``bw_dma``, ``bw_mx_pe``
+and ``bw_dcache`` again on two threads, on the RTL of this release and
+before the hierarchical layout flow was merged. Each gave the figures of the
+results table below (hold at BC of ``bw_reg`` now reads +21 ps, printed from
+21.454 ps), no antenna violation, no timing exception, one clock of 2,604
+ps and no port or endpoint without a constraint, and each routed netlist was
+proved in both jobs. Their reports were then written again in the router
+from their final layouts with the present ``syn/pnr_report.tcl``, after the
+merge. The other rows were not laid out again, and the table has no antenna
+figure for them. The probes above were run again on the present scripts.
 
 The table cannot see the following, and they are in the known issues:
 
 * It checks the units that the Makefile lists. ``make pnr`` passes without
-  a layout of ``bw_mx``, ``bw_ggu``, ``bw_vec``, ``bw_tile`` and ``bw_smp``
-  around their elements, and of the top-level glue.
+  a layout of ``bw_ggu``, ``bw_vec``, ``bw_tile`` and ``bw_smp`` around
+  their elements, and of the top-level glue.
 * ``make pnr`` runs no gate-level test. ``make gate-reset`` and ``make
   gate-top`` are separate targets.
 * A net counts as routed when it has any wire, so a route that leaves a pin

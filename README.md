@@ -437,12 +437,13 @@ with its reason. Failing top-level cases stay in the suite and are listed in
   unrouted clock net, an antenna violation and reports left from an earlier
   run (Implementation, section "Checks of the layout table"). Layouts made
   before that change lack the new report lines and fail the table until
-  they are laid out again. `bw_reg`, `bw_cmd`, `bw_wr`, `bw_dma`,
-  `bw_mx_pe` and `bw_dcache` were laid out again with the present scripts
-  and pass it. What the table still cannot see:
+  they are laid out again. The reports of `bw_reg`, `bw_cmd`, `bw_wr`,
+  `bw_dma`, `bw_mx_pe` and `bw_dcache` were written again from their final
+  layouts with the present scripts and pass it. What the table still cannot
+  see:
   - It checks only the units that the Makefile lists, so `make pnr` passes
-    with no layout of `bw_mx`, `bw_ggu`, `bw_vec`, `bw_tile` and `bw_smp`
-    around their elements, nor of the top-level glue.
+    with no layout of `bw_ggu`, `bw_vec`, `bw_tile` and `bw_smp` around
+    their elements, nor of the top-level glue.
   - `make pnr` runs no gate-level test. The reset from unknown values is
     checked per unit for `bw_reg`, `bw_cmd`, `bw_wr`, `bw_dma` and `bw_spm`
     only, and on the whole layout build by `make gate-reset-top`, and the
@@ -453,10 +454,9 @@ with its reason. Failing top-level cases stay in the suite and are listed in
     the RTL.
   - A net counts as routed when it has any wire, so a route that leaves a
     pin open is not checked.
-  - A plain `make pnr` stops at the first unit that fails, so the table of
-    the other units is never written. A unit folder is not cleared before
-    its layout, so the table relies on the files' times to find reports of
-    an earlier run, and a copy must keep those times (`cp -a`).
+  - A unit folder is not cleared before its layout, so the table relies on
+    the files' times to find reports of an earlier run, and a copy must keep
+    those times (`cp -a`).
 - `prev_word` (512 bits) of `bw_dma_st` never reaches an output, because on
   odd beats the window shift drops the half it feeds. Synthesis keeps it and
   the router removes it.

@@ -6,15 +6,21 @@ foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
     set slack [worst_slack -corner $corner -$delay]
     set total [total_negative_slack -corner $corner -$delay]
-    puts $report [format "slack %s %s %.1f tns %.1f" $corner $check $slack $total]
+    puts $report [format "slack %s %s %.3f tns %.3f" $corner $check $slack $total]
   }
+}
+
+# CLOCKS
+foreach clock [all_clocks] {
+  puts $report [format "clock %s period %.3f" [get_name $clock] [get_property $clock period]]
 }
 
 # PORT CONSTRAINTS
 # Every input needs a minimum and a maximum delay, every output both as well, and every endpoint a
 # check. check_setup warns with a count for each kind of gap and lists the pins behind it.
 set check_file $::env(REPORTS_DIR)/6_check_setup.rpt
-check_setup -verbose -no_input_delay -no_output_delay -unconstrained_endpoints > $check_file
+check_setup -verbose -no_input_delay -no_output_delay -unconstrained_endpoints -multiple_clock -no_clock \
+  -loops -generated_clocks > $check_file
 set gaps [dict create inputs 0 outputs 0 endpoints 0]
 set channel [open $check_file r]
 foreach line [split [read $channel] "\n"] {
@@ -32,6 +38,21 @@ close $channel
 puts $report [format "unconstrained_inputs %d" [dict get $gaps inputs]]
 puts $report [format "unconstrained_outputs %d" [dict get $gaps outputs]]
 puts $report [format "unconstrained_endpoints %d" [dict get $gaps endpoints]]
+
+# EXCEPTIONS
+# Exceptions are counted from the constraints as the router holds them, because a false path or a
+# disabled arc hides its paths from the slack figures above.
+set sdc_copy $::env(REPORTS_DIR)/6_layout.sdc
+write_sdc -no_timestamp $sdc_copy
+set sdc [open $sdc_copy]
+set exceptions 0
+foreach line [split [read $sdc] "\n"] {
+  if {[regexp {^(set_false_path|set_multicycle_path|set_max_delay|set_min_delay|set_disable_timing|set_case_analysis|set_clock_groups)\M} $line]} {
+    incr exceptions
+  }
+}
+close $sdc
+puts $report [format "exceptions %d" $exceptions]
 
 # AREA
 # Macros count as cells, and their area is in the total.
@@ -58,14 +79,16 @@ puts $report [format "area %.1f" $cell_area]
 puts $report [format "utilization %.1f" [expr {100.0 * $cell_area / $core_area}]]
 
 # ROUTING
-# A signal net with two or more pins and no wire is unrouted.
+# A net other than power or ground with two or more pins and no wire is unrouted. Clock nets count
+# too, and the clock tree's own nets are of that type.
 set unrouted 0
 foreach net [$block getNets] {
-  if {[$net getSigType] ne "SIGNAL"} continue
+  if {[$net getSigType] in {POWER GROUND}} continue
   if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} continue
   if {[$net getWire] eq "NULL" || [$net getWire] eq ""} {
     incr unrouted
   }
 }
 puts $report [format "unrouted %d" $unrouted]
+puts $report [format "antennas %d" [check_antennas]]
 close $report

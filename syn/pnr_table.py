@@ -8,11 +8,19 @@ import sys
 
 LAYOUT_LINE = re.compile(
     r"^(?:slack (?P<corner>\S+) (?P<check>setup|hold) (?P<slack>-?[0-9.eE+]+) tns (?P<tns>-?[0-9.eE+]+)"
+    r"|clock (?P<clock>\S+) period (?P<period>[0-9.]+)"
     r"|(?P<key>cells|macros|area|utilization|unrouted|unconstrained_inputs|unconstrained_outputs"
-    r"|unconstrained_endpoints) (?P<value>-?[0-9.]+))$"
+    r"|unconstrained_endpoints|exceptions|antennas) (?P<value>-?[0-9.]+))$"
 )
 DRC_LINE = re.compile(r"^\s*(violation type:|srcs:|bbox =|congestion information:|$)")
 CORNERS = ("WC", "BC")
+
+# One clock of 384 MHz for the whole block
+CLOCK_PERIOD_PS = 2604.0
+
+# The timer gives a slack of about 1e30 where no path of that check is timed at all.
+NO_PATH_SLACK = 1e29
+
 GAPS = {
     "unconstrained_inputs": "inputs without a minimum or maximum delay",
     "unconstrained_outputs": "outputs without a minimum or maximum delay",
@@ -31,6 +39,7 @@ HEADER = (
     "Unrouted nets",
     "Unconstrained ports and endpoints",
     "DRC violations",
+    "Antenna violations",
     "Equivalence",
     "Target",
 )
@@ -47,21 +56,39 @@ def read(path):
 
 
 def layout_figures(path):
-    figures = {}
+    figures = {"clocks": {}, "negative": set()}
     for line in read(path):
         match = LAYOUT_LINE.match(line.strip())
         if not match:
             raise ReportError(f"{path}: unparsed line '{line}'")
         if match["corner"]:
-            figures[(match["corner"], match["check"])] = float(match["slack"])
+            key = (match["corner"], match["check"])
+            figures[key] = float(match["slack"])
+            # A slack printed as -0.000 is still negative.
+            if match["slack"].startswith("-"):
+                figures["negative"].add(key)
+        elif match["clock"]:
+            figures["clocks"][match["clock"]] = float(match["period"])
         else:
             figures[match["key"]] = float(match["value"])
     needed = [(corner, check) for corner in CORNERS for check in ("setup", "hold")]
-    needed += ["cells", "macros", "area", "utilization", "unrouted"] + list(GAPS)
+    needed += ["cells", "macros", "area", "utilization", "unrouted", "exceptions", "antennas"]
+    needed += list(GAPS)
     for key in needed:
         if key not in figures:
             raise ReportError(f"{path}: no figure for {key}")
+    if not figures["clocks"]:
+        raise ReportError(f"{path}: no clock")
     return figures
+
+
+def check_order(earlier, later):
+    """A report older than its input belongs to an earlier run."""
+    for path in (earlier, later):
+        if not path.is_file():
+            raise ReportError(f"missing file {path}")
+    if later.stat().st_mtime < earlier.stat().st_mtime:
+        raise ReportError(f"{later} is older than {earlier}, so it is left from an earlier run")
 
 
 def drc_count(path):
@@ -90,14 +117,37 @@ def equivalence(path):
 
 def unit_row(root, unit, top):
     base = root / unit / "flow" / "reports" / "asap7" / top / "base"
+    netlist = root / unit / "synth" / f"{top}.v"
+    routed = root / unit / "flow" / "results" / "asap7" / top / "base" / "6_final.v"
+    # The logs are rewritten from their start by each run, so a synthesis that failed leaves its log
+    # newer than the layout log of the run before.
+    for earlier, later in [
+        (root / unit / "synth" / "synth.log", root / unit / "flow.log"),
+        (root / unit / "flow.log", root / unit / "equiv.rc"),
+        (netlist, base / "5_route_drc.rpt"),
+        (netlist, routed),
+        (routed, base / "6_layout.rpt"),
+        (routed, root / unit / "equiv.rc"),
+    ]:
+        check_order(earlier, later)
     figures = layout_figures(base / "6_layout.rpt")
     drc = drc_count(base / "5_route_drc.rpt")
     result, proof_failure = equivalence(root / unit / "equiv.rc")
     failures = [proof_failure] if proof_failure else []
-    for corner in CORNERS:
-        for check in ("setup", "hold"):
-            if figures[(corner, check)] < 0:
-                failures.append(f"{check} at {corner}")
+    for key, slack in figures.items():
+        if not isinstance(key, tuple):
+            continue
+        corner, check = key
+        if slack < 0 or key in figures["negative"]:
+            failures.append(f"{check} at {corner}")
+        elif slack >= NO_PATH_SLACK:
+            failures.append(f"no {check} path timed at {corner}")
+    for clock, period in figures["clocks"].items():
+        if period != CLOCK_PERIOD_PS:
+            failures.append(f"clock {clock} at {period:g} ps, not {CLOCK_PERIOD_PS:g}")
+    # The constraints declare no exception, so one found in the layout was added on the way.
+    if figures["exceptions"] > 0:
+        failures.append(f"{int(figures['exceptions'])} timing exceptions")
     if figures["unrouted"] > 0:
         failures.append("unrouted nets")
     for key, text in GAPS.items():
@@ -105,6 +155,8 @@ def unit_row(root, unit, top):
             failures.append(f"{int(figures[key])} {text}")
     if drc > 0:
         failures.append("DRC violations")
+    if figures["antennas"] > 0:
+        failures.append("antenna violations")
     row = [
         f"``{top}``",
         f"{int(figures['cells']):,}",
@@ -116,7 +168,14 @@ def unit_row(root, unit, top):
         for check in ("setup", "hold"):
             row.append(f"{figures[(corner, check)]:+.0f}")
     gaps = sum(int(figures[key]) for key in GAPS)
-    row += [f"{int(figures['unrouted'])}", f"{gaps}", f"{drc}", result, f"``make pnr-{unit}``"]
+    row += [
+        f"{int(figures['unrouted'])}",
+        f"{gaps}",
+        f"{drc}",
+        f"{int(figures['antennas'])}",
+        result,
+        f"``make pnr-{unit}``",
+    ]
     return row, failures
 
 

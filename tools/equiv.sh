@@ -39,7 +39,20 @@ for box in ${EQ_BLACKBOX:-}; do
   ref_args+=(--blackbox "$box")
   boxes+=("$box")
 done
+# EQ_APART names modules that synthesis kept with their ports. Each is proved apart against its own
+# reference, and the top with them as boxes on both sides, because the flat proof of bw_ggu_pipe
+# got no answer: its stages were too large for the ladder.
+apart=(${EQ_APART:-})
+for module in "${apart[@]}"; do
+  ref_args+=(--blackbox "$module")
+done
 gatesyn ref "${ref_args[@]}"
+candidate_top=in/syn.v
+if [ ${#apart[@]} -gt 0 ]; then
+  python3 "$(dirname "$0")/split_kept.py" "$work/in/syn.v" "$work/in/ref.v" "$work/in/ref.v.boxes" \
+    "$work/in" "$top"
+  candidate_top=in/top.v
+fi
 
 # The stages of a parent's synthesis instantiate the boxes without declaring them, and eqcheck then
 # leaves the whole ladder out ("bw_mx_pe is defined nowhere"). Each stage file named by the ladder or
@@ -85,8 +98,8 @@ write_job() {
     echo "input_paths:"
     echo "  - $golden"
     echo "  - $candidate"
-    echo "verilog_design1_top: '$top'"
-    echo "verilog_design2_top: '$top'"
+    echo "verilog_design1_top: '${golden_top:-$top}'"
+    echo "verilog_design2_top: '${candidate_top_name:-$top}'"
     echo "liberty_files: [${lib_list%, }]"
     echo "mode: replace"
     echo "golden_x: $unknowns"
@@ -127,7 +140,7 @@ run_job() {
 # checker has to explain each missing bit through the stages, which left bw_dma undecided. So the
 # RTL is proved against the synthesized netlist with the stages, and that netlist against the
 # routed one, where registers pair by name. Both jobs must pass.
-write_job rtl_synth "['in/ref.v', 'in/ref.v.boxes']" "['in/syn.v', 'in/ref.v.boxes']" "$golden_x" \
+write_job rtl_synth "['in/ref.v', 'in/ref.v.boxes']" "['$candidate_top', 'in/ref.v.boxes']" "$golden_x" \
   "coarse_cells: true" "hints: ['in/stages']"
 if [ ${#boxes[@]} -gt 0 ]; then
   write_job synth_routed "['in/syn.v', 'in/ref.v.boxes']" "['in/net.v', 'in/ref.v.boxes']" free
@@ -135,11 +148,38 @@ else
   write_job synth_routed "['in/syn.v']" "['in/net.v']" free
 fi
 
+# Each kept module against the reference of its module at the parameters of its place, without
+# the stages, which name the flat design.
+apart_status=0
+while IFS=$'\t' read -r -u 3 box module params; do
+  [ -n "$box" ] || continue
+  module_args=(--top "$module" -f "$filelist" -D BW_USE_MACROS -o "$work/in/ref_$box.v" --findings "$work/ref_$box.found")
+  for param in $params; do
+    module_args+=(-G "$param")
+  done
+  for lib in "${libs[@]}"; do
+    module_args+=(--lib "$lib")
+  done
+  gatesyn ref "${module_args[@]}"
+  module_x=free
+  if grep -q '^x ' "$work/ref_$box.found"; then
+    module_x=dont_care
+    echo "equiv.sh: the reference of $box has x findings:"
+    grep '^x ' "$work/ref_$box.found"
+  fi
+  golden_top=$module candidate_top_name=$box write_job "apart_$box" "['in/ref_$box.v']" "['in/apart_$box.v']" \
+    "${EQ_GOLDEN_X:-$module_x}" "coarse_cells: true"
+  run_job "apart_$box" || apart_status=$?
+done 3< <(cat "$work/in/apart.txt" 2>/dev/null)
+
 first=0
 run_job rtl_synth || first=$?
 second=0
 run_job synth_routed || second=$?
 if [ "$first" -ne 0 ]; then
   exit "$first"
+fi
+if [ "$apart_status" -ne 0 ]; then
+  exit "$apart_status"
 fi
 exit "$second"

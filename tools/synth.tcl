@@ -2,7 +2,7 @@
 array set opt {
   params {} defines {} sdc {} lefs {} dont_use {} tie_low {} tie_high {}
   threads 1 effort medium stages {} paths 40 mem_max_bits 4096 keep {} include {} blackbox {}
-  endpoints 100000 aim 1
+  endpoints 100000 aim 1 keep_style ports
 }
 foreach word $argv {
   set split [string first = $word]
@@ -96,8 +96,11 @@ foreach source $sources {
     }
   }
 }
+# keep_style=in_place builds each kept module where it stands, with the times of the whole design,
+# for a layout whose equivalence proof goes module by module. Built once, the kept modules of the
+# Gaussian pipeline missed the clock by up to 138 ps at their borders.
 if {[llength $keep_modules] > 0} {
-  set_keep_hierarchy -ports {*}[lsort -unique $keep_modules]
+  set_keep_hierarchy -$opt(keep_style) {*}[lsort -unique $keep_modules]
 }
 read_rtl {*}$read_args {*}$sources
 

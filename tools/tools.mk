@@ -39,13 +39,16 @@ SYN_AIM ?= 0.88
 # Every array over 4,096 bits must go through a RAM wrapper, so synthesis refuses a larger flop array.
 SYN_MEM_MAX_BITS ?= 4096
 SYN_KEEP ?=
+# in_place builds each kept module in its place with the times of the whole design, ports builds it once.
+SYN_KEEP_STYLE ?= ports
 
 # $(call synth_run,FILELIST,TOP,PARAMS,OUTDIR,SDC[,EXTRA]): netlist and reports in OUTDIR
 # EXTRA takes further key=value words of tools/synth.tcl, such as stages=DIR.
 synth_run = mkdir -p $(4) && $(SYN_BIN) tools/synth.tcl top=$(2) "flist=$(1)" out=$(4) sdc=$(5) \
 	"params=$(3)" defines=BW_USE_MACROS "libs=$(SYN_LIBS)" "lefs=$(SYN_LEFS)" "dont_use=$(SYN_DONT_USE)" \
 	"tie_low=TIELOx1_ASAP7_75t_R L" "tie_high=TIEHIx1_ASAP7_75t_R H" \
-	threads=$(SYN_THREADS) effort=$(SYN_EFFORT) aim=$(SYN_AIM) mem_max_bits=$(SYN_MEM_MAX_BITS) "keep=$(SYN_KEEP)" $(6) 2>&1 | tee $(4)/synth.log; \
+	threads=$(SYN_THREADS) effort=$(SYN_EFFORT) aim=$(SYN_AIM) mem_max_bits=$(SYN_MEM_MAX_BITS) "keep=$(SYN_KEEP)" \
+	keep_style=$(SYN_KEEP_STYLE) $(6) 2>&1 | tee $(4)/synth.log; \
 	test $${PIPESTATUS[0]} -eq 0
 
 # $(call synth_top,FILELIST,PARAMS,OUTDIR,SDC[,EXTRA]): bw_top at low effort, with the repeated
@@ -92,7 +95,7 @@ pnr_run = rm -rf $(4)/flow $(4)/equiv.rc && $(call synth_run,$(1),$(2),$(3),$(4)
 	$(if $(strip $(8)),"libs=$(SYN_LIBS) $(call abstract_libs,$(8))" "lefs=$(SYN_LEFS) $(call abstract_lefs,$(8))" \
 	"blackbox=$(call abstract_modules,$(8))")) && \
 	$(call pnr_flow,$(2),$(4),$(6),$(8),$(9)) $(PNR_TARGET) > $(4)/flow.log 2>&1 && \
-	$(call pnr_equiv,$(1),$(2),$(3),$(4),$(call abstract_modules,$(8)))
+	$(call pnr_equiv,$(1),$(2),$(3),$(4),$(call abstract_modules,$(8)),$(7))
 
 # $(call pnr_abstract,TOP,OUTDIR,CONFIG,SCRIPT[,VARIABLES]): abstract of a finished layout in
 # OUTDIR/abstract, written by SCRIPT in the router from the final database
@@ -100,9 +103,10 @@ pnr_abstract = rm -rf $(2)/abstract && mkdir -p $(2)/abstract && \
 	$(call pnr_flow,$(1),$(2),$(3),,$(5)) run RUN_SCRIPT=$(abspath $(4)) RUN_LOG_NAME_STEM=7_abstract \
 	ABSTRACT_DIR=$(abspath $(2)/abstract) > $(2)/abstract.log 2>&1
 
-# $(call pnr_equiv,FILELIST,TOP,PARAMS,OUTDIR[,BOXES]): equivalence of the routed netlist alone, in
-# two proofs through the synthesized netlist, with the modules in BOXES black boxes on both sides
-pnr_equiv = { EQ_BLACKBOX="$(5)" tools/equiv.sh $(4)/equiv $(4)/flow/results/asap7/$(2)/base/6_final.v $(4)/synth/$(2).v \
+# $(call pnr_equiv,FILELIST,TOP,PARAMS,OUTDIR[,BOXES[,KEPT]]): equivalence of the routed netlist alone,
+# in two proofs through the synthesized netlist, with the modules in BOXES black boxes on both sides
+# and the modules in KEPT, kept by synthesis, proved apart
+pnr_equiv = { EQ_BLACKBOX="$(5)" EQ_APART="$(6)" tools/equiv.sh $(4)/equiv $(4)/flow/results/asap7/$(2)/base/6_final.v $(4)/synth/$(2).v \
 	$(4)/synth/stages $(1) $(2) "$(3)" $(SYN_LIBS) > $(4)/equiv.log 2>&1; echo $$? > $(4)/equiv.rc; \
 	test `cat $(4)/equiv.rc` -eq 0; }
 

@@ -141,7 +141,7 @@ PNR := $(BUILD)/pnr
 # UNITS
 # PNR_TOP_<unit> is the module (bw_<unit> by default), PNR_PARAMS_<unit> its parameters and
 # PNR_MACROS_<unit> the elements that the unit places as macros. Keep one line per setting here.
-PNR_UNITS := reg cmd wr dma dcache spm mx_pe ggu_pipe vec_lanes_fma tile_lane smp_dot mx
+PNR_UNITS := reg cmd wr dma dcache spm mx_pe ggu_pipe vec_lanes_fma tile_lane smp_dot mx ggu
 PNR_TOP_mx_pe := bw_mx_pe
 PNR_TOP_ggu_pipe := bw_ggu_pipe
 PNR_TOP_vec_lanes_fma := bw_vec_lanes_fma
@@ -151,6 +151,13 @@ PNR_PARAMS_reg := MX_DIM=8 GGU_PIPES=8
 PNR_PARAMS_spm := $(SYN_PARAMS_spm)
 PNR_PARAMS_mx := DIM=8
 PNR_MACROS_mx := mx_pe
+PNR_PARAMS_ggu := PIPES=8
+PNR_MACROS_ggu := ggu_pipe
+# The pipeline keeps its large stages as modules, each built in its place, so that its proof goes module
+# by module. The flat proof of the pipeline got no answer in three runs.
+PNR_KEEP_ggu_pipe := bw_ggu_quat bw_ggu_norm bw_fp32_exp bw_fp32_add bw_fp32_recip bw_ggu_position \
+	bw_ggu_local bw_ggu_rot bw_ggu_cov bw_ggu_wigner bw_ggu_shrot
+pnr-ggu_pipe: SYN_KEEP_STYLE = in_place
 # High effort for the two elements whose worst paths start at a port: the probe lane's read-out
 # select runs from input to output, and the multiply-add lanes align the addend straight from c.
 # At medium effort their routed setup at WC was -67 and -19 ps.
@@ -186,7 +193,7 @@ pnr_final_db = $(PNR)/$(1)/flow/results/asap7/$(call pnr_top,$(1))/base/6_final.
 $(addprefix pnr-,$(PNR_ELEMENTS)): pnr-%:
 	rm -rf $(PNR)/$*/abstract
 	@status=0; \
-	  $(call pnr_run,rtl/bw_default.f,$(call pnr_top,$*),$(PNR_PARAMS_$*),$(PNR)/$*,syn/bw_top.sdc,syn/config.mk,,,$(call pnr_variables,$*)) \
+	  $(call pnr_run,rtl/bw_default.f,$(call pnr_top,$*),$(PNR_PARAMS_$*),$(PNR)/$*,syn/bw_top.sdc,syn/config.mk,$(PNR_KEEP_$*),,$(call pnr_variables,$*)) \
 	  || status=1; \
 	  if test $(call pnr_final_db,$*) -nt $(PNR)/$*/synth/$(call pnr_top,$*).v; then \
 	    $(MAKE) --no-print-directory pnr-abstract-$* || status=1; \
@@ -203,7 +210,7 @@ $(PNR)/%/abstract/done:
 	$(if $(PNR_ELEMENTS_RUN),@echo "no abstract of $*: make pnr-$* did not finish its layout"; exit 1,$(MAKE) --no-print-directory pnr-$* || true)
 	@test -f $@ || { echo "no abstract of $*: make pnr-$* did not finish its layout"; exit 1; }
 pnr-equiv-%:
-	$(call pnr_equiv,rtl/bw_default.f,$(call pnr_top,$*),$(PNR_PARAMS_$*),$(PNR)/$*,$(foreach element,$(PNR_MACROS_$*),$(call pnr_top,$(element))))
+	$(call pnr_equiv,rtl/bw_default.f,$(call pnr_top,$*),$(PNR_PARAMS_$*),$(PNR)/$*,$(foreach element,$(PNR_MACROS_$*),$(call pnr_top,$(element))),$(PNR_KEEP_$*))
 
 # GATE LEVEL: the synthesized netlist of each laid-out unit leaves reset with every control output
 # known. GATE_NETLIST takes another netlist of the unit, such as the routed one.

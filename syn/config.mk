@@ -43,7 +43,11 @@ MACRO_PLACEMENT_bw_spm = $(abspath $(SYN_DIR))/macro_columns.tcl
 # The 64 elements of bw_mx stand in a grid as in the RTL's array, with 10 um channels between them.
 # The automatic placer left channels of uneven width, some of which the power grid could not reach.
 MACRO_PLACEMENT_bw_mx = $(abspath $(SYN_DIR))/macro_grid.tcl
-export MACRO_GRID_CHANNEL = 10
+# The eight pipelines of bw_ggu stand in a 3 by 3 grid with 40 um channels, wide enough for the
+# dispatch and collector cells between them.
+MACRO_PLACEMENT_bw_ggu = $(abspath $(SYN_DIR))/macro_grid.tcl
+MACRO_GRID_CHANNEL_bw_ggu = 40
+export MACRO_GRID_CHANNEL = $(or $(MACRO_GRID_CHANNEL_$(DESIGN_NAME)),10)
 export MACRO_PLACEMENT_TCL = $(MACRO_PLACEMENT_$(DESIGN_NAME))
 
 # CORNERS
@@ -59,6 +63,7 @@ UTILIZATION_bw_tile = 10
 # bw_mx at 40 percent had a die of 587 um and a clock tree of 496 to 734 ps at WC. At 60 percent the
 # die is 480 um and every input needs less hold padding.
 UTILIZATION_bw_mx = 60
+UTILIZATION_bw_ggu = 55
 export CORE_UTILIZATION ?= $(or $(UTILIZATION_$(DESIGN_NAME)),40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
@@ -70,6 +75,7 @@ export PLACE_DENSITY ?= 0.55
 # the tree's latency, which runs past that cap, so such a unit names a higher one and the hooks go on
 # with the same margin.
 HOLD_BUFFER_PERCENT_bw_mx = 50
+HOLD_BUFFER_PERCENT_bw_ggu = 50
 ifneq ($(HOLD_BUFFER_PERCENT_$(DESIGN_NAME)),)
 export HOLD_BUFFER_PERCENT = $(HOLD_BUFFER_PERCENT_$(DESIGN_NAME))
 export POST_CTS_TCL = $(abspath $(SYN_DIR))/hold_cts.tcl

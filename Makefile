@@ -156,7 +156,7 @@ PNR_MACROS_ggu := ggu_pipe
 # The pipeline keeps its large stages as modules, each built in its place, so that its proof goes module
 # by module. The flat proof of the pipeline got no answer in three runs.
 PNR_KEEP_ggu_pipe := bw_ggu_quat bw_ggu_norm bw_fp32_exp bw_fp32_add bw_fp32_recip bw_ggu_position \
-	bw_ggu_local bw_ggu_rot bw_ggu_cov bw_ggu_wigner bw_ggu_shrot
+	bw_ggu_local bw_ggu_rot bw_ggu_cov bw_ggu_wigner_lane bw_ggu_shrot
 pnr-ggu_pipe: SYN_KEEP_STYLE = in_place
 # High effort for the two elements whose worst paths start at a port: the probe lane's read-out
 # select runs from input to output, and the multiply-add lanes align the addend straight from c.

@@ -2049,12 +2049,12 @@ not laid out read "not run" in the generated table and are left out here:
      - proved
      - ``make pnr-dcache``
    * - ``bw_ggu_pipe``
-     - 462,603
-     - 59,480
-     - 44.1
-     - +271
-     - +48
-     - +938
+     - 562,270
+     - 68,582
+     - 50.0
+     - +29
+     - +38
+     - +820
      - +17
      - 0
      - 0
@@ -2249,8 +2249,10 @@ out alone, the unit keeps its ``en`` and ``in_valid`` inputs, which
 sampler does not. The reference has no unknown value, so the proof leaves
 none free.
 
-The ``bw_ggu_pipe`` row is from ``make pnr-ggu_pipe`` on two threads, with
-synthesis on two as well (``PNR_THREADS=2 SYN_THREADS=2``). Every net is
+The ``bw_ggu_pipe`` row is from the layout of the netlist with kept
+modules, described at the end of this part. The flat layout before it,
+from ``make pnr-ggu_pipe`` on two threads with synthesis on two as well
+(``PNR_THREADS=2 SYN_THREADS=2``) and signals up to M7, follows. Every net is
 routed and the router reports no DRC violation. Setup at WC keeps +271 ps, on an input path from ``en`` into
 ``u_position.op_a[30]``. That path carries the unit-alone port budget and
 25 hold buffers, which repair put in for the 60 ps minimum input delay.
@@ -2303,6 +2305,125 @@ synthesis stages, and suggested naming the reset (``rst_n`` low). With the
 reset named the third run also ran out of time. Its ``synth_routed`` job
 did not run, because the script was edited while it ran, so the proof of
 the routed netlist against the synthesized one is from the second run.
+
+The checker leaves the ladder out on this unit whatever its budget,
+because every stage of it is a flat design of 9.2 to 9.7 million against
+the checker's limit of 8.4 million ("ladder left out: its stages are too
+large"). ``make pnr-ggu_pipe`` therefore keeps the large stages of the
+pipeline as modules (``PNR_KEEP_ggu_pipe``), each built in its place with
+the times of the whole pipeline (``SYN_KEEP_STYLE=in_place``), and the
+proof goes module by module. Each kept module is proved against the
+reference of its own module at the parameters of its place, and the
+pipeline with the kept modules as boxes on both sides. The second proof,
+synthesized against routed, stays as it was.
+
+We first kept the modules with their ports and built each once. That
+missed the clock by 138 ps between registers, at many module borders
+(``u_shrot``, ``u_quat``, ``u_recip``, ``u_rot``, ``u_cov``). Built in
+place the pipeline keeps +57 ps, and with the Wigner-D lanes kept in place
+of the whole bands +67 ps (414,703 cells, 50,349 registers, +403 ps by the
+layout estimate, against 398,513 cells and +130 ps flat). The proofs of
+the synthesized netlists, each job on two threads:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Unknown values of the reference
+     - Time (s)
+     - Peak memory (GB)
+     - Result
+   * - pipeline with 12 boxes (bands kept whole)
+     - free
+     - 57
+     - 0.6
+     - proved
+   * - ``bw_fp32_add``, ``bw_ggu_norm``
+     - free
+     - 2 each
+     - 0.1
+     - proved
+   * - ``bw_ggu_quat``, ``bw_fp32_recip``, ``bw_fp32_exp``
+     - free
+     - 10 to 14
+     - 0.2
+     - proved
+   * - ``bw_ggu_local``
+     - free
+     - 19
+     - 0.2
+     - proved
+   * - ``bw_ggu_rot``
+     - don't-care
+     - 23
+     - 0.3
+     - proved
+   * - ``bw_ggu_position``
+     - don't-care
+     - 32
+     - 0.2
+     - proved
+   * - ``bw_ggu_cov``
+     - free
+     - 116
+     - 0.4
+     - proved
+   * - ``bw_ggu_wigner`` of band 2, kept whole
+     - don't-care
+     - 1,800
+     - 1.7
+     - no answer, 5,041 compare points open
+   * - ``bw_ggu_shrot``
+     - don't-care
+     - 892 of 900
+     - 1.4
+     - no answer, 1,978 compare points open
+   * - ``bw_ggu_wigner_lane``, lanes 0 and 1 of band 2 and lane 0 of band 3
+     - don't-care
+     - 5 to 150
+     - under 1
+     - proved
+   * - ``bw_ggu_wigner_lane``, lane 1 of band 3
+     - don't-care
+     - 600 of 600
+     - under 1
+     - no answer, 622 compare points open (``entry``)
+   * - pipeline with 16 boxes (lanes kept, the rest of the bands in the top)
+     - don't-care
+     - 590 of 600
+     - 2.5
+     - no answer, 27,844 compare points open, ``out_valid`` among them
+
+The first five rows are from the netlist with the bands kept whole, the
+rest from the netlist of ``make pnr-ggu_pipe``. Lanes 2 and 3 of band 3
+were not run to an end. The shared products of each band, which stay in
+the pipeline once only the lanes are kept, stop the proof of the top, and
+the band kept whole stops its own. The next step is a band kept with its
+lanes kept inside it, which ``tools/split_kept.py`` does not handle yet.
+So the pipeline stays undecided. ``synth_routed`` proved the routed
+netlist of this run equal to the synthesized one, with the kept modules,
+in 24 s at 0.9 GB.
+
+The layout of the netlist with the kept modules (``make pnr-ggu_pipe``,
+``PNR_THREADS=4 SYN_THREADS=4``, signals up to M5 as an element) routes
+every net with no DRC violation. It has 562,270 cells (68,582 um2, 50.0
+percent) and keeps +29 ps setup and +38 ps hold at WC, and +820 ps setup
+and +17 ps hold at BC. It peaked at 6.1 GB, and the flow took about 22
+minutes. Its own proof inside the target had not ended when this was
+written, and no abstract of it was written.
+
+``bw_ggu`` is laid out as a parent (``make pnr-ggu``), at ``PIPES=8``
+with its eight pipelines as macros (``PNR_MACROS_ggu``). With the
+pipelines as black boxes, synthesis of the rest gives 203,363 cells
+(52,051 registers, 30,159 um2) and +254 ps between registers, with every
+path group met (+418 ps input to register, +412 ps register to output,
++380 ps input to output). The rest holds the four row queues, the result
+queues, the dispatch register and the collector. Each pipeline has 2,181
+input and 2,548 output bits, and the unit 12,463 port bits. The pipelines
+stand in a 3 by 3 grid (``syn/macro_grid.tcl``) with 40 um channels, at
+55 percent utilization, with the hold repair cap of ``bw_mx``. These
+settings have not been run: ``make pnr-ggu`` has not been started,
+because no abstract of the pipeline was written in time.
 
 The layout time is the sum of the elapsed times of the flow's steps, and
 the peak memory the largest that the flow's logs give. Two layouts ran at a
@@ -2744,9 +2865,12 @@ Not run
 * The probe lane misses setup at WC by 19 ps on its input to output path
   (``make pnr-tile_lane``), under the port budgets of the unit alone.
 * The proof of ``bw_ggu_pipe`` from the RTL to its synthesized netlist is
-  undecided, so its row reads "undecided" (section "Results" above). The
-  layout meets every other target, and the routed netlist is proved equal
-  to the synthesized one.
+  undecided, module by module as well as flat, so its row reads
+  "undecided" (section "Results" above). Its layout with the kept modules
+  meets every other target, and the routed netlist is proved equal to the
+  synthesized one.
+* ``make pnr-ggu``, the whole of ``bw_ggu`` with its pipelines as macros,
+  has not been run.
 * ``make pnr`` as a whole was not run. ``make pnr-report`` fails on the
   undecided proof of ``bw_ggu_pipe`` and on the missing reports of the units
   without a layout.

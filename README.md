@@ -405,12 +405,21 @@ with its reason. Failing top-level cases stay in the suite and are listed in
   with the routed netlist as `GATE_NETLIST`). A routed netlist is checked in two proofs, the RTL
   against the synthesized netlist with the synthesis stages as hints, then
   the synthesized netlist against the routed one (`tools/README.rst`).
-  `bw_ggu_pipe` routes with no DRC violation and meets setup (+271 ps at
-  WC) and hold (+17 ps at BC) under the same constraints (462,603 cells,
-  5.9 GB), and its routed netlist is proved equal to its synthesized one,
-  but the proof of the synthesized netlist against the RTL got no answer in
-  three runs of up to 27 minutes and 7.6 GB, one of them cut short by a full
-  disk. `bw_tile_lane`
+  `bw_ggu_pipe` routed with no DRC violation and met setup (+271 ps at
+  WC) and hold (+17 ps at BC) as a flat netlist (462,603 cells, 5.9 GB),
+  but its flat proof against the RTL got no answer in three runs, because
+  its synthesis stages are too large for the checker to use. It is now
+  synthesized with its large stages kept as modules and proved module by
+  module (Implementation, section "Layout"). That layout routes with no
+  DRC violation and meets setup (+29 ps at WC) and hold (+17 ps at BC)
+  (562,270 cells, 6.1 GB, `make pnr-ggu_pipe`), and its routed netlist is
+  proved equal to the synthesized one. Nine kept modules (on a trial
+  netlist that kept the bands whole) and three of the six Wigner-D lanes
+  (on the netlist of the layout) are proved equal to their RTL, but
+  `bw_ggu_shrot`, lane 1 of band 3 and the pipeline around the lanes got
+  no answer within their budgets (600 to 900 s), so the pipeline remains
+  undecided. `make pnr-ggu`, which places the eight pipelines as macros in
+  `bw_ggu` (203,363 cells around them), has not been run. `bw_tile_lane`
   is routed and proved but misses setup at WC by 19 ps (27 endpoints) from
   `rd_attr` to `rd_data`, an input-to-output path that the unit-alone port
   budgets leave about 470 ps, after three attempts (-67 ps at medium

@@ -2378,6 +2378,11 @@ the synthesized netlists, each job on two threads:
      - 892 of 900
      - 1.4
      - no answer, 1,978 compare points open
+   * - ``bw_ggu_shrot`` of the layout netlist
+     - don't-care
+     - 2,688 of 2,700
+     - 2.1
+     - no answer, 192 compare points open
    * - ``bw_ggu_wigner_lane``, lanes 0 and 1 of band 2 and lane 0 of band 3
      - don't-care
      - 5 to 150
@@ -2394,8 +2399,8 @@ the synthesized netlists, each job on two threads:
      - 2.5
      - no answer, 27,844 compare points open, ``out_valid`` among them
 
-The first five rows are from the netlist with the bands kept whole, the
-rest from the netlist of ``make pnr-ggu_pipe``. Lanes 2 and 3 of band 3
+The rows up to the first of ``bw_ggu_shrot`` are from the netlist with the
+bands kept whole, the rest from the netlist of ``make pnr-ggu_pipe``. Lanes 2 and 3 of band 3
 were not run to an end. The shared products of each band, which stay in
 the pipeline once only the lanes are kept, stop the proof of the top, and
 the band kept whole stops its own. The next step is a band kept with its

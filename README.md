@@ -417,7 +417,8 @@ with its reason. Failing top-level cases stay in the suite and are listed in
   netlist that kept the bands whole) and three of the six Wigner-D lanes
   (on the netlist of the layout) are proved equal to their RTL, but
   `bw_ggu_shrot`, lane 1 of band 3 and the pipeline around the lanes got
-  no answer within their budgets (600 to 900 s), so the pipeline remains
+  no answer within their budgets (600 s, and 2,700 s for `bw_ggu_shrot`,
+  which left 192 compare points open), so the pipeline remains
   undecided. `make pnr-ggu`, which places the eight pipelines as macros in
   `bw_ggu` (203,363 cells around them), has not been run. `bw_tile_lane`
   is routed and proved but misses setup at WC by 19 ps (27 endpoints) from

@@ -2414,8 +2414,9 @@ The layout of the netlist with the kept modules (``make pnr-ggu_pipe``,
 every net with no DRC violation. It has 562,270 cells (68,582 um2, 50.0
 percent) and keeps +29 ps setup and +38 ps hold at WC, and +820 ps setup
 and +17 ps hold at BC. It peaked at 6.1 GB, and the flow took about 22
-minutes. Its own proof inside the target had not ended when this was
-written, and no abstract of it was written.
+minutes. Its own proof inside the target was stopped while lane 1 of band
+3 had run 25 of its 30 minutes without an answer, so no abstract of it was
+written.
 
 ``bw_ggu`` is laid out as a parent (``make pnr-ggu``), at ``PIPES=8``
 with its eight pipelines as macros (``PNR_MACROS_ggu``). With the

@@ -1,7 +1,7 @@
 import numpy as np
 
 from . import abortcases, edgecases, faultcases, fusedcases, isa, mxcases, regs, restartcases, scene, shdirected, \
-    sparsecases, stallfree
+    sparsecases, stallfree, stresscases
 from .mem import Memory
 from .path import Tile
 
@@ -435,6 +435,12 @@ def _tile_phase(setup, layout, case, tiles):
     emit_slot = dict(dram_base=layout.rec_base, dram_bytes=layout.output_end - layout.rec_base)
     bilinear_slot = dict(dram_base=MAP_BASE, dram_bytes=layout.map_bytes, vstr=layout.vstr)
     frame_every = case.get("frame_every", 0)
+    traffic = stresscases.Traffic(setup, layout) if case.get("traffic") else None
+
+    def side_traffic():
+        if traffic is not None:
+            traffic.step()
+
     for number, (tx, ty) in enumerate(tiles):
         if frame_every and number and number % frame_every == 0:
             for _ in range(case.get("frame_fences", 1)):
@@ -470,6 +476,7 @@ def _tile_phase(setup, layout, case, tiles):
                     words = load_band(first)
                     p.op(isa.PATH_GATHER, ra_base=SPM_TILE_ROWS, ra_len=words,
                          w_base=SPM_GATHER, w_len=gathered, npix=n, batch=batch, row0=first)
+            side_traffic()
             cost_words = n * hyps // 16
             p.op(isa.BILINEAR, slot=bilinear_slot, pmask=mask, ra_base=SPM_GATHER, ra_len=gathered,
                  rb_base=SPM_CACHE, rb_len=CACHE_WORDS, w_base=SPM_COST, w_len=cost_words,
@@ -485,6 +492,7 @@ def _tile_phase(setup, layout, case, tiles):
                      rb_base=layout.spm_depth, rb_len=(probes + 15) // 16,
                      w_base=layout.spm_stats, w_len=1, npix=probes, func=4, cw=s - 1)
                 p.op(isa.PATH_DECIDE, ra_base=layout.spm_stats, ra_len=1)
+                side_traffic()
             p.op(isa.GEMM, pmask=mask, ra_base=SPM_GATHER + 2, ra_len=n * s,
                  rb_base=layout.spm_head, rb_len=layout.head_words,
                  w_base=layout.spm_raw, w_len=2 * n, kw=s - 1, nw=1, mm=n - 1, sb=1)
@@ -493,6 +501,7 @@ def _tile_phase(setup, layout, case, tiles):
                  rb_base=layout.spm_raw, rb_len=2 * n, w_base=SPM_GATHER, w_len=gathered,
                  npix=n, batch=batch,
                  last=int(batch == batches - 1), note=f"PATH.EMIT tile {tile.index} batch {batch}")
+            side_traffic()
 
 
 def encoder(setup, case):
@@ -1162,6 +1171,9 @@ DIRECTED["tile_cut"] = edgecases.tile_cut
 DIRECTED["fault_lookups"] = faultcases.fault_lookups
 DIRECTED["restart_steps"] = restartcases.restart_steps
 DIRECTED["retire_at_abort"] = abortcases.retire_at_abort
+DIRECTED["spm_contention"] = stresscases.spm_contention
+DIRECTED["vec_chain"] = stresscases.vec_chain
+DIRECTED["smp_busy"] = stresscases.smp_busy
 
 
 def _case_errors(setup, case):

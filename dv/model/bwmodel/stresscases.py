@@ -376,8 +376,13 @@ def vec_chain(setup, case):
         probabilities = result(words)
         issue(isa.ACTIVATION, probabilities, words, f"softmax {number}", ra_base=base, ra_len=words, func=3,
               neg=number % 2, cw=cw, pix=pixels - 1)
+        # a partial last word keeps its other lanes, so it is loaded first
         depth_words = (pixels + 15) // 16
-        issue(isa.REDUCE, result(depth_words), depth_words, f"expectation {number}", ra_base=probabilities,
+        if pixels % 16:
+            depths = new(depth_words, f"depth word {number}", rng.normal(0, 1, 16 * depth_words).astype(np.float32))
+        else:
+            depths = result(depth_words)
+        issue(isa.REDUCE, depths, depth_words, f"expectation {number}", ra_base=probabilities,
               ra_len=words, func=3, cw=cw, npix=min(pixels, 64))
     for number in range(len(case.get("norm", [0] * 3))):
         base, params, cw, pixels = inputs[f"norm{number}"]

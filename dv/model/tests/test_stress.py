@@ -1,7 +1,9 @@
+import copy
 import json
 import os
 
-from bwmodel import isa, mkcase, scoreboard
+from bwmodel import isa, mkcase, progs, scoreboard
+from bwmodel.units import new_machine
 
 CASES = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "tests", "cases")
 PATH_OPS = (isa.PATH_BEGIN, isa.PATH_GATHER, isa.PATH_DECIDE, isa.PATH_EMIT)
@@ -42,3 +44,18 @@ def test_sampler_stress_hits_and_misses():
 def test_tile_stress_takes_every_path():
     _, counters = _counters("stress_tile_t4")
     assert min(counters["tiles_l0"], counters["tiles_l1"], counters["tiles_full"]) > 0, counters
+
+
+def test_stress_results_do_not_depend_on_scratchpad_contents():
+    for name in ("stress_spm_a", "stress_vec_now", "stress_vec_full", "stress_smp_lag64", "stress_tile_t4"):
+        case = _case(name)
+        setup = progs.build(case)
+        results = []
+        for seed in (None, 11):
+            machine = new_machine(setup.memory.copy(), copy.deepcopy(setup.registers), mkcase.case_build(case),
+                                  spm_seed=seed)
+            machine.start()
+            assert machine.fault is None, name
+            written = machine.memory.chunks(machine.memory.write_mask)
+            results.append(b"".join(machine.memory.chunk_bytes(a) for a in written))
+        assert results[0] == results[1], name

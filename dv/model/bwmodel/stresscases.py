@@ -421,7 +421,8 @@ def smp_busy(setup, case):
     """Cost-mode BILINEARs of 64 listed pixels over every sampled view, each followed by its
     softmax and its depth expectation with commits. Part of each batch repeats pixels of
     batches whose commits the lag lets it see, so those lookups hit, and the rest are new
-    pixels, which mostly miss. With "overlap" set, BILINEAR b + 1 comes before the softmax
+    pixels, which mostly miss. With "block" set the new pixels come from one block of that
+    side, so that their taps share tap-cache lines. With "overlap" set, BILINEAR b + 1 comes before the softmax
     of batch b, so that the sampler has the next batch while the vector unit works."""
     from . import progs
 
@@ -475,8 +476,15 @@ def smp_busy(setup, case):
         if visible:
             picks = rng.choice(len(visible), min(len(visible), int(64 * repeat)), replace=False)
             chosen = [visible[i] for i in picks]
+        # new pixels from the whole map, or from one small block so that the taps share lines
+        side = case.get("block", 0)
+        if side:
+            left, top = int(rng.integers(0, width - side + 1)), int(rng.integers(0, height - side + 1))
         while len(chosen) < 64:
-            pixel = (int(rng.integers(0, width)), int(rng.integers(0, height)))
+            if side:
+                pixel = (left + int(rng.integers(0, side)), top + int(rng.integers(0, side)))
+            else:
+                pixel = (int(rng.integers(0, width)), int(rng.integers(0, height)))
             if pixel not in chosen:
                 chosen.append(pixel)
         order = rng.permutation(64)

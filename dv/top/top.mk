@@ -66,6 +66,7 @@ TOP_COMMIT_CASES := commit_queue_full commit_queue_full_lag1 commit_queue_full_l
   commit_fault_overlap_lag8 commit_fault_slverr_lag1 commit_fault_decerr_sample commit_fault_opcode_lag128 \
   commit_fault_queue_full_lag128 commit_fault_queued_lag1 restart_dropped_lag1 restart_dropped_lag64 \
   restart_dropped_frame restart_two_faults
+TOP_STRESS_SHORT := stress_spm_a stress_vec_now stress_smp_block stress_tile_t8
 TOP_SHORT_CASES := fence_only ring_wrap dma_roundtrip store_then_load illegal_opcode bad_params \
   bad_params_lag lag_violation fetch_error_decoded fetch_error_after_end dma_read_decerr \
   dma_read_slverr dma_write_decerr dma_write_slverr dma_range_fault dma_spm_range_fault \
@@ -74,7 +75,7 @@ TOP_SHORT_CASES := fence_only ring_wrap dma_roundtrip store_then_load illegal_op
   $(TOP_ERROR_CASES) $(TOP_MODE_CASES) emit_write_decerr grid_small_k24 grid_minimal_sh0 \
   grid_minimal_t16 grid_minimal_t32 frame_twice frame_twice_lag stall_free fence_fields_ignored \
   mx_drain_ties mx_int8_drain_ties stats_equal_probes vec_fused_random bilinear_projective_cost \
-  grid_small_tau_d_met $(TOP_EDGE_CASES) $(TOP_OVERLAP_CASES) $(TOP_COMMIT_CASES)
+  grid_small_tau_d_met $(TOP_EDGE_CASES) $(TOP_OVERLAP_CASES) $(TOP_COMMIT_CASES) $(TOP_STRESS_SHORT)
 TOP_SHORT_RUNS := 60:2 400:3
 # The measurement cases run in their own targets.
 TOP_SWEEP_CASES = $(filter-out perf_%,$(CASE_NAMES))
@@ -196,6 +197,20 @@ test-top-sweep: $(TOP_DEFAULT) $(TOP_MINIMAL) cases
 test-top-full: $(TOP_FULL) cases
 	@$(TOP_CASE_RUN) test-top-full $(TOP_FULL) $(TOP_FULL) $(BUILD)/cases $(TOP_BUILD)/full \
 	  200:2 $(TOP_FULL_CASE)
+
+# CONCURRENCY STRESS (outside CI)
+# Units meeting on the scratchpad banks, the tile probe read-out under side traffic, the vector
+# chain kept full and the sampler with the depth cache hitting and missing. The cases of the CI
+# short list run here too, at other latencies and seeds.
+TOP_STRESS_CASES := stress_spm_a stress_spm_b stress_vec_now stress_vec_full stress_smp_block \
+  stress_smp_lag64 stress_smp_overlap stress_tile_t8 stress_tile_t4 stress_tile_t16 stress_tile_t32
+TOP_STRESS_RUNS ?= 60:1 200:2 400:3
+
+.PHONY: test-top-stress
+test-top-stress: TOP_RUN_FLAGS += +heartbeat=1000000
+test-top-stress: $(TOP_DEFAULT) $(TOP_MINIMAL) $(call top_case_meta,$(TOP_STRESS_CASES))
+	@JOB_TIMEOUT=20000000 $(TOP_CASE_RUN) test-top-stress $(TOP_DEFAULT) $(TOP_MINIMAL) $(BUILD)/cases \
+	  $(TOP_BUILD)/stress "$(TOP_STRESS_RUNS)" $(or $(TOP_CASES),$(TOP_STRESS_CASES))
 
 # LONG CASES (outside CI)
 # Each run is CASE:LATENCY:SEED:BUDGET and gets a simulation of its own, because one case can take

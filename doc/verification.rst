@@ -679,6 +679,140 @@ tile end.
      - 12 cases at both latencies
      - 0 passed, 36 failed
 
+Concurrency stress cases
+------------------------
+
+The ``stress_*`` cases drive the places where units meet at run time: the
+scratchpad banks and lanes, the probe read-out of the tile scheduler, the
+vector chain and the sampler with the depth cache. Their expected memory and
+counters come from the model as for every other case, so they check that
+no result depends on how requests meet. A register stage added on one of
+these paths may change the cycle counts below, but never a written byte or
+a counter.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cases
+     - Program
+     - What meets
+   * - ``stress_spm_a``, ``stress_spm_b``
+     - ``spm_contention``: every input is loaded before a FENCE, then four
+       rounds of nine operations that share no range, then a FENCE and a
+       store of every result
+     - requests on every one of the fifteen lanes in the same stretch of
+       cycles. A round holds a DMA load of 979 to 1,000
+       bytes from an unaligned address (a partial last word), a DMA store,
+       a GEMM of 24 to 40 rows, a LayerNorm of 16 pixels of 64 channels, a
+       sample-mode BILINEAR of 16 pixels, a softmax of 8 pixels at D = 64
+       with -inf entries, a REDUCE with five results in a loaded word (a
+       partial write), and a PATH.GATHER and a Full-path PATH.EMIT of one
+       batch of a 16 x 16 tile. The ranges of a round start at one word
+       offset within 32 words (the same bank in step), on nine different
+       feature banks, or at random offsets.
+   * - ``stress_vec_now``, ``stress_vec_full``
+     - ``vec_chain``: 27 vector operations on ranges of their own
+     - softmax at D = 128, 256, 16 and 64, each followed by its depth
+       expectation, LayerNorm at 256 and 128 channels and BatchNorm at 32,
+       each followed by GELU or sigmoid of its output, a sum, maximum or
+       mean over channels into a loaded partial word and a mean over pixels, ReLU, GELU and
+       sigmoid in FP16 and FP32 on zeros, infinities, a NaN and the FP16
+       extremes, and tile statistics of 24 probes. The D = 16 softmax has
+       windows of eight scores, a pixel with every score at -inf, a flat
+       pixel, a NaN and an infinity. In ``_now`` the store of a result
+       follows its operation at once. In ``_full`` it follows four
+       operations later, so up to five vector operations are in flight.
+   * - ``stress_smp_block``, ``stress_smp_lag64``, ``stress_smp_overlap``
+     - ``smp_busy``: cost-mode BILINEARs of 64 listed pixels with ``SEQF``,
+       each followed by its softmax and its depth expectation with commits,
+       and a store of every cost volume and depth word
+     - the sampler channels over every sampled view, with lookups that hit
+       and miss. Half of each batch (60 percent in ``_overlap``) repeats
+       pixels whose commits the lag already lets its lookups see, and the
+       rest are new pixels, from one 10 x 10 block in ``_block`` and from
+       the whole map otherwise. In ``_overlap`` BILINEAR b + 1 comes before
+       the softmax of batch b, at ``LAG`` 128.
+   * - ``stress_tile_t8``, ``stress_tile_t4``, ``stress_tile_t16``,
+       ``stress_tile_t32``
+     - ``encoder`` with host features and side traffic: after each
+       PATH.GATHER, DECIDE and EMIT, a load from an unaligned address, an
+       ACTIVATION (ReLU, GELU or sigmoid, FP16 or FP32, with infinities and
+       -0), a REDUCE over pixels and two stores, on six sets of ranges in
+       words 0x900 to 0xBFF
+     - the tile's scratchpad lane and its probe read-out with the DMA and
+       vector lanes on the same banks, on L0, L1 and Full tiles, border
+       tiles and tiles whose pixels are all probes
+
+The sampler cases:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - C, views, D
+     - R, K, ``HAM_THRESH``, ``LAG``
+     - Batches
+     - Lookups, hits
+   * - ``stress_smp_block``
+     - 32, 3, 16
+     - 2, 8, 1, 64
+     - 3
+     - 192, 122
+   * - ``stress_smp_lag64``
+     - 64, 4, 32
+     - 4, 16, 2, 64
+     - 4
+     - 256, 163
+   * - ``stress_smp_overlap``
+     - 96, 4, 32
+     - 8, 24, 3, 128
+     - 5
+     - 320, 154
+
+The tile cases:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Map, T, C, views, D
+     - Tiles L0, L1, Full
+     - Records
+     - Note
+   * - ``stress_tile_t8``
+     - 18 x 10, 8, 32, 2, 16
+     - 1, 2, 3
+     - 160
+     - a 2 x 10 border column, and a 2 x 2 corner tile of four probes on L0
+   * - ``stress_tile_t4``
+     - 22 x 18, 4, 32, 2, 16
+     - 11, 8, 11
+     - 244
+     - 30 tiles, a border column and a border row two pixels wide
+   * - ``stress_tile_t16``
+     - 40 x 36, 16, 64, 3, 32
+     - 2, 3, 4
+     - 872
+     - SH degree 3, border tiles 8 wide and 4 high
+   * - ``stress_tile_t32``
+     - 32 x 32, 32, 32, 2, 16
+     - 1, 0, 0
+     - 10
+     - one tile of 1,024 pixels in 16 batches, ten probes absorbing 1,014
+       pixels
+
+The model checks that the operations of a contention round share no range
+apart from the tile state that BEGIN, GATHER and EMIT pass on, that the
+sampler cases both hit and miss, that ``stress_tile_t4`` takes every path,
+and that the stress cases write the same memory from a random scratchpad
+(``make test-model``).
+
+``stress_spm_a``, ``stress_vec_now``, ``stress_smp_block`` and
+``stress_tile_t8`` are on the short list, one for each place. ``make
+test-top-stress`` runs all eleven at 60 cycles of latency with seed 1, 200
+with seed 2 and 400 with seed 3 (``TOP_STRESS_RUNS``), in a folder of its
+own, so it can run beside ``make test-top-cases``.
+
 Long cases
 ----------
 
@@ -1313,7 +1447,7 @@ already filled.
 
 Checks outside CI are ``make coverage`` (the same figures from a separate
 run), ``make accuracy``, ``make test-top-sweep``, ``make test-top-full``,
-the long top-level cases, the throughput targets, ``make synth``, ``make
+``make test-top-stress``, the long top-level cases, the throughput targets, ``make synth``, ``make
 pnr``, ``make gate-reset``, ``make gate-cells``, ``make gate-top`` and ``make mutants`` over every unit.
 ``make gate-top`` runs top-level cases on the stitched netlists of the
 layout build under the synthesized glue, from unknown register contents, on

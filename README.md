@@ -146,6 +146,7 @@ is in the known issues at the end, with its best figure.
 | `make gate-top` | top-level cases on the stitched netlist of the layout build (every unit's routed or synthesized netlist under the synthesized top-level glue), on lean cell models (`GATE_MODELS=kit` for the kit's) |
 | `make gate-cells` | each lean cell model of the gate-level runs compared with the kit's own model in the simulator |
 | `make test-top-long` | the long top-level cases (`e2e_medium`, `t32_c256_d256`, `big_map`), one simulation and one cycle budget a run |
+| `make test-top-stress` | the concurrency stress cases (scratchpad contention, tile probe read-out under side traffic, vector chain, sampler with the depth cache) at 60, 200 and 400 cycles of latency |
 
 CI runs `.ci/run`, which installs what is missing and calls `make lint`
 (the two builds one after the other, for memory), then `make test`, `make
@@ -163,7 +164,7 @@ Known issues). CI
 leaves out `make coverage` (and the CI form of it, `make ci-checks` and
 `make coverage-report`), `make accuracy`, the top-level throughput targets, `make
 test-top-sweep` (every case at three latencies and three seeds, including the
-sweep-only cases), `make test-top-full`, `make test-top-long`, `make synth`,
+sweep-only cases), `make test-top-full`, `make test-top-stress`, `make test-top-long`, `make synth`,
 `make pnr` and the gate-level tests (`make gate-reset`, `make gate-top`). The
 commands that name the team's simulator, synthesis, layout and equivalence
 tools are kept in `tools/` (see `tools/README.rst`).

@@ -64,7 +64,7 @@ module bw_tile_lane (
     // read-out
     input  wire [   6:0] rd_sel,
     input  wire [   5:0] rd_attr,
-    output reg  [  31:0] rd_data,
+    output reg  [  31:0] rd_data,      // registered, one cycle after rd_sel and rd_attr
     output wire          busy
 );
 
@@ -108,11 +108,11 @@ module bw_tile_lane (
   wire [31:0] own_cmd = (cmd_attr == 6'd0) ? regs[BW_TL_OPACITY[5:0]] : sh[cmd_attr-6'd1];
   wire [31:0] own_rd = (rd_attr == 6'd0) ? regs[BW_TL_OPACITY[5:0]] : sh[rd_attr-6'd1];
 
-  always @(*) begin
+  always @(posedge clk) begin
     case (rd_sel)
-      BW_TL_SRC_OWN: rd_data = own_rd;
-      BW_TL_SRC_ACC: rd_data = accum[rd_attr];
-      default:       rd_data = regs[rd_sel[5:0]];
+      BW_TL_SRC_OWN: rd_data <= own_rd;
+      BW_TL_SRC_ACC: rd_data <= accum[rd_attr];
+      default:       rd_data <= regs[rd_sel[5:0]];
     endcase
   end
 

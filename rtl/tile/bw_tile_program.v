@@ -35,7 +35,7 @@ module bw_tile_program (
     output reg  [  31:0] bcast0_q,
     output reg  [  31:0] bcast1_q,
     input  wire [   9:0] lane_busy,
-    output reg  [   6:0] rd_sel,
+    output reg  [   6:0] rd_sel,        // lane read address of the next cycle
     output reg  [   5:0] rd_attr,
     input  wire [ 319:0] lane_read,     // read port of lane p at [32 p +: 32]
     input  wire [ 169:0] probe_slots,   // record slot of probe p at [17 p +: 17]
@@ -205,6 +205,11 @@ module bw_tile_program (
   reg [3:0] attr_probe;
   reg [5:0] attr_index;
 
+  // The lanes register their read port, so the read address decodes the
+  // attribute pass one step ahead of the command.
+  wire [9:0] read_offset = attr_offset + 10'd1;
+  reg [5:0] read_index;
+
   // Covariance pair of each spread step: 00 01 02 11 12 22.
   wire [2:0] spread_index = step[2:0] - F_SPREAD[2:0];
   wire [2:0] spread_j = (spread_index < 3'd3) ? 3'd0 : (spread_index < 3'd5) ? 3'd1 : 3'd2;
@@ -218,6 +223,11 @@ module bw_tile_program (
         attr_probe = i[3:0];
         attr_index = attr_offset[5:0] - 6'd49 * i[5:0];
       end
+    end
+    read_index = 6'd0;
+    for (i = 0; i < P; i = i + 1) begin
+      if (read_offset >= 10'd49 * i[9:0] && read_offset < 10'd49 * (i[9:0] + 10'd1))
+        read_index = read_offset[5:0] - 6'd49 * i[5:0];
     end
   end
 
@@ -251,7 +261,7 @@ module bw_tile_program (
     bcast0 = stat_mean;
     bcast1 = acc;
     rd_sel = BW_TL_SRC_OWN;
-    rd_attr = attr_index;
+    rd_attr = read_index;
     rd_lane = attr_probe;
     case (seq)
       Q_OFFSET: begin
@@ -293,12 +303,13 @@ module bw_tile_program (
           cmd_attr = step[5:0] - fin_scale[5:0];
         end
       end
+      Q_SETTLE, Q_SEND: rd_sel = BW_TL_O0;
       Q_RECORD: begin
         rd_lane = out_lane;
         rd_sel  = BW_TL_SRC_ACC;
-        if (step < 10'd3) rd_sel = BW_TL_O0 + step[6:0];
-        else if (step < 10'd9) rd_sel = BW_TL_S0 + step[6:0] - 7'd3;
-        rd_attr = step[5:0] - 6'd9;
+        if (step < 10'd2) rd_sel = BW_TL_O0 + step[6:0] + 7'd1;
+        else if (step < 10'd8) rd_sel = BW_TL_S0 + step[6:0] - 7'd2;
+        rd_attr = step[5:0] - 6'd8;
       end
       default: ;
     endcase

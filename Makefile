@@ -141,7 +141,7 @@ PNR := $(BUILD)/pnr
 # UNITS
 # PNR_TOP_<unit> is the module (bw_<unit> by default), PNR_PARAMS_<unit> its parameters and
 # PNR_MACROS_<unit> the elements that the unit places as macros. Keep one line per setting here.
-PNR_UNITS := reg cmd wr dma dcache spm mx_pe ggu_pipe vec_lanes_fma tile_lane smp_dot mx
+PNR_UNITS := reg cmd wr dma dcache spm mx_pe ggu_pipe vec_lanes_fma tile_lane smp_dot mx tile
 PNR_TOP_mx_pe := bw_mx_pe
 PNR_TOP_ggu_pipe := bw_ggu_pipe
 PNR_TOP_vec_lanes_fma := bw_vec_lanes_fma
@@ -151,6 +151,7 @@ PNR_PARAMS_reg := MX_DIM=8 GGU_PIPES=8
 PNR_PARAMS_spm := $(SYN_PARAMS_spm)
 PNR_PARAMS_mx := DIM=8
 PNR_MACROS_mx := mx_pe
+PNR_MACROS_tile := tile_lane
 # High effort for the two elements whose worst paths start at a port: the probe lane's read-out
 # select runs from input to output, and the multiply-add lanes align the addend straight from c.
 # At medium effort their routed setup at WC was -67 and -19 ps.

@@ -43,6 +43,8 @@ MACRO_PLACEMENT_bw_spm = $(abspath $(SYN_DIR))/macro_columns.tcl
 # The 64 elements of bw_mx stand in a grid as in the RTL's array, with 10 um channels between them.
 # The automatic placer left channels of uneven width, some of which the power grid could not reach.
 MACRO_PLACEMENT_bw_mx = $(abspath $(SYN_DIR))/macro_grid.tcl
+# The ten probe lanes of bw_tile stand in the same grid.
+MACRO_PLACEMENT_bw_tile = $(abspath $(SYN_DIR))/macro_grid.tcl
 export MACRO_GRID_CHANNEL = 10
 export MACRO_PLACEMENT_TCL = $(MACRO_PLACEMENT_$(DESIGN_NAME))
 
@@ -53,9 +55,6 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(ABSTRACT_LIBS_WC
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(ABSTRACT_LIBS_BC)
 
 # FLOORPLAN
-# Units with many port bits for their area need a lower utilization, so that the die perimeter
-# holds every pin on the M4 and M5 tracks.
-UTILIZATION_bw_tile = 10
 # bw_mx at 40 percent had a die of 587 um and a clock tree of 496 to 734 ps at WC. At 60 percent the
 # die is 480 um and every input needs less hold padding.
 UTILIZATION_bw_mx = 60
@@ -70,6 +69,7 @@ export PLACE_DENSITY ?= 0.55
 # the tree's latency, which runs past that cap, so such a unit names a higher one and the hooks go on
 # with the same margin.
 HOLD_BUFFER_PERCENT_bw_mx = 50
+HOLD_BUFFER_PERCENT_bw_tile = 50
 ifneq ($(HOLD_BUFFER_PERCENT_$(DESIGN_NAME)),)
 export HOLD_BUFFER_PERCENT = $(HOLD_BUFFER_PERCENT_$(DESIGN_NAME))
 export POST_CTS_TCL = $(abspath $(SYN_DIR))/hold_cts.tcl

@@ -152,9 +152,10 @@ PNR_PARAMS_spm := $(SYN_PARAMS_spm)
 PNR_PARAMS_mx := DIM=8
 PNR_MACROS_mx := mx_pe
 PNR_MACROS_tile := tile_lane
-# High effort for the two elements whose worst paths start at a port: the probe lane's read-out
-# select runs from input to output, and the multiply-add lanes align the addend straight from c.
-# At medium effort their routed setup at WC was -67 and -19 ps.
+# High effort for the two elements whose worst paths start at a port: the probe lane's mixing select
+# runs from input to output, and the multiply-add lanes align the addend straight from c. At medium
+# effort their routed setup at WC was -67 and -19 ps, the lane's then on its read-out select, which
+# is now registered.
 pnr-tile_lane pnr-vec_lanes_fma: SYN_EFFORT = high
 
 # ELEMENTS AND PARENTS

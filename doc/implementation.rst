@@ -2190,51 +2190,44 @@ adder, the reciprocal and root, the multiplier), the delay lines, the
 accumulators, the reduction tree, the step sequencers and the result queue
 have no layout.
 
-The probe lane of ``bw_tile`` (``make pnr-tile_lane``) routes with no DRC
-violation and no unrouted net, meets hold at BC by 15 ps, and its routed
-netlist is proved equal to the RTL. Setup at WC misses by 19 ps on 27
-endpoints (266 ps of total negative slack), all on one kind of path, from
-``rd_attr`` through the read-out select of the lane to ``rd_data``. That
-path runs from input to output, so the two port budgets leave it about
-470 ps. In ``bw_tile`` the same select sits between registers of the tile
-program (``bw_tile_program``), where ``make synth-tile`` meets the clock.
-Between registers the lane meets setup at WC by 255 ps, in the rounding
-stage of its exponential. We made three attempts under the new constraints,
-each proved equal to the RTL:
+The probe lane of ``bw_tile`` (``make pnr-tile_lane``) now registers its
+read port. ``rd_data`` follows ``rd_sel`` and ``rd_attr`` by one cycle, and
+the tile program (``bw_tile_program``) presents the address of the next step,
+so the tile reads the same values in the same cycles as before. This removes
+the input-to-output path from ``rd_attr`` to ``rd_data`` that had missed
+setup at WC by 19 ps in the flat element layout. ``make test-tile`` passes
+(52,784 checks), and 24 top-level cases that use the tile pass at both
+points of the CI short list.
+
+The only input-to-output path left in the lane is the mixing select from
+``mix_slot`` to ``mix_own``. Synthesis of the lane at high effort
+(``make pnr-tile_lane``) gives 82,707 cells, +135 ps between registers,
++137 ps from input to output and +119 ps by its layout estimate.
+
+The lane is now laid out as an element, routed up to M5 only. It has no
+passing layout on this RTL:
 
 .. list-table::
    :header-rows: 1
 
-   * - Synthesis
-     - Cells
-     - Synthesis estimate (ps)
-     - Setup WC (ps)
-     - Hold BC (ps)
-   * - medium effort
-     - 120,264
-     - -41
-     - -67
-     - +19
-   * - high effort
-     - 110,731
-     - +5
-     - -19
-     - +15
-   * - high effort, ``SYN_AIM=0.8``
-     - 117,104
-     - +127
-     - -27
-     - +18
+   * - Utilization (%)
+     - Global routing overflow
+     - Result
+   * - 40
+     - 2,065
+     - setup +0.2 ps at WC after global routing, with 11,189 hold buffers,
+       then 184 to 274 DRC violations from detailed iteration 10 to 21,
+       where the run was stopped
+   * - 30
+     - 7,914
+     - detailed routing ended with unrouted nets (about 9,400 violations)
 
-Of the 490 ps of the worst path, the drive of the port and the buffers that
-the router puts at the input and the output take 73 ps. The tighter aim
-cleared the path in the synthesis estimate but not after routing.
-``make pnr-tile_lane`` now synthesizes the lane at high effort with the common aim,
-and the row of the table is from that run. Under the earlier constraints,
-without port drives and loads, the lane missed by 5 ps on the same path. The
-proof takes unknown values of the reference as don't-care, because the
-operand and read-out selects can index past the 48 SH words and the 49
-accumulators (``sh[cmd_attr-1]`` and ``accum[rd_attr]``).
+``bw_tile`` is set up as a parent of its ten lanes (``PNR_MACROS_tile``),
+placed by ``syn/macro_grid.tcl`` at the common utilization of 40 percent
+with the hold repair cap of ``bw_mx``. Synthesis of the tile with the lanes
+as black boxes, outside the make targets, gave 311,730 cells and +123 ps
+between registers. ``make pnr-tile`` was not run, because the lane has no
+abstract.
 
 The matching-cost dot product of ``bw_smp`` (``make pnr-smp_dot``) meets
 every target (+738 ps setup at WC, +18 ps hold at BC, no unrouted net, no
@@ -2741,8 +2734,9 @@ Not run
 * ``bw_tile`` and ``bw_smp`` have no flat layout. Only the probe lane and
   the matching-cost dot product are laid out, and the rest of each unit has
   no layout target (see "Layout").
-* The probe lane misses setup at WC by 19 ps on its input to output path
-  (``make pnr-tile_lane``), under the port budgets of the unit alone.
+* The probe lane has no passing element layout, because detailed routing up
+  to M5 does not clear its DRC violations (``make pnr-tile_lane``, section
+  "Layout"). ``make pnr-tile`` was not run.
 * The proof of ``bw_ggu_pipe`` from the RTL to its synthesized netlist is
   undecided, so its row reads "undecided" (section "Results" above). The
   layout meets every other target, and the routed netlist is proved equal

@@ -411,11 +411,14 @@ with its reason. Failing top-level cases stay in the suite and are listed in
   but the proof of the synthesized netlist against the RTL got no answer in
   three runs of up to 27 minutes and 7.6 GB, one of them cut short by a full
   disk. `bw_tile_lane`
-  is routed and proved but misses setup at WC by 19 ps (27 endpoints) from
-  `rd_attr` to `rd_data`, an input-to-output path that the unit-alone port
-  budgets leave about 470 ps, after three attempts (-67 ps at medium
-  synthesis effort, -19 at high effort, -27 at high effort aiming at 0.8 of
-  the period). Inside `bw_tile` that select lies between registers. Under
+  now registers its read port, which removes the input-to-output path from
+  `rd_attr` to `rd_data` that had missed setup at WC by 19 ps. As an
+  element routed up to M5 it has no passing layout. At 40 percent
+  utilization detailed routing still had 184 to 274 DRC violations after 21
+  iterations, and at 30 percent it ended with unrouted nets (`make
+  pnr-tile_lane`). `bw_tile` is set up as the parent of its ten lanes
+  (`PNR_MACROS_tile`), but `make pnr-tile` was not run, because the lane has
+  no abstract. Under
   the earlier constraints, `bw_spm` got through placement and its
   clock tree on four threads at a peak of 8.5 GB (`make pnr-spm`), and was
   stopped in global routing with the routes far over capacity. Its clock

@@ -141,7 +141,7 @@ PNR := $(BUILD)/pnr
 # UNITS
 # PNR_TOP_<unit> is the module (bw_<unit> by default), PNR_PARAMS_<unit> its parameters and
 # PNR_MACROS_<unit> the elements that the unit places as macros. Keep one line per setting here.
-PNR_UNITS := reg cmd wr dma dcache spm mx_pe ggu_pipe vec_lanes_fma tile_lane smp_dot mx ggu
+PNR_UNITS := reg cmd wr dma dcache spm mx_pe ggu_pipe vec_lanes_fma tile_lane smp_dot mx ggu tile
 PNR_TOP_mx_pe := bw_mx_pe
 PNR_TOP_ggu_pipe := bw_ggu_pipe
 PNR_TOP_vec_lanes_fma := bw_vec_lanes_fma
@@ -158,9 +158,11 @@ PNR_MACROS_ggu := ggu_pipe
 PNR_KEEP_ggu_pipe := bw_ggu_quat bw_ggu_norm bw_fp32_exp bw_fp32_add bw_fp32_recip bw_ggu_position \
 	bw_ggu_local bw_ggu_rot bw_ggu_cov bw_ggu_wigner_lane bw_ggu_shrot
 pnr-ggu_pipe: SYN_KEEP_STYLE = in_place
-# High effort for the two elements whose worst paths start at a port: the probe lane's read-out
-# select runs from input to output, and the multiply-add lanes align the addend straight from c.
-# At medium effort their routed setup at WC was -67 and -19 ps.
+PNR_MACROS_tile := tile_lane
+# High effort for the two elements whose worst paths start at a port: the probe lane's mixing select
+# runs from input to output, and the multiply-add lanes align the addend straight from c. At medium
+# effort their routed setup at WC was -67 and -19 ps, the lane's then on its read-out select, which
+# is now registered.
 pnr-tile_lane pnr-vec_lanes_fma: SYN_EFFORT = high
 
 # ELEMENTS AND PARENTS

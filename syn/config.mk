@@ -47,6 +47,8 @@ MACRO_PLACEMENT_bw_mx = $(abspath $(SYN_DIR))/macro_grid.tcl
 # dispatch and collector cells between them.
 MACRO_PLACEMENT_bw_ggu = $(abspath $(SYN_DIR))/macro_grid.tcl
 MACRO_GRID_CHANNEL_bw_ggu = 40
+# The ten probe lanes of bw_tile stand in the same grid.
+MACRO_PLACEMENT_bw_tile = $(abspath $(SYN_DIR))/macro_grid.tcl
 export MACRO_GRID_CHANNEL = $(or $(MACRO_GRID_CHANNEL_$(DESIGN_NAME)),10)
 export MACRO_PLACEMENT_TCL = $(MACRO_PLACEMENT_$(DESIGN_NAME))
 
@@ -57,9 +59,6 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(ABSTRACT_LIBS_WC
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(ABSTRACT_LIBS_BC)
 
 # FLOORPLAN
-# Units with many port bits for their area need a lower utilization, so that the die perimeter
-# holds every pin on the M4 and M5 tracks.
-UTILIZATION_bw_tile = 10
 # bw_mx at 40 percent had a die of 587 um and a clock tree of 496 to 734 ps at WC. At 60 percent the
 # die is 480 um and every input needs less hold padding.
 UTILIZATION_bw_mx = 60
@@ -76,6 +75,7 @@ export PLACE_DENSITY ?= 0.55
 # with the same margin.
 HOLD_BUFFER_PERCENT_bw_mx = 50
 HOLD_BUFFER_PERCENT_bw_ggu = 50
+HOLD_BUFFER_PERCENT_bw_tile = 50
 ifneq ($(HOLD_BUFFER_PERCENT_$(DESIGN_NAME)),)
 export HOLD_BUFFER_PERCENT = $(HOLD_BUFFER_PERCENT_$(DESIGN_NAME))
 export POST_CTS_TCL = $(abspath $(SYN_DIR))/hold_cts.tcl

@@ -150,82 +150,20 @@ module bw_smp_exec #(
       .out({h_rest_aligned, f11_aligned, f10_aligned})
   );
 
+  // The channels come in groups of eight, which the layout places as macros.
   generate
-    for (g = 0; g < 32; g = g + 1) begin : g_channel
-      wire [31:0] row0_first;
-      wire [31:0] row1_first;
-      wire [31:0] row0;
-      wire [31:0] row1;
-      wire [31:0] total;
-      wire [15:0] total_half;
-      reg  [15:0] sample_q;
-
-      bw_fp16_mac u_mac00 (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .en       (1'b1),
-          .in_valid (1'b1),
-          .a        (h[15:0]),
-          .b        (f00[16*g+:16]),
-          .c        (32'h0000_0000),
-          .out_valid(),
-          .y        (row0_first)
+    for (g = 0; g < 4; g = g + 1) begin : g_group
+      bw_smp_channels u_channels (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .weight_first({h[47:32], h[15:0]}),
+          .weight_rest (h_rest_aligned),
+          .f00         (f00[128*g+:128]),
+          .f01         (f01[128*g+:128]),
+          .f10         (f10_aligned[128*g+:128]),
+          .f11         (f11_aligned[128*g+:128]),
+          .sample      (sample[128*g+:128])
       );
-
-      bw_fp16_mac u_mac01 (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .en       (1'b1),
-          .in_valid (1'b1),
-          .a        (h[47:32]),
-          .b        (f01[16*g+:16]),
-          .c        (32'h0000_0000),
-          .out_valid(),
-          .y        (row1_first)
-      );
-
-      bw_fp16_mac u_mac10 (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .en       (1'b1),
-          .in_valid (1'b1),
-          .a        (h_rest_aligned[15:0]),
-          .b        (f10_aligned[16*g+:16]),
-          .c        (row0_first),
-          .out_valid(),
-          .y        (row0)
-      );
-
-      bw_fp16_mac u_mac11 (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .en       (1'b1),
-          .in_valid (1'b1),
-          .a        (h_rest_aligned[31:16]),
-          .b        (f11_aligned[16*g+:16]),
-          .c        (row1_first),
-          .out_valid(),
-          .y        (row1)
-      );
-
-      bw_fp32_add u_rows (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .en       (1'b1),
-          .in_valid (1'b1),
-          .a        (row0),
-          .b        (row1),
-          .out_valid(),
-          .y        (total)
-      );
-
-      bw_fp32_to_fp16 u_half (
-          .a(total),
-          .y(total_half)
-      );
-
-      always @(posedge clk) sample_q <= total_half;
-      assign sample[16*g+:16] = sample_q;
     end
   endgenerate
 

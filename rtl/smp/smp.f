@@ -7,6 +7,7 @@ rtl/smp/bw_smp_gen.v
 rtl/smp/bw_smp_tagset.v
 rtl/smp/bw_smp_tag.v
 rtl/smp/bw_smp_lanes.v
+rtl/smp/bw_smp_channels.v
 rtl/smp/bw_smp_exec.v
 rtl/smp/bw_smp_ctl.v
 rtl/smp/bw_smp.v

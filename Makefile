@@ -136,7 +136,7 @@ $(SYN_TOP)/glue/done: $(SYN_FLOW) rtl/top/bw_top.v
 # out as their repeated element, because their flat layouts are far past what the router finishes
 # in an hour within the 9 GB that a layout job may take. The small units come first.
 PNR := $(BUILD)/pnr
-PNR_UNITS := reg cmd wr dma dcache spm mx_pe ggu_pipe vec_lanes_fma tile_lane smp_dot
+PNR_UNITS := reg cmd wr dma dcache spm mx_pe ggu_pipe vec_lanes_fma tile_lane smp_dot smp_channels
 PNR_TOP_mx_pe := bw_mx_pe
 PNR_TOP_ggu_pipe := bw_ggu_pipe
 PNR_TOP_vec_lanes_fma := bw_vec_lanes_fma
@@ -144,6 +144,7 @@ PNR_PARAMS_reg := MX_DIM=8 GGU_PIPES=8
 PNR_PARAMS_spm := $(SYN_PARAMS_spm)
 PNR_TOP_tile_lane := bw_tile_lane
 PNR_TOP_smp_dot := bw_smp_dot
+PNR_TOP_smp_channels := bw_smp_channels
 # High effort for the two elements whose worst paths start at a port: the probe lane's read-out
 # select runs from input to output, and the multiply-add lanes align the addend straight from c.
 # At medium effort their routed setup at WC was -67 and -19 ps.
@@ -251,5 +252,8 @@ gate-reset-top: $(foreach part,$(GATE_OWN),$(GATE)/syn/$(part)/done) $(GATE)/glu
 pnr-report:
 	python3 syn/pnr_table.py $(PNR) $(foreach unit,$(PNR_UNITS),$(unit)=$(or $(PNR_TOP_$(unit)),bw_$(unit))) | tee $(PNR)/table.rst; test $${PIPESTATUS[0]} -eq 0
 
+# High effort for the sampler, whose FP16 multiply-adds with an addend keep their shift, window select
+# and rounding increment in one stage. At medium effort that stage missed by 14 ps at one endpoint.
+synth-smp: SYN_EFFORT = high
 synth-%:
 	$(call synth_unit,$*,$(BUILD)/syn/$*,syn/bw_top.sdc)

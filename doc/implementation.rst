@@ -340,12 +340,12 @@ constraints as ``make synth``:
      - -78
      - +39
    * - ``bw_smp``
-     - 872,064
+     - 837,039
      - 170,781
-     - 209,219
-     - +42
-     - +102
-     - +189
+     - 207,099
+     - +124
+     - +84
+     - +190
    * - ``bw_ggu_pipe`` (one of 32)
      - 396,498
      - 50,215
@@ -404,19 +404,21 @@ synthesized before that change. Its worst input path runs from the counter
 events (``perf_inc``) into the performance counters under the unit-alone
 port budget.
 
-The ``bw_smp`` row was taken with ``make synth-smp`` after the homography
-started to clear the weights of a tap with no neighbour on the map. The unit
-meets the clock on every path. Its worst register-to-register path (+42 ps)
-still lies in the third stage of the matching cost's ``bw_fp16_mac``
-(``u_mac10``, ``u_core.s2_zeros`` to ``u_core.s3_y``), which holds the
-normalizing shift, the window select and the rounding increment, and so do
-the 40 worst endpoints (up to +107 ps). The clear is one gate ahead of the
-FP16 weight register of ``u_homo``, whose paths are not among them. The
-worst input path (+102 ps) runs from ``spm_req_ready`` to the line pins of
-the tags, and the layout estimate meets the clock by 189 ps. The run peaked
-at 2.5 GB with 175 s of processor time on two threads. The clear does not
-touch the multiply-add stage, which has missed by up to 54 ps in other runs
-of nearly the same RTL, so that stage keeps no margin we can rely on.
+The ``bw_smp`` row was taken with ``make synth-smp`` after the channels
+moved into ``bw_smp_channels``, at high effort, which the Makefile sets for
+that target. The unit meets the clock on every path. Its worst
+register-to-register path (+124 ps) lies in the third stage of a multiply-add
+with an addend (``u_mac11``, ``u_core.s2_zeros`` to ``u_core.s3_y``), which
+holds the normalizing shift, the window select and the rounding increment.
+The worst input path (+84 ps) runs from ``wnote_dram_base`` through the end
+address of the write note into ``u_ctl.inval_pending``. The run took 868 s
+of processor time on four threads and peaked at 4.7 GB. At the default
+medium effort the same RTL gave 870,273 cells, -14 ps in the same stage of
+``u_mac10`` (one endpoint) and -5 ps on the same input path. Before the
+channels moved, a medium-effort run had given 872,064 cells and +42 ps in
+that stage, so the stage sits within the spread between runs. ``make
+synth`` builds its sampler part at medium effort, so that part can show
+the miss.
 
 An earlier run on this release, before the exponent difference of
 ``bw_fp32_fma`` was written out (see the ``bw_mx`` rows below), met the
@@ -1793,18 +1795,22 @@ That is far past the 40,000 cells at which a layout is taken unit by unit, so
   the pipeline scheduler, and the other stages, the accumulators and the
   sequencers of the vector unit) has no target yet, because it needs an
   abstract of the element to be placed around.
-* ``bw_tile`` and ``bw_smp`` are laid out as their repeated elements, the
-  probe lane ``bw_tile_lane`` (ten in a tile, ``make pnr-tile_lane``) and the
-  matching-cost dot product ``bw_smp_dot`` (``make pnr-smp_dot``). Their flat
-  netlists have 1.1 and 0.85 million cells. The layouts in the table below
-  peaked at 2.2 to 2.3 GB for 150,000 to 165,000 cells, and ``bw_spm`` passed
-  5.2 GB in global placement at 353,000, so a flat layout of either unit
-  would need more than the 9 GB that one layout job can be given. The rest of
-  ``bw_tile`` (the distance datapath, the serial sums, the position chains,
-  the tile program and the scheduler) and of ``bw_smp`` (the 32 sampler
-  channels, the homography, the tap cache and the control) has no layout
-  target. The sampler channels are written inline in ``bw_smp_exec`` and
-  are not a module that could be laid out alone.
+* ``bw_tile`` is laid out as its repeated element, the probe lane
+  ``bw_tile_lane`` (ten in a tile, ``make pnr-tile_lane``). Its flat netlist
+  has 1.1 million cells. The layouts in the table below peaked at 2.2 to
+  2.3 GB for 150,000 to 165,000 cells, and ``bw_spm`` passed 5.2 GB in global
+  placement at 353,000, so a flat layout of the unit would need more than
+  the 9 GB that one layout job can be given. The rest of ``bw_tile`` (the
+  distance datapath, the serial sums, the position chains, the tile program
+  and the scheduler) has no layout target.
+* ``bw_smp`` (0.84 million cells flat) is laid out hierarchically. Its 32
+  sampler channels stand in four groups of eight, each a ``bw_smp_channels``
+  with the registers and cycle timing that the channels had when
+  ``bw_smp_exec`` wrote them inline. The group and the matching-cost dot
+  product ``bw_smp_dot`` are elements (``make pnr-smp_channels``, ``make
+  pnr-smp_dot``). ``make pnr-smp`` synthesizes the rest of the unit with both
+  as black boxes (473,405 cells with its 32 RAMs) and places four groups and
+  one dot product as macros.
 * ``make pnr`` runs every unit, one after the other, and then
   ``make pnr-report``. That runs ``syn/pnr_table.py``, which reads each
   unit's reports and writes the table below to ``build/pnr/table.rst``. A
@@ -1929,8 +1935,9 @@ Results
 Every row was synthesized with the aim inside the clock (``SYN_AIM``), as
 ``make synth-<unit>`` does, and taken with the make target in its last
 column and ``make pnr-report``. The rows of ``bw_wr``, ``bw_dma``,
-``bw_mx_pe``, ``bw_vec_lanes_fma``, ``bw_tile_lane``, ``bw_smp_dot`` and
-``bw_ggu_pipe`` were laid out on two threads under the constraints above.
+``bw_mx_pe``, ``bw_vec_lanes_fma``, ``bw_tile_lane``, ``bw_smp_dot``,
+``bw_smp_channels`` and ``bw_ggu_pipe`` were laid out on two threads under
+the constraints above.
 Runs of ``make pnr-tile_lane`` and ``make pnr-vec_lanes_fma`` after the
 effort was set in the Makefile gave the same figures. The rows of
 ``bw_reg``, ``bw_cmd`` and ``bw_dcache`` were laid out again after their RTL
@@ -2025,17 +2032,29 @@ not laid out read "not run" in the generated table and are left out here:
      - proved
      - ``make pnr-tile_lane``
    * - ``bw_smp_dot``
-     - 113,639
-     - 13,910
-     - 44.3
-     - +738
-     - +63
-     - +1159
+     - 120,313
+     - 14,571
+     - 46.4
+     - +730
+     - +45
+     - +1160
      - +18
      - 0
      - 0
      - proved
      - ``make pnr-smp_dot``
+   * - ``bw_smp_channels``
+     - 92,913
+     - 11,126
+     - 45.3
+     - +359
+     - +52
+     - +984
+     - +14
+     - 0
+     - 0
+     - proved
+     - ``make pnr-smp_channels``
    * - ``bw_dcache``
      - 163,788
      - 40,617
@@ -2236,18 +2255,70 @@ proof takes unknown values of the reference as don't-care, because the
 operand and read-out selects can index past the 48 SH words and the 49
 accumulators (``sh[cmd_attr-1]`` and ``accum[rd_attr]``).
 
-The matching-cost dot product of ``bw_smp`` (``make pnr-smp_dot``) meets
-every target (+738 ps setup at WC, +18 ps hold at BC, no unrouted net, no
-DRC violation, proved equal). Its worst setup check at WC is an input path
-(``b[302]`` into ``s1_sum`` of a product), and the worst recovery of the
-reset keeps +1,340 ps. Synthesis gives 98,003 cells and +106 ps between
-registers, on a path from the normalizing count to the result of a product
+The sampler channels of ``bw_smp`` (``make pnr-smp_channels``, one group
+of eight) meet every target: +359 ps setup at WC, +14 ps hold at BC, no
+unrouted net, no DRC violation, and both proof jobs end with a proof (84 s
+and 8 s). The worst setup check at WC is an input path from ``f10[42]`` into
+the aligned addend of a multiply-add with an addend (``u_mac10.s1_addend``),
+which carries the unit-alone port budget. Synthesis gives 78,387 cells,
++66 ps between registers and -19 ps on the same kind of input path
+(``weight_rest[28]`` into ``u_mac11.s1_addend``), which the layout's repair
+closes. A first layout of the group with the settings of a plain unit gave
++434 ps at WC and +16 ps at BC.
+
+The matching-cost dot product (``make pnr-smp_dot``) meets every target
+(+730 ps setup at WC, +18 ps hold at BC, no unrouted net, no DRC violation,
+proved equal). Synthesis gives 98,003 cells and +106 ps between registers,
+on a path from the normalizing count to the result of a product
 (``s2_zeros`` to ``s3_y``). The 32 products of the unit add no term, so
 synthesis ties 1,921 register bits of their addend path to constants. Laid
 out alone, the unit keeps its ``en`` and ``in_valid`` inputs, which
 ``bw_smp_exec`` ties high, so its layout carries some enable logic that the
-sampler does not. The reference has no unknown value, so the proof leaves
-none free.
+sampler does not. Neither reference has an unknown value, so the proofs
+leave none free. Both element rows were taken with the element settings
+(signals and grid up to M5), and each element wrote its abstract.
+
+The channel group was cut out of ``bw_smp_exec`` with no change of
+behaviour. Yosys proved the new ``bw_smp_exec`` equal to the one before
+(``equiv_make``, ``equiv_struct``, ``equiv_simple`` and ``equiv_induct``,
+22,653 compare points, none open). In both designs the operators
+(``bw_fp16_mac``, ``bw_fp32_add``, ``bw_fp32_to_fp16``), ``bw_smp_dot``,
+the delay lines, the queue and the RAM wrapper were black boxes, paired by
+instance name after the group's names were mapped to the channel numbers
+they had before. That check has no make target. ``make test-smp`` (16
+passed) and 24 top-level cases that run the sampler (``make
+test-top-cases``, 63 runs passed, none failed) pass on the new RTL.
+
+``make pnr-smp`` synthesizes the parent with the two elements as black
+boxes bound to their WC models: 473,405 cells (119,576 registers) beside
+the 32 RAMs of the tap cache, the reference slices and the queues, +136 ps
+between registers and -10 ps from ``wnote_dram_base`` into
+``u_ctl.inval_pending`` under the unit-alone port budget. The RAMs and the
+five element macros take 227,631 um2 of the core against 79,377 um2 of
+standard cells, so the die is set by the macros. At 40 percent utilization
+the core was 739,607 um2 (860 um a side) and the clock tree had a latency
+of 667 to 1,056 ps at WC with 389 ps of skew. We stopped that run in its
+clock-tree step. At 60 percent (``UTILIZATION_bw_smp``) the core is
+492,955 um2 (702 um a side) and the tree has 531 to 920 ps with 388 ps of
+skew, so the port budgets of the unit alone, which count from the clock
+root, fail in both directions as on ``bw_spm``:
+
+* Setup. After the clock tree the worst checks are register-to-output
+  paths (``idle``, ``dc_slice_data``, ``dc_slice_last``) at -605 to
+  -718 ps, and reads of the reference-slice RAMs into ``u_exec.ref_word``
+  also failed before repair.
+* Hold. Before repair 55,179 endpoints missed hold, the worst by 872 ps
+  into ``map_h``. The second hold repair (``HOLD_BUFFER_PERCENT_bw_smp``)
+  inserted 146,817 buffers and brought hold to +5 ps, short of its 20 ps
+  margin, but moved setup from -605 to -639 ps. The setup repair after it removed
+  18,892 of those buffers and left -718 ps (``dc_slice_data[178]``), and
+  24,233 endpoints then missed hold again, the worst by 1,012 ps at the
+  returned tap words of the lanes (``u_lanes`` ``ret_word``).
+
+The run, on four threads, was stopped in that repair after about two
+hours with 5.5 GB in use, so the parent has no routed netlist, no DRC
+count and no proof, and ``make pnr-report`` fails on its row. These two
+runs are all the layouts of the parent so far.
 
 The ``bw_ggu_pipe`` row is from ``make pnr-ggu_pipe`` on two threads, with
 synthesis on two as well (``PNR_THREADS=2 SYN_THREADS=2``). Every net is
@@ -2331,8 +2402,11 @@ other jobs:
      - 8.2
      - 1.6
    * - ``bw_smp_dot``
-     - 3.8
+     - 4.7
      - 1.5
+   * - ``bw_smp_channels``
+     - 4.9
+     - 1.2
    * - ``bw_ggu_pipe``
      - 12.3
      - 5.9
@@ -2729,18 +2803,21 @@ Not run
 
   The constraints were not changed for this unit. The clock-tree step took
   13.0 minutes at a peak of 8.5 GB.
-* ``bw_smp`` and ``bw_tile`` were not laid out on this RTL. They synthesize
-  to 0.85 and 0.99 million cells, two to three times ``bw_spm``, so neither
-  was started on the machine that could not hold the layout of ``bw_spm``.
+* ``bw_tile`` was not laid out flat on this RTL. It synthesizes to 0.99
+  million cells, about three times ``bw_spm``, so it was not started on the
+  machine that could not hold the layout of ``bw_spm``.
 * ``bw_vec`` has no flat layout. Only its fused multiply-add lanes are laid
   out (``make pnr-vec_lanes_fma``), and the rest of the unit has no target.
   because another one could not have ended in the time left.
 * ``bw_vec`` was not laid out on this RTL. It synthesizes to 1.33 million
   cells, about four times ``bw_spm``, so it was not started on the machine
   that could not hold the layout of ``bw_spm``.
-* ``bw_tile`` and ``bw_smp`` have no flat layout. Only the probe lane and
-  the matching-cost dot product are laid out, and the rest of each unit has
-  no layout target (see "Layout").
+* ``bw_tile`` has no flat layout. Only the probe lane is laid out, and the
+  rest of the unit has no layout target (see "Layout").
+* ``make pnr-smp`` has no routed result. It fails setup and hold after its
+  clock tree under the unit-alone port budgets and was stopped in its
+  repair (section "Results" above). Making the homography and the lanes
+  elements, and laying the elements out denser, were not tried.
 * The probe lane misses setup at WC by 19 ps on its input to output path
   (``make pnr-tile_lane``), under the port budgets of the unit alone.
 * The proof of ``bw_ggu_pipe`` from the RTL to its synthesized netlist is

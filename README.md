@@ -208,9 +208,9 @@ aim say so.
 | Record write rate against min(32, 4096 / (latency + 16)) B per cycle | reported against the bound | 15.23, 11.51 and 6.65 B per cycle at 60, 200 and 400 cycles (48, 61 and 68 percent of the bound) | `make perf-records-top` |
 | Scratchpad grant bound | stated bound | 23 cycles with fifteen lanes on one bank; proved at 4 lanes and 2 banks | `make test-spm`, `make formal-spm` |
 | FP operators alone at 384 MHz | no negative register-to-register slack | every operator met, before the synthesis aim: fused multiply-add +307 ps (+278 with the aim, after its exponent difference was written out), multiplier +890, adder +558, FP16 multiply-add +282 (with the aim, after the deferred rounding), reciprocal +424, root +45, exponential +176, integer conversion +422 ps | `make synth-fp32-fma`, `make synth-fp`, `make synth-fp-mac` |
-| Units at 384 MHz | no negative register-to-register slack | met with the synthesis aim by `bw_mx` at `MX_DIM=8` (+26 ps, was -172) and at `MX_DIM=32` (+50 ps, `make synth-part-mx`), `bw_mx_pe` +257, `bw_tile` +168, `bw_ggu_pipe` +190, `bw_ggu_backproj` +125, `bw_ggu_extrinsic` +212, `bw_dcache` +143, `bw_cmd` +243, `bw_vec` +244 and `bw_smp` +42 (in the third stage of the matching cost's `bw_fp16_mac`, which has missed by up to 54 ps in runs of nearly the same RTL, see known issues), `bw_reg` +1,044 | `make synth-<unit>` and the rows of `doc/implementation.rst` |
+| Units at 384 MHz | no negative register-to-register slack | met with the synthesis aim by `bw_mx` at `MX_DIM=8` (+26 ps, was -172) and at `MX_DIM=32` (+50 ps, `make synth-part-mx`), `bw_mx_pe` +257, `bw_tile` +168, `bw_ggu_pipe` +190, `bw_ggu_backproj` +125, `bw_ggu_extrinsic` +212, `bw_dcache` +143, `bw_cmd` +243, `bw_vec` +244 and `bw_smp` +124 at high effort (in the third stage of the matching cost's `bw_fp16_mac`, which has missed by up to 54 ps in runs of nearly the same RTL, see known issues), `bw_reg` +1,044 | `make synth-<unit>` and the rows of `doc/implementation.rst` |
 | One Gaussian pipeline | at most 300,000 cells | 396,498 (381,217 before the sums of `bw_ggu_mul` were written out) | `make synth-ggu-pipe` |
-| Layout at `MX_DIM=8`, `GGU_PIPES=8`, unit by unit | routed, no DRC violation, no negative slack at WC and BC, proved equal to the RTL | under port constraints with a driving cell on every input, a load on every output and the reset on the common input budget, met in full by `bw_reg` (+204 ps setup at WC, +22 ps hold at BC), `bw_cmd` (+671, +18), `bw_wr` (+11, +21), `bw_dma` (+26, +11), `bw_dcache` (+148, +11), `bw_mx_pe` (+451, +19), `bw_vec_lanes_fma`, the multiply-add lanes of `bw_vec` (+25, +16), and `bw_smp_dot`, the matching-cost dot product of `bw_smp` (+738, +18); routed and proved but 19 ps short of setup at WC on an input-to-output path for `bw_tile_lane`, the probe lane of `bw_tile` (-19, +15); routed with no DRC violation and timing met for `bw_ggu_pipe` (+271, +17), whose routed netlist is proved equal to its synthesized one but whose proof against the RTL is undecided; `bw_spm` placed with its clock tree but not routed, under the earlier constraints without port drives and loads; and the rest of `bw_vec`, `bw_tile` and `bw_smp` without a target (see known issues) | `make pnr-<unit>`, `make pnr-report` |
+| Layout at `MX_DIM=8`, `GGU_PIPES=8`, unit by unit | routed, no DRC violation, no negative slack at WC and BC, proved equal to the RTL | under port constraints with a driving cell on every input, a load on every output and the reset on the common input budget, met in full by `bw_reg` (+204 ps setup at WC, +22 ps hold at BC), `bw_cmd` (+671, +18), `bw_wr` (+11, +21), `bw_dma` (+26, +11), `bw_dcache` (+148, +11), `bw_mx_pe` (+451, +19), `bw_vec_lanes_fma`, the multiply-add lanes of `bw_vec` (+25, +16), `bw_smp_dot`, the matching-cost dot product of `bw_smp` (+730, +18), and `bw_smp_channels`, one group of eight sampler channels (+359, +14); routed and proved but 19 ps short of setup at WC on an input-to-output path for `bw_tile_lane`, the probe lane of `bw_tile` (-19, +15); routed with no DRC violation and timing met for `bw_ggu_pipe` (+271, +17), whose routed netlist is proved equal to its synthesized one but whose proof against the RTL is undecided; `bw_spm` placed with its clock tree but not routed, under the earlier constraints without port drives and loads; `bw_smp` laid out around its elements but failing setup and hold after its clock tree (-718 ps setup at WC) and stopped before routing; and the rest of `bw_vec` and `bw_tile` without a target (see known issues) | `make pnr-<unit>`, `make pnr-report` |
 | RTL line and branch coverage | 90% | 98.9% of lines and 97.9% of branches merged over the unit and top-level tests, every unit above 90% (lowest `bw_mx`, 93.7% and 92.8%); 64 of 74 cover bins hit | `make coverage` (`make coverage-units`, `make coverage-top`, `make coverage-report`) |
 | Long top-level cases at 200 and 400 cycles of latency | complete, bit-exact | `e2e_medium` (13,558,112 and 13,912,439 cycles), `big_map` (4,387,713 and 4,445,735) and `t32_c256_d256` (6,377,196 and 6,830,252) pass at both on this RTL | `make test-top-long` |
 | Whole block at full size | no negative register-to-register slack at 384 MHz | by part on this RTL: `bw_ggu` -81 ps (12.8 million cells, was -558 from one dispatcher register broadcast to 32 pipelines and then -48), `bw_mx` +50 ps (was -294 in the elements and -274 in the drain); the other parts from the last whole run, where `bw_smp` missed by 27 ps and the rest met; the whole block was not summed again | `make synth-part-ggu`, `make synth-part-mx`, `make synth` |
@@ -229,7 +229,9 @@ with its reason. Failing top-level cases stay in the suite and are listed in
 
 - The third stage of the matching cost's `bw_fp16_mac` in `bw_smp` (the
   normalizing shift and the rounding increment) keeps no margin to rely on:
-  `make synth-smp` meets the clock there by 42 ps on this RTL, and runs of
+  `make synth-smp`, which now runs at high effort, meets the clock there by
+  124 ps on this RTL, but at medium effort, as in the sampler part of `make
+  synth`, it missed by 14 ps at one endpoint (`u_mac10`), and runs of
   nearly the same RTL have missed there by up to 54 ps. Leaving the rounding
   of each row's multiply-adds to a stage of its own, as the MAC-array
   elements do, takes one more cycle of the sampler pipeline and was not done.
@@ -397,7 +399,7 @@ with its reason. Failing top-level cases stay in the suite and are listed in
   were not replaced by new draws.
 - Layout (`make pnr`) is incomplete, so `make pnr` and `make pnr-report`
   fail. `bw_reg`, `bw_cmd`, `bw_wr`, `bw_dma`, `bw_dcache`, `bw_mx_pe`,
-  `bw_vec_lanes_fma` and `bw_smp_dot` meet every target under the port
+  `bw_vec_lanes_fma`, `bw_smp_dot` and `bw_smp_channels` meet every target under the port
   constraints of `syn/bw_top.sdc` (a `BUFx2` driving every input, 5 fF on
   every output, the reset on the 40 percent input budget) and are proved
   equal to their RTL. The routed netlists of `bw_reg`, `bw_cmd`, `bw_wr`
@@ -423,14 +425,30 @@ with its reason. Failing top-level cases stay in the suite and are listed in
   of the unit alone, which count from the clock root, leave hold short by
   up to 527 ps at its inputs after 129,706 hold buffers and setup short by
   412 ps at `lane_req_ready`. It has no routed netlist and no proof.
-  `bw_vec`, `bw_tile` and `bw_smp` (1.33, 1.1 and 0.85 million cells) are
-  too large for a flat layout within the 9 GB a layout job may take, so
-  only their repeated elements are laid out: the 32 fused multiply-adds
-  that the vector chain places twice, the probe lane of the tile, and the
-  matching-cost dot product of the sampler. The rest of `bw_mx`, `bw_ggu`,
-  `bw_vec`, `bw_tile` and `bw_smp` around the repeated element has no
-  target, because it needs an abstract of the element, and the sampler
-  channels are written inline in `bw_smp_exec`, not as a module.
+  `bw_vec` and `bw_tile` (1.33 and 1.1 million cells) are too large for a
+  flat layout within the 9 GB a layout job may take, so only their
+  repeated elements are laid out: the 32 fused multiply-adds that the
+  vector chain places twice and the probe lane of the tile. The rest of
+  `bw_mx`, `bw_ggu`, `bw_vec` and `bw_tile` around the repeated element has
+  no target, because it needs an abstract of the element.
+- `bw_smp` is laid out hierarchically. Its 32 sampler channels are four
+  groups of eight (`bw_smp_channels`), and the group and the matching-cost
+  dot product are elements with layouts and abstracts of their own
+  (`make pnr-smp_channels`, `make pnr-smp_dot`), which meet every target.
+  `make pnr-smp` lays out the rest of the unit (473,405 cells, above the
+  aim of about 400,000, and 32 RAMs) with four groups and one dot product
+  as macros, and fails. The macros set a core of 702 um a side at 60
+  percent utilization, the clock tree has a latency of 531 to 920 ps at WC
+  with 388 ps of skew, and the port budgets of the unit alone, which count
+  from the clock root, then fail in both directions, as on `bw_spm`. After
+  the clock tree the worst setup check was -718 ps (register to the output
+  `dc_slice_data`), and hold, met after 146,817 hold buffers, was lost
+  again to setup repair (-1,012 ps into the lanes' returned words). The run was
+  stopped in that repair, so the parent has no routed netlist and no proof. The
+  homography (85,275 cells) and the lanes (95,221) are the next candidates
+  for elements, and the elements could be laid out denser to shrink the
+  die. The proof that the channel groups left `bw_smp_exec` unchanged
+  (Yosys, operators as black boxes) has no make target.
 - `prev_word` (512 bits) of `bw_dma_st` never reaches an output, because on
   odd beats the window shift drops the half it feeds. Synthesis keeps it and
   the router removes it.

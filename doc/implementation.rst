@@ -2315,8 +2315,10 @@ root, fail in both directions as on ``bw_spm``:
   24,233 endpoints then missed hold again, the worst by 1,012 ps at the
   returned tap words of the lanes (``u_lanes`` ``ret_word``).
 
-The run, on four threads, was stopped in that repair after about two
-hours with 5.5 GB in use, so the parent has no routed netlist, no DRC
+The clock-tree step took 74 minutes on four threads at a peak of 10.6 GB
+and ended at -605 ps setup at WC. The global-routing step was then killed
+by signal 9 in its design repair at 10.5 GB, 85 minutes in, on a machine
+shared with other layouts, so the parent has no routed netlist, no DRC
 count and no proof, and ``make pnr-report`` fails on its row. These two
 runs are all the layouts of the parent so far.
 
@@ -2815,8 +2817,8 @@ Not run
 * ``bw_tile`` has no flat layout. Only the probe lane is laid out, and the
   rest of the unit has no layout target (see "Layout").
 * ``make pnr-smp`` has no routed result. It fails setup and hold after its
-  clock tree under the unit-alone port budgets and was stopped in its
-  repair (section "Results" above). Making the homography and the lanes
+  clock tree under the unit-alone port budgets, and its global routing was
+  killed at 10.5 GB (section "Results" above). Making the homography and the lanes
   elements, and laying the elements out denser, were not tried.
 * The probe lane misses setup at WC by 19 ps on its input to output path
   (``make pnr-tile_lane``), under the port budgets of the unit alone.

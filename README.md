@@ -210,7 +210,7 @@ aim say so.
 | FP operators alone at 384 MHz | no negative register-to-register slack | every operator met, before the synthesis aim: fused multiply-add +307 ps (+278 with the aim, after its exponent difference was written out), multiplier +890, adder +558, FP16 multiply-add +282 (with the aim, after the deferred rounding), reciprocal +424, root +45, exponential +176, integer conversion +422 ps | `make synth-fp32-fma`, `make synth-fp`, `make synth-fp-mac` |
 | Units at 384 MHz | no negative register-to-register slack | met with the synthesis aim by `bw_mx` at `MX_DIM=8` (+26 ps, was -172) and at `MX_DIM=32` (+50 ps, `make synth-part-mx`), `bw_mx_pe` +257, `bw_tile` +168, `bw_ggu_pipe` +190, `bw_ggu_backproj` +125, `bw_ggu_extrinsic` +212, `bw_dcache` +143, `bw_cmd` +243, `bw_vec` +244 and `bw_smp` +124 at high effort (in the third stage of the matching cost's `bw_fp16_mac`, which has missed by up to 54 ps in runs of nearly the same RTL, see known issues), `bw_reg` +1,044 | `make synth-<unit>` and the rows of `doc/implementation.rst` |
 | One Gaussian pipeline | at most 300,000 cells | 396,498 (381,217 before the sums of `bw_ggu_mul` were written out) | `make synth-ggu-pipe` |
-| Layout at `MX_DIM=8`, `GGU_PIPES=8`, unit by unit | routed, no DRC violation, no negative slack at WC and BC, proved equal to the RTL | under port constraints with a driving cell on every input, a load on every output and the reset on the common input budget, met in full by `bw_reg` (+204 ps setup at WC, +22 ps hold at BC), `bw_cmd` (+671, +18), `bw_wr` (+11, +21), `bw_dma` (+26, +11), `bw_dcache` (+148, +11), `bw_mx_pe` (+451, +19), `bw_vec_lanes_fma`, the multiply-add lanes of `bw_vec` (+25, +16), `bw_smp_dot`, the matching-cost dot product of `bw_smp` (+730, +18), and `bw_smp_channels`, one group of eight sampler channels (+359, +14); routed and proved but 19 ps short of setup at WC on an input-to-output path for `bw_tile_lane`, the probe lane of `bw_tile` (-19, +15); routed with no DRC violation and timing met for `bw_ggu_pipe` (+271, +17), whose routed netlist is proved equal to its synthesized one but whose proof against the RTL is undecided; `bw_spm` placed with its clock tree but not routed, under the earlier constraints without port drives and loads; `bw_smp` laid out around its elements but failing setup and hold after its clock tree (-718 ps setup at WC) and stopped before routing; and the rest of `bw_vec` and `bw_tile` without a target (see known issues) | `make pnr-<unit>`, `make pnr-report` |
+| Layout at `MX_DIM=8`, `GGU_PIPES=8`, unit by unit | routed, no DRC violation, no negative slack at WC and BC, proved equal to the RTL | under port constraints with a driving cell on every input, a load on every output and the reset on the common input budget, met in full by `bw_reg` (+204 ps setup at WC, +22 ps hold at BC), `bw_cmd` (+671, +18), `bw_wr` (+11, +21), `bw_dma` (+26, +11), `bw_dcache` (+148, +11), `bw_mx_pe` (+451, +19), `bw_vec_lanes_fma`, the multiply-add lanes of `bw_vec` (+25, +16), `bw_smp_dot`, the matching-cost dot product of `bw_smp` (+730, +18), and `bw_smp_channels`, one group of eight sampler channels (+359, +14); routed and proved but 19 ps short of setup at WC on an input-to-output path for `bw_tile_lane`, the probe lane of `bw_tile` (-19, +15); routed with no DRC violation and timing met for `bw_ggu_pipe` (+271, +17), whose routed netlist is proved equal to its synthesized one but whose proof against the RTL is undecided; `bw_spm` placed with its clock tree but not routed, under the earlier constraints without port drives and loads; `bw_smp` laid out around its elements but failing setup and hold after its clock tree (-718 ps setup at WC) and killed in global routing at 10.5 GB; and the rest of `bw_vec` and `bw_tile` without a target (see known issues) | `make pnr-<unit>`, `make pnr-report` |
 | RTL line and branch coverage | 90% | 98.9% of lines and 97.9% of branches merged over the unit and top-level tests, every unit above 90% (lowest `bw_mx`, 93.7% and 92.8%); 64 of 74 cover bins hit | `make coverage` (`make coverage-units`, `make coverage-top`, `make coverage-report`) |
 | Long top-level cases at 200 and 400 cycles of latency | complete, bit-exact | `e2e_medium` (13,558,112 and 13,912,439 cycles), `big_map` (4,387,713 and 4,445,735) and `t32_c256_d256` (6,377,196 and 6,830,252) pass at both on this RTL | `make test-top-long` |
 | Whole block at full size | no negative register-to-register slack at 384 MHz | by part on this RTL: `bw_ggu` -81 ps (12.8 million cells, was -558 from one dispatcher register broadcast to 32 pipelines and then -48), `bw_mx` +50 ps (was -294 in the elements and -274 in the drain); the other parts from the last whole run, where `bw_smp` missed by 27 ps and the rest met; the whole block was not summed again | `make synth-part-ggu`, `make synth-part-mx`, `make synth` |
@@ -443,8 +443,10 @@ with its reason. Failing top-level cases stay in the suite and are listed in
   from the clock root, then fail in both directions, as on `bw_spm`. After
   the clock tree the worst setup check was -718 ps (register to the output
   `dc_slice_data`), and hold, met after 146,817 hold buffers, was lost
-  again to setup repair (-1,012 ps into the lanes' returned words). The run was
-  stopped in that repair, so the parent has no routed netlist and no proof. The
+  again to setup repair (-1,012 ps into the lanes' returned words). The clock-tree
+  step ended at -605 ps setup at WC after 74 minutes at 10.6 GB, and global
+  routing was killed by signal 9 at 10.5 GB, so the parent has no routed
+  netlist and no proof. The
   homography (85,275 cells) and the lanes (95,221) are the next candidates
   for elements, and the elements could be laid out denser to shrink the
   die. The proof that the channel groups left `bw_smp_exec` unchanged

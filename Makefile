@@ -141,12 +141,13 @@ PNR := $(BUILD)/pnr
 # UNITS
 # PNR_TOP_<unit> is the module (bw_<unit> by default), PNR_PARAMS_<unit> its parameters and
 # PNR_MACROS_<unit> the elements that the unit places as macros. Keep one line per setting here.
-PNR_UNITS := reg cmd wr dma dcache spm mx_pe ggu_pipe vec_lanes_fma tile_lane smp_dot mx ggu tile
+PNR_UNITS := reg cmd wr dma dcache spm mx_pe ggu_pipe vec_lanes_fma tile_lane smp_dot smp_channels mx ggu tile smp
 PNR_TOP_mx_pe := bw_mx_pe
 PNR_TOP_ggu_pipe := bw_ggu_pipe
 PNR_TOP_vec_lanes_fma := bw_vec_lanes_fma
 PNR_TOP_tile_lane := bw_tile_lane
 PNR_TOP_smp_dot := bw_smp_dot
+PNR_TOP_smp_channels := bw_smp_channels
 PNR_PARAMS_reg := MX_DIM=8 GGU_PIPES=8
 PNR_PARAMS_spm := $(SYN_PARAMS_spm)
 PNR_PARAMS_mx := DIM=8
@@ -159,6 +160,7 @@ PNR_KEEP_ggu_pipe := bw_ggu_quat bw_ggu_norm bw_fp32_exp bw_fp32_add bw_fp32_rec
 	bw_ggu_local bw_ggu_rot bw_ggu_cov bw_ggu_wigner_lane bw_ggu_shrot
 pnr-ggu_pipe: SYN_KEEP_STYLE = in_place
 PNR_MACROS_tile := tile_lane
+PNR_MACROS_smp := smp_channels smp_dot
 # High effort for the two elements whose worst paths start at a port: the probe lane's mixing select
 # runs from input to output, and the multiply-add lanes align the addend straight from c. At medium
 # effort their routed setup at WC was -67 and -19 ps, the lane's then on its read-out select, which
@@ -315,5 +317,8 @@ gate-reset-top: $(foreach part,$(GATE_OWN),$(GATE)/syn/$(part)/done) $(GATE)/glu
 pnr-report:
 	python3 syn/pnr_table.py $(PNR) $(foreach unit,$(PNR_UNITS),$(unit)=$(or $(PNR_TOP_$(unit)),bw_$(unit))) | tee $(PNR)/table.rst; test $${PIPESTATUS[0]} -eq 0
 
+# High effort for the sampler, whose FP16 multiply-adds with an addend keep their shift, window select
+# and rounding increment in one stage. At medium effort that stage missed by 14 ps at one endpoint.
+synth-smp synth-part-smp: SYN_EFFORT = high
 synth-%:
 	$(call synth_unit,$*,$(BUILD)/syn/$*,syn/bw_top.sdc)

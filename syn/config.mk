@@ -63,6 +63,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(ABSTRACT_LIBS_BC
 # die is 480 um and every input needs less hold padding.
 UTILIZATION_bw_mx = 60
 UTILIZATION_bw_ggu = 55
+# bw_smp at 40 percent had a core of 860 um a side, with 32 RAMs and five elements, and a clock tree
+# of 667 to 1,056 ps at WC.
+UTILIZATION_bw_smp = 60
 export CORE_UTILIZATION ?= $(or $(UTILIZATION_$(DESIGN_NAME)),40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
@@ -76,6 +79,7 @@ export PLACE_DENSITY ?= 0.55
 HOLD_BUFFER_PERCENT_bw_mx = 50
 HOLD_BUFFER_PERCENT_bw_ggu = 50
 HOLD_BUFFER_PERCENT_bw_tile = 50
+HOLD_BUFFER_PERCENT_bw_smp = 50
 ifneq ($(HOLD_BUFFER_PERCENT_$(DESIGN_NAME)),)
 export HOLD_BUFFER_PERCENT = $(HOLD_BUFFER_PERCENT_$(DESIGN_NAME))
 export POST_CTS_TCL = $(abspath $(SYN_DIR))/hold_cts.tcl

@@ -1906,7 +1906,8 @@ its macros with ``syn/macro_columns.tcl`` (``MACRO_PLACEMENT_TCL``), and the
 placer leaves them where they are:
 
 * The macros stand in columns along the left and right edges of the core,
-  eight to a column. The pins of a macro lie on one vertical edge, so the
+  as many to a column as the core height holds (seven on the 647 um die,
+  four columns a side). The pins of a macro lie on one vertical edge, so the
   left columns are mirrored and every column has its pins towards the middle.
 * Every column has a 12 um channel on its pin side, and the outermost keeps
   one from the core edge, so that the ports on those edges can climb past the
@@ -1918,10 +1919,19 @@ placer leaves them where they are:
 With the halves split, global placement reached a lower weighted wire
 length than under the automatic placer (1.38e7 against 1.58e7 um at its
 60th step). With both macros of a bank word in one column it reached
-2.00e7 um. The layout of this release got through global placement with
-the halves split (final wire length 2.04e7 um, with the timing and routing
-weights taken out), but its global routing was far over capacity and the
-arrangement has no routed result yet (Not run, below).
+2.00e7 um.
+
+``bw_spm`` is placed at 50 percent utilization (``UTILIZATION_bw_spm``) and
+may add hold buffers up to half its instances (``HOLD_BUFFER_PERCENT_bw_spm``).
+At 40 percent the die was 723 um a side, and its clock tree had a latency of
+809 to 836 ps at WC. At 50 percent the die is 647 um, the middle between the
+columns about 250 um wide, and the tree 733 to 759 ps (2,772 buffers). We
+kept the middle that wide because the arbiter and the response crossbar sit
+there, and global routing was already far over capacity on the larger die.
+The last ``make pnr-spm`` ended global placement at a wire length of 2.02e7
+um, with a routing estimate of 1.64 times the target in its worst 1 percent
+of the die. That run stopped before global routing (Not run, below), so
+the arrangement still has no routed result.
 
 Results
 ~~~~~~~
@@ -2689,46 +2699,43 @@ Not run
   with the element kept as a module. ``bw_ggu``
   as a whole was not synthesized alone, and ``bw_reg`` and the top-level
   glue have no figure at low effort.
-* ``bw_spm`` has no completed layout on this RTL. Its synthesis in ``make
-  pnr-spm`` (15 lanes, with the aim) gave 353,234 cells, +791 ps between
-  registers and -7 ps from ``lane_req_addr`` to ``lane_req_ready`` under the
-  unit-alone port budget, with a layout estimate of +33 ps. Three earlier
-  layouts on three threads were stopped by the kernel's out-of-memory killer
-  in global placement, at 4.3 to 5.2 GB, on a machine whose other jobs left
-  0 to 8 GB free. On this RTL ``make pnr-spm`` ran on four threads with 8 GB
-  reserved. Synthesis took 0.6 minutes and global placement 13.7 minutes at
-  a peak of 5.5 GB, on a 723 um square die with the macros in the columns
-  above. Placement and the clock tree completed (1,692 clock buffers and
-  129,706 hold buffers, 778,504 instances with taps). Global routing began 29
-  minutes into the run with an overflow of 10.1 million tracks on 1.53
-  million gcell edges, still had 6.9 million after 9 of its 30 extra
-  iterations, and was stopped there, 41 minutes into the run.
+* ``bw_spm`` has no completed layout. Its synthesis in ``make pnr-spm``
+  (15 lanes, with the aim) gave 353,096 cells and 39,019 registers, with a
+  layout estimate that meets the clock by 1 ps from ``lane_req_addr[103]``
+  to ``lane_req_ready[7]``. The last run took six threads. Global placement
+  took 25 minutes at a peak of 5.3 GB on the 647 um die, and its timing
+  repair added 14,093 buffers. The clock-tree step was stopped after 53
+  minutes at 9.7 GB, in the legalization after hold repair, so global
+  routing was not reached on the 647 um die. The earlier run on the 723 um
+  die began global routing with an overflow of 10.1 million tracks on 1.53
+  million gcell edges and was stopped with 6.9 million left.
   No routed netlist exists, so ``make pnr-equiv-spm`` was not run.
-* The clock tree of ``bw_spm`` has 1,692 buffers in 15 levels and a latency
-  of 809 to 836 ps at WC, over five times that of the routed ``bw_reg``
-  (155 ps), on a die of 723 um a side. The port budgets of the constraints
-  count from the clock root and stand for a tree of the latency of the other
-  units, so on this die they fail in both directions:
+* The clock tree of ``bw_spm`` has a latency of 733 to 759 ps at WC, about
+  five times that of the routed ``bw_reg`` (155 ps). The port budgets of the
+  constraints count from the clock root and stand for a tree of the latency
+  of the other units, so on this die they fail in both directions:
 
-  * Hold. The minimum input delay is 60 ps, so before repair 20,398
-    endpoints missed hold, the worst by 690 ps from ``lane_req_wdata`` into
-    ``g_bank[1].cmd_wdata[170]``. Each write-data bit of a lane fans out to
-    all 28 banks. Hold repair after the clock tree stopped at its limit of
-    129,706 inserted buffers, and the report after the clock tree still
-    shows -527 ps at WC from ``lane_req_addr[142]`` into
-    ``g_response[10].bank_pipe[0][4]`` and -357 ps for the removal of
-    ``u_arb.older[196]`` from ``rst_n``.
-  * Setup. A path from a register to an output starts 809 ps or more after
-    the clock root and must arrive 40 percent of the cycle before the next
-    edge.
-    The report after the clock tree shows -412 ps at WC from
-    ``g_bank[1].cmd_wstrb[51]`` to ``lane_req_ready[10]``, and a total of
-    -10,542 ps. With ideal clocks the placed netlist had missed by 744 ps
-    from ``lane_req_addr[105]`` into ``g_bank[7].cmd_wdata[478]``, a path
-    that the tree's latency at the capturing register then relieved.
+  * Setup. After the tree, setup repair met every endpoint but the 15
+    ``lane_req_ready`` outputs. The worst is -862 ps from
+    ``lane_req_addr[80]`` to ``lane_req_ready[4]``. A lane's ready depends on
+    its own address in the same cycle because a read returns its data a
+    fixed four cycles after acceptance (``BW_SPM_RD_LAT``), and the fetch
+    units of ``bw_mx``, ``bw_tile``, ``bw_smp`` and ``bw_vec`` count on that.
+    A register slice at the port would vary the latency, so we did not add
+    one.
+  * Hold. The minimum input delay is 60 ps, so before repair 20,551
+    endpoints missed hold. Each write-data bit of a lane fans out to all 28
+    banks, and the same paths have little setup slack left, so padding them
+    by the tree's latency takes setup away. The stock repair stopped at its
+    limit of 127,133 buffers with the removal of ``lane_rsp_valid[7]`` from
+    ``rst_n`` still 615 ps short. The second pass, with the cap raised to
+    half the instances, added 126,574 more and left the inputs up to 577 ps
+    short (into ``g_response[9].bank_pipe[0][4]``). The router reported that
+    the rows beside the crossbar were packed where 2,993 hold fixes wanted
+    their cells, so each fix moved cells that cost setup, and setup at
+    ``lane_req_ready`` fell from -862 to -900 ps.
 
-  The constraints were not changed for this unit. The clock-tree step took
-  13.0 minutes at a peak of 8.5 GB.
+  The constraints were not changed for this unit.
 * ``bw_smp`` and ``bw_tile`` were not laid out on this RTL. They synthesize
   to 0.85 and 0.99 million cells, two to three times ``bw_spm``, so neither
   was started on the machine that could not hold the layout of ``bw_spm``.

@@ -210,7 +210,7 @@ aim say so.
 | FP operators alone at 384 MHz | no negative register-to-register slack | every operator met, before the synthesis aim: fused multiply-add +307 ps (+278 with the aim, after its exponent difference was written out), multiplier +890, adder +558, FP16 multiply-add +282 (with the aim, after the deferred rounding), reciprocal +424, root +45, exponential +176, integer conversion +422 ps | `make synth-fp32-fma`, `make synth-fp`, `make synth-fp-mac` |
 | Units at 384 MHz | no negative register-to-register slack | met with the synthesis aim by `bw_mx` at `MX_DIM=8` (+26 ps, was -172) and at `MX_DIM=32` (+50 ps, `make synth-part-mx`), `bw_mx_pe` +257, `bw_tile` +168, `bw_ggu_pipe` +190, `bw_ggu_backproj` +125, `bw_ggu_extrinsic` +212, `bw_dcache` +143, `bw_cmd` +243, `bw_vec` +244 and `bw_smp` +42 (in the third stage of the matching cost's `bw_fp16_mac`, which has missed by up to 54 ps in runs of nearly the same RTL, see known issues), `bw_reg` +1,044 | `make synth-<unit>` and the rows of `doc/implementation.rst` |
 | One Gaussian pipeline | at most 300,000 cells | 396,498 (381,217 before the sums of `bw_ggu_mul` were written out) | `make synth-ggu-pipe` |
-| Layout at `MX_DIM=8`, `GGU_PIPES=8`, unit by unit | routed, no DRC violation, no negative slack at WC and BC, proved equal to the RTL | under port constraints with a driving cell on every input, a load on every output and the reset on the common input budget, met in full by `bw_reg` (+204 ps setup at WC, +22 ps hold at BC), `bw_cmd` (+671, +18), `bw_wr` (+11, +21), `bw_dma` (+26, +11), `bw_dcache` (+148, +11), `bw_mx_pe` (+451, +19), `bw_vec_lanes_fma`, the multiply-add lanes of `bw_vec` (+25, +16), and `bw_smp_dot`, the matching-cost dot product of `bw_smp` (+738, +18); routed and proved but 19 ps short of setup at WC on an input-to-output path for `bw_tile_lane`, the probe lane of `bw_tile` (-19, +15); routed with no DRC violation and timing met for `bw_ggu_pipe` (+271, +17), whose routed netlist is proved equal to its synthesized one but whose proof against the RTL is undecided; `bw_spm` placed with its clock tree but not routed, under the earlier constraints without port drives and loads; and the rest of `bw_vec`, `bw_tile` and `bw_smp` without a target (see known issues) | `make pnr-<unit>`, `make pnr-report` |
+| Layout at `MX_DIM=8`, `GGU_PIPES=8`, unit by unit | routed, no DRC violation, no negative slack at WC and BC, proved equal to the RTL | under port constraints with a driving cell on every input, a load on every output and the reset on the common input budget, met in full by `bw_reg` (+204 ps setup at WC, +22 ps hold at BC), `bw_cmd` (+671, +18), `bw_wr` (+11, +21), `bw_dma` (+26, +11), `bw_dcache` (+148, +11), `bw_mx_pe` (+451, +19), `bw_vec_lanes_fma`, the multiply-add lanes of `bw_vec` (+25, +16), and `bw_smp_dot`, the matching-cost dot product of `bw_smp` (+738, +18); routed and proved but 19 ps short of setup at WC on an input-to-output path for `bw_tile_lane`, the probe lane of `bw_tile` (-19, +15); routed with no DRC violation and timing met for `bw_ggu_pipe` (+271, +17), whose routed netlist is proved equal to its synthesized one but whose proof against the RTL is undecided; `bw_spm` placed with its clock tree but not routed, 900 ps short of setup at `lane_req_ready` and 577 ps short of hold at its inputs; and the rest of `bw_vec`, `bw_tile` and `bw_smp` without a target (see known issues) | `make pnr-<unit>`, `make pnr-report` |
 | RTL line and branch coverage | 90% | 98.9% of lines and 97.9% of branches merged over the unit and top-level tests, every unit above 90% (lowest `bw_mx`, 93.7% and 92.8%); 64 of 74 cover bins hit | `make coverage` (`make coverage-units`, `make coverage-top`, `make coverage-report`) |
 | Long top-level cases at 200 and 400 cycles of latency | complete, bit-exact | `e2e_medium` (13,558,112 and 13,912,439 cycles), `big_map` (4,387,713 and 4,445,735) and `t32_c256_d256` (6,377,196 and 6,830,252) pass at both on this RTL | `make test-top-long` |
 | Whole block at full size | no negative register-to-register slack at 384 MHz | by part on this RTL: `bw_ggu` -81 ps (12.8 million cells, was -558 from one dispatcher register broadcast to 32 pipelines and then -48), `bw_mx` +50 ps (was -294 in the elements and -274 in the drain); the other parts from the last whole run, where `bw_smp` missed by 27 ps and the rest met; the whole block was not summed again | `make synth-part-ggu`, `make synth-part-mx`, `make synth` |
@@ -269,9 +269,17 @@ with its reason. Failing top-level cases stay in the suite and are listed in
   `bw_fp32_rsqrt` and `bw_fp32_mul` miss from an input by up
   to 144 ps when synthesized alone, under the 40 percent port budget, and
   every user feeds them from a register.
-- `bw_spm` misses by 7 ps from `lane_req_addr` to `lane_req_ready` with
-  ideal clocks, before repair and under the unit-alone port budget (`make
-  pnr-spm`, synthesis step). Its layout estimate meets the clock by 33 ps.
+- `bw_spm` meets the clock by 1 ps by the synthesis estimate of its
+  layout (`make pnr-spm`, synthesis step, 353,096 cells), on the path from
+  `lane_req_addr` to `lane_req_ready`. A read returns its data exactly four
+  cycles after it is accepted (`BW_SPM_RD_LAT`), and the fetch units of
+  `bw_mx`, `bw_tile`, `bw_smp` and `bw_vec` count on that. A lane's ready
+  therefore depends on its own address in the same cycle, through the bank
+  decode and the aging arbiter, and the port budgets of the unit alone leave
+  that path about 470 ps. A register slice at each lane's port would take
+  the path off, but the latency would then vary with bank conflicts, and
+  every client would have to take its data by `lane_rsp_valid`. That is a
+  change of the scratchpad's interface, so the RTL was left as it is.
 - `make accuracy` fails on its directed set of L0 and L1 representatives
   whose absorbed SH cancel: up to 63.7 FP16 ulp at coefficient magnitudes of
   2^8 (2.83 ulp at 2^4 and below), every output within the bound the
@@ -415,14 +423,21 @@ with its reason. Failing top-level cases stay in the suite and are listed in
   `rd_attr` to `rd_data`, an input-to-output path that the unit-alone port
   budgets leave about 470 ps, after three attempts (-67 ps at medium
   synthesis effort, -19 at high effort, -27 at high effort aiming at 0.8 of
-  the period). Inside `bw_tile` that select lies between registers. Under
-  the earlier constraints, `bw_spm` got through placement and its
-  clock tree on four threads at a peak of 8.5 GB (`make pnr-spm`), and was
-  stopped in global routing with the routes far over capacity. Its clock
-  tree has a latency of 809 to 836 ps on a 723 um die, so the port budgets
-  of the unit alone, which count from the clock root, leave hold short by
-  up to 527 ps at its inputs after 129,706 hold buffers and setup short by
-  412 ps at `lane_req_ready`. It has no routed netlist and no proof.
+  the period). Inside `bw_tile` that select lies between registers.
+  `make pnr-spm` fails. At 50 percent utilization the die is 647 um a side (723 um at 40
+  percent), and the clock tree has a latency of 733 to 759 ps at WC (809 to
+  836 ps before). The port budgets of the unit alone count from the clock
+  root, so they are short in both directions. After the tree, setup at WC
+  met everywhere but at the 15 `lane_req_ready` outputs, the worst by 862
+  ps from `lane_req_addr[80]` to `lane_req_ready[4]`. Hold repair put in
+  253,700 buffers in two passes (the second past the usual cap) and still
+  left the inputs up to 577 ps short, the worst into
+  `g_response[9].bank_pipe[0][4]`, with setup at `lane_req_ready` down to
+  -900 ps. The padding fights setup in the packed rows beside the
+  crossbar. The run was stopped in the legalization after that repair, 83
+  minutes in, at 9.7 GB, so global routing was not reached on this die. The
+  last routing, on the 723 um die, was far over capacity. It has no routed
+  netlist and no proof.
   `bw_vec`, `bw_tile` and `bw_smp` (1.33, 1.1 and 0.85 million cells) are
   too large for a flat layout within the 9 GB a layout job may take, so
   only their repeated elements are laid out: the 32 fused multiply-adds

@@ -66,6 +66,10 @@ UTILIZATION_bw_ggu = 55
 # bw_smp at 40 percent had a core of 860 um a side, with 32 RAMs and five elements, and a clock tree
 # of 667 to 1,056 ps at WC.
 UTILIZATION_bw_smp = 60
+# bw_spm at 40 percent had a die of 723 um and a clock tree of 809 to 836 ps at WC. At 50 percent the
+# die is about 645 um, and the macro columns still leave about 250 um in the middle for the arbiter
+# and the response crossbar, which a higher utilization would squeeze into a region too narrow to route.
+UTILIZATION_bw_spm = 50
 export CORE_UTILIZATION ?= $(or $(UTILIZATION_$(DESIGN_NAME)),40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
@@ -80,6 +84,7 @@ HOLD_BUFFER_PERCENT_bw_mx = 50
 HOLD_BUFFER_PERCENT_bw_ggu = 50
 HOLD_BUFFER_PERCENT_bw_tile = 50
 HOLD_BUFFER_PERCENT_bw_smp = 50
+HOLD_BUFFER_PERCENT_bw_spm = 50
 ifneq ($(HOLD_BUFFER_PERCENT_$(DESIGN_NAME)),)
 export HOLD_BUFFER_PERCENT = $(HOLD_BUFFER_PERCENT_$(DESIGN_NAME))
 export POST_CTS_TCL = $(abspath $(SYN_DIR))/hold_cts.tcl

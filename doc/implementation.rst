@@ -1786,13 +1786,16 @@ That is far past the 40,000 cells at which a layout is taken unit by unit, so
   gives it at the layout size, runs the flow to the final layout, and proves
   the routed netlist equal to the RTL. The units are ``reg``, ``cmd``,
   ``wr``, ``dma``, ``dcache`` and ``spm``.
-* ``bw_mx``, ``bw_ggu`` and ``bw_vec`` are laid out as their repeated
-  element (``make pnr-mx_pe``, ``make pnr-ggu_pipe`` and
-  ``make pnr-vec_lanes_fma``), because a flat layout of any of them would not
-  finish within an hour. The rest of those units (the drain, the issue logic,
-  the pipeline scheduler, and the other stages, the accumulators and the
-  sequencers of the vector unit) has no target yet, because it needs an
-  abstract of the element to be placed around.
+* ``bw_mx`` is laid out hierarchically (``make pnr-mx``): its processing
+  element ``bw_mx_pe`` is laid out once (``make pnr-mx_pe``), and the unit
+  around it places the element's abstract 64 times, as described under
+  "Hierarchical layout" below.
+* ``bw_ggu`` and ``bw_vec`` are laid out as their repeated element
+  (``make pnr-ggu_pipe`` and ``make pnr-vec_lanes_fma``), because a flat
+  layout of either would not finish within an hour. The rest of those units
+  (the pipeline scheduler, and the other stages, the accumulators and the
+  sequencers of the vector unit) has no target yet. It can be laid out with
+  the same hierarchical flow once the unit names its element.
 * ``bw_tile`` and ``bw_smp`` are laid out as their repeated elements, the
   probe lane ``bw_tile_lane`` (ten in a tile, ``make pnr-tile_lane``) and the
   matching-cost dot product ``bw_smp_dot`` (``make pnr-smp_dot``). Their flat
@@ -1805,17 +1808,83 @@ That is far past the 40,000 cells at which a layout is taken unit by unit, so
   channels, the homography, the tap cache and the control) has no layout
   target. The sampler channels are written inline in ``bw_smp_exec`` and
   are not a module that could be laid out alone.
-* ``make pnr`` runs every unit, one after the other, and then
-  ``make pnr-report``. That runs ``syn/pnr_table.py``, which reads each
-  unit's reports and writes the table below to ``build/pnr/table.rst``. A
-  missing report, a line it cannot parse, a failed or undecided proof, a
-  negative slack, an unrouted net or a DRC violation fails the target.
+* ``make pnr`` lays out the elements and the other units first, then the
+  units that place elements, and then runs ``make pnr-report``. A unit that
+  fails does not stop the others, and the target fails at the end.
+  ``PNR_JOBS`` (1 by default) sets how many layouts run at once within each
+  of the two rounds. ``make pnr-report`` runs ``syn/pnr_table.py``, which
+  reads each unit's reports and writes the table below to
+  ``build/pnr/table.rst``. A missing report, a line it cannot parse, a
+  failed or undecided proof, a negative slack, an unrouted net, a DRC
+  violation, or a port or endpoint without its constraints fails the target.
 
 The figures come from a report that ``syn/pnr_report.tcl`` writes at the end
 of the flow (``POST_FINAL_REPORT_TCL``): the worst setup and hold slack at
-each corner, the cells without fill and taps, their area and the core
-utilization, and the signal nets with pins but no wire. DRC violations are
-counted in the router's own report.
+each corner, the cells without fill and taps (macros included) and the
+number of macros, their area and the core utilization, and the signal nets
+with pins but no wire. It also runs ``check_setup`` and counts the inputs
+that lack a minimum or a maximum delay, the outputs that lack either, and the
+unconstrained endpoints (``6_check_setup.rpt`` lists them). DRC violations
+are counted in the router's own report. Rows laid out before the count was
+added have no such lines and fail the table until they are laid out again.
+
+Hierarchical layout
+~~~~~~~~~~~~~~~~~~~
+
+A unit that is too large for a flat layout is laid out in two levels, from
+the same ``syn/config.mk`` and ``syn/bw_top.sdc``. Its repeated module is an
+element, laid out once, and the unit (the parent) places the element's
+abstract as a macro at each of its instances. The Makefile keeps the unit
+settings in one block:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variable
+     - Meaning
+   * - ``PNR_UNITS``
+     - every layout of ``make pnr``, elements and parents included
+   * - ``PNR_TOP_<unit>``
+     - the module laid out (``bw_<unit>`` by default)
+   * - ``PNR_PARAMS_<unit>``
+     - its parameters at the layout size
+   * - ``PNR_MACROS_<unit>``
+     - the elements that the unit places as macros, which makes it a parent
+       (``PNR_MACROS_mx := mx_pe``)
+
+An element is laid out with its power grid and its signal routes on M5 and
+below (``LAYOUT_ELEMENT=1``), so that the parent can run its M6 stripes over
+it. When its flow has finished, ``make pnr-abstract-<element>`` writes
+``build/pnr/<element>/abstract/`` from the router's final database:
+
+* ``<module>.lef``, the abstract with every used layer blocked over the die;
+* ``<module>_WC.lib`` and ``<module>_BC.lib``, timing models of the routed
+  and extracted layout at each corner, written from the final SDC without
+  its port drives, because those name the slow library;
+* ``<module>.gds``, the final GDS.
+
+``make pnr-<element>`` writes the abstract as its last step, also where the
+element's proof or a check of its row fails, so the parent can still be laid
+out while the element's own row reports the miss.
+
+``make pnr-<parent>`` first makes any abstract that is missing by laying out
+the element. It then synthesizes the parent with each element module as a
+black box bound to the element's WC model and LEF, runs the flow with the
+abstracts added to the LEFs, to the Liberty files of each corner and to the
+GDS, and proves the routed parent equal to the parent RTL with the element
+modules black boxes on both sides, compared at their pins. The element's
+own proof is its own row. A parent gets its own power grid
+(``syn/pdn_parent.tcl``): M6 stripes over the elements joined to their M5
+grid, and M5 stripes over any RAM, whose supply pins are on M4. The
+stitched gate-level netlist takes a parent's elements from their own layout.
+
+Macro placement is automatic unless the unit names a script. ``bw_mx``
+places its elements with ``syn/macro_grid.tcl`` in an 8 by 8 grid in the
+order of the RTL's array (column ``g_col[j]``, row ``g_row[i]``), with 10 um
+channels on whole rows and whole M5 stripe pitches, and its two activation
+RAMs in a column to the left of the grid. The automatic placer had left
+channels of uneven width, and in one of them a RAM stood 1 um from another
+macro, where the power grid could not reach the rows (PDN-0179).
 
 Constraints
 ~~~~~~~~~~~
@@ -1929,8 +1998,16 @@ Results
 Every row was synthesized with the aim inside the clock (``SYN_AIM``), as
 ``make synth-<unit>`` does, and taken with the make target in its last
 column and ``make pnr-report``. The rows of ``bw_wr``, ``bw_dma``,
-``bw_mx_pe``, ``bw_vec_lanes_fma``, ``bw_tile_lane``, ``bw_smp_dot`` and
-``bw_ggu_pipe`` were laid out on two threads under the constraints above.
+``bw_vec_lanes_fma``, ``bw_tile_lane``, ``bw_smp_dot`` and
+``bw_ggu_pipe`` were laid out on two threads under the constraints above,
+before elements were laid out on M5 and below and before the report counted
+unconstrained ports, so they were not laid out under the flow of this
+table. ``bw_mx_pe`` and ``bw_mx`` were laid out on four threads with
+``make pnr PNR_UNITS="mx_pe mx" PNR_THREADS=4``, and the proof of ``bw_mx``
+was run again with ``make pnr-equiv-mx`` after the stage files of the proof
+got the declarations of the black boxes. The generated table has two more
+columns, the macros (66 in ``bw_mx``, the elements and two RAMs) and the
+unconstrained ports and endpoints (0 in both rows that have the count).
 Runs of ``make pnr-tile_lane`` and ``make pnr-vec_lanes_fma`` after the
 effort was set in the Makefile gave the same figures. The rows of
 ``bw_reg``, ``bw_cmd`` and ``bw_dcache`` were laid out again after their RTL
@@ -2001,17 +2078,29 @@ not laid out read "not run" in the generated table and are left out here:
      - proved
      - ``make pnr-dma``
    * - ``bw_mx_pe``
-     - 4,244
+     - 4,232
      - 552
-     - 43.4
-     - +451
+     - 43.3
+     - +542
      - +40
-     - +1294
+     - +1270
      - +19
      - 0
      - 0
      - proved
      - ``make pnr-mx_pe``
+   * - ``bw_mx`` (64 ``bw_mx_pe``)
+     - 355,284
+     - 149,133
+     - 65.9
+     - +33
+     - +35
+     - +421
+     - +18
+     - 0
+     - 0
+     - proved
+     - ``make pnr-mx``
    * - ``bw_tile_lane``
      - 110,731
      - 14,165
@@ -2103,12 +2192,60 @@ hold check is the data input of a beat-array macro
 (``u_rob.r_data_q[108]``). Under the earlier constraints it had +74 ps and
 +16 ps.
 
-The processing element of ``bw_mx`` (``make pnr-mx_pe``) meets every target
-(+451 ps setup at WC, +19 ps hold at BC). None of its registers takes the
-reset and its worst paths lie between registers, so the new constraints
-barely move it. After routing, the worst setup path at WC is the 32-bit add
-of the INT8 sum (``int_c_s2[0]`` into ``int_sum_s3[31]``). The whole run,
-from synthesis to the proof, took under two minutes.
+The processing element of ``bw_mx`` (``make pnr-mx_pe``) is laid out as an
+element, with its grid and routes on M5 and below, and meets every target
+(+542 ps setup at WC, +19 ps hold at BC, on a die of 39.8 um a side). None
+of its registers takes the reset and its worst paths lie between registers.
+In the layout before the element settings it had +451 ps, with the worst
+setup path at WC in the 32-bit add of the INT8 sum (``int_c_s2[0]`` into
+``int_sum_s3[31]``). The flow took 17 seconds, the proof under a minute and
+the abstract 15 seconds.
+
+``bw_mx`` at ``DIM=8`` (``make pnr-mx``) is laid out with its 64 elements
+as macros and meets every target: +33 ps setup at WC, +35 ps hold at WC,
++421 ps setup at BC and +18 ps hold at BC, every net routed, no DRC
+violation, and every port and endpoint constrained. The 355,284 cells count
+the 64 elements and the two activation RAMs as one each. Synthesis of the
+parent around the black boxes gave 206,506 cells (+149 ps between registers
+in its own report) in about five minutes, and the flow took 16 minutes on
+four threads at a peak of 3.8 GB. The worst setup check at WC is the input path into
+``u_afetch.u_queue.count[3]``, and the worst hold check at BC is
+``u_drain.mid_scale[2][80]``. Both proof jobs end with a proof
+(``make pnr-equiv-mx``), with the 64 elements and the two RAMs compared at
+their pins: the RTL against the synthesized netlist in 858 s at 3.0 GB, and
+the synthesized netlist against the routed one in 18 s at 0.9 GB. Before
+the stage files got the box declarations, eqcheck left the whole ladder out
+and the first job was still searching after about 10 minutes, when it was
+stopped.
+A run with ``EQ_RSS_GB=3.5`` lost its ladder to the memory share after
+about 15 minutes. With ``EQ_RSS_GB=4`` the ladder was read in part ("time
+or memory ran short while it was read") and the job still ended with a
+proof.
+
+The clock tree sets the cost of this layout. In the final timing its latency
+is 255 to 521 ps at WC and 159 to 313 ps at BC, with the two RAMs reached
+first and the transpose banks of ``u_afetch`` and ``u_bfetch`` last. Every input of the unit starts at the 60 ps minimum
+delay, and each input bit fans out to many registers (the transpose
+entries alone are 16,384 of the 22,920 endpoints that missed hold after the
+tree), so hold repair pads each of them by about the tree's latency. We
+took these steps, in order:
+
+* At 40 percent utilization the die was 587 um a side and the tree 496 to
+  734 ps at WC. Hold repair stopped at its cap of 60,538 buffers (20
+  percent of the instances) with hold still missed by up to 653 ps at BC
+  (``op_desc[174]`` into ``q_desc[174]``). That layout also left the supply
+  pins of the two RAMs unconnected, which the flow's power check reported
+  (PSM-0069), and which ``syn/pdn_parent.tcl`` now mends.
+* At 60 percent (``UTILIZATION_bw_mx``) the die is 480 um a side. Hold
+  repair after the tree again stopped at its cap, with 906 endpoints left.
+* Two hooks (``syn/hold_cts.tcl``, ``syn/hold_grt.tcl``) go on with the
+  same repair and the same 20 ps margin up to 50 percent of the instances
+  in added buffers (``HOLD_BUFFER_PERCENT_bw_mx``). The constraints are
+  unchanged.
+
+The final layout holds 80,432 hold buffers, about a quarter of its cells.
+Registering the inputs once before their fan-out would cut that number, but
+it adds a cycle at the unit's ports and was not done.
 
 ``make gate-reset-wr`` and ``make gate-reset-dma`` pass on both the
 synthesized netlist and the routed one (``GATE_NETLIST`` set to
@@ -2750,8 +2887,7 @@ Not run
 * ``make pnr`` as a whole was not run. ``make pnr-report`` fails on the
   undecided proof of ``bw_ggu_pipe`` and on the missing reports of the units
   without a layout.
-* The parts of ``bw_mx`` and ``bw_ggu`` around the repeated element have no
-  layout target.
+* The part of ``bw_ggu`` around the repeated element has no layout target.
 * ``fence_only`` is the only case of ``make gate-top`` that has run on the
   whole stitched netlist, and neither stitched target has run on the kit's
   cell models (``GATE_MODELS=kit``).

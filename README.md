@@ -141,7 +141,7 @@ is in the known issues at the end, with its best figure.
 | `make perf-mx-top`, `perf-mx-ring-top`, `perf-smp-top`, `perf-records-top` | throughput through the top level, from the performance counters |
 | `make coverage` | line and branch coverage of the unit and top-level tests in Verilator, and the test plan's cover points |
 | `make synth`, `make synth-<unit>`, `make synth-fp` | synthesis of the whole block at full size (bottom-up, by unit), of one unit, or of each FP operator alone |
-| `make pnr`, `make pnr-<unit>` | layout of each unit at `MX_DIM=8`, `GGU_PIPES=8`, with the equivalence check of the routed netlist, and the layout table (`make pnr-report`) |
+| `make pnr`, `make pnr-<unit>` | layout of each unit at `MX_DIM=8`, `GGU_PIPES=8`, with the equivalence check of the routed netlist, and the layout table (`make pnr-report`); repeated elements first, each writing an abstract, then the units that place them as macros (`bw_mx` with 64 `bw_mx_pe`), `PNR_JOBS` layouts at once (Implementation, section "Layout") |
 | `make gate-reset`, `make gate-reset-<unit>` | the synthesized (and, where laid out, routed) netlists of `bw_reg`, `bw_cmd`, `bw_wr`, `bw_dma` and `bw_spm`, and the stitched netlist of the layout build (`gate-reset-top`), leaving reset from unknown values |
 | `make gate-top` | top-level cases on the stitched netlist of the layout build (every unit's routed or synthesized netlist under the synthesized top-level glue), on lean cell models (`GATE_MODELS=kit` for the kit's) |
 | `make gate-cells` | each lean cell model of the gate-level runs compared with the kit's own model in the simulator |
@@ -210,7 +210,7 @@ aim say so.
 | FP operators alone at 384 MHz | no negative register-to-register slack | every operator met, before the synthesis aim: fused multiply-add +307 ps (+278 with the aim, after its exponent difference was written out), multiplier +890, adder +558, FP16 multiply-add +282 (with the aim, after the deferred rounding), reciprocal +424, root +45, exponential +176, integer conversion +422 ps | `make synth-fp32-fma`, `make synth-fp`, `make synth-fp-mac` |
 | Units at 384 MHz | no negative register-to-register slack | met with the synthesis aim by `bw_mx` at `MX_DIM=8` (+26 ps, was -172) and at `MX_DIM=32` (+50 ps, `make synth-part-mx`), `bw_mx_pe` +257, `bw_tile` +168, `bw_ggu_pipe` +190, `bw_ggu_backproj` +125, `bw_ggu_extrinsic` +212, `bw_dcache` +143, `bw_cmd` +243, `bw_vec` +244 and `bw_smp` +42 (in the third stage of the matching cost's `bw_fp16_mac`, which has missed by up to 54 ps in runs of nearly the same RTL, see known issues), `bw_reg` +1,044 | `make synth-<unit>` and the rows of `doc/implementation.rst` |
 | One Gaussian pipeline | at most 300,000 cells | 396,498 (381,217 before the sums of `bw_ggu_mul` were written out) | `make synth-ggu-pipe` |
-| Layout at `MX_DIM=8`, `GGU_PIPES=8`, unit by unit | routed, no DRC violation, no negative slack at WC and BC, proved equal to the RTL | under port constraints with a driving cell on every input, a load on every output and the reset on the common input budget, met in full by `bw_reg` (+204 ps setup at WC, +22 ps hold at BC), `bw_cmd` (+671, +18), `bw_wr` (+11, +21), `bw_dma` (+26, +11), `bw_dcache` (+148, +11), `bw_mx_pe` (+451, +19), `bw_vec_lanes_fma`, the multiply-add lanes of `bw_vec` (+25, +16), and `bw_smp_dot`, the matching-cost dot product of `bw_smp` (+738, +18); routed and proved but 19 ps short of setup at WC on an input-to-output path for `bw_tile_lane`, the probe lane of `bw_tile` (-19, +15); routed with no DRC violation and timing met for `bw_ggu_pipe` (+271, +17), whose routed netlist is proved equal to its synthesized one but whose proof against the RTL is undecided; `bw_spm` placed with its clock tree but not routed, under the earlier constraints without port drives and loads; and the rest of `bw_vec`, `bw_tile` and `bw_smp` without a target (see known issues) | `make pnr-<unit>`, `make pnr-report` |
+| Layout at `MX_DIM=8`, `GGU_PIPES=8`, unit by unit | routed, no DRC violation, no negative slack at WC and BC, proved equal to the RTL | under port constraints with a driving cell on every input, a load on every output and the reset on the common input budget, met in full by `bw_reg` (+204 ps setup at WC, +22 ps hold at BC), `bw_cmd` (+671, +18), `bw_wr` (+11, +21), `bw_dma` (+26, +11), `bw_dcache` (+148, +11), `bw_mx_pe` (+542, +19), `bw_mx` with its 64 elements as macros (+33, +18), `bw_vec_lanes_fma`, the multiply-add lanes of `bw_vec` (+25, +16), and `bw_smp_dot`, the matching-cost dot product of `bw_smp` (+738, +18); routed and proved but 19 ps short of setup at WC on an input-to-output path for `bw_tile_lane`, the probe lane of `bw_tile` (-19, +15); routed with no DRC violation and timing met for `bw_ggu_pipe` (+271, +17), whose routed netlist is proved equal to its synthesized one but whose proof against the RTL is undecided; `bw_spm` placed with its clock tree but not routed, under the earlier constraints without port drives and loads; and the rest of `bw_vec`, `bw_tile` and `bw_smp` without a target (see known issues) | `make pnr-<unit>`, `make pnr-report` |
 | RTL line and branch coverage | 90% | 98.9% of lines and 97.9% of branches merged over the unit and top-level tests, every unit above 90% (lowest `bw_mx`, 93.7% and 92.8%); 64 of 74 cover bins hit | `make coverage` (`make coverage-units`, `make coverage-top`, `make coverage-report`) |
 | Long top-level cases at 200 and 400 cycles of latency | complete, bit-exact | `e2e_medium` (13,558,112 and 13,912,439 cycles), `big_map` (4,387,713 and 4,445,735) and `t32_c256_d256` (6,377,196 and 6,830,252) pass at both on this RTL | `make test-top-long` |
 | Whole block at full size | no negative register-to-register slack at 384 MHz | by part on this RTL: `bw_ggu` -81 ps (12.8 million cells, was -558 from one dispatcher register broadcast to 32 pipelines and then -48), `bw_mx` +50 ps (was -294 in the elements and -274 in the drain); the other parts from the last whole run, where `bw_smp` missed by 27 ps and the rest met; the whole block was not summed again | `make synth-part-ggu`, `make synth-part-mx`, `make synth` |
@@ -397,7 +397,7 @@ with its reason. Failing top-level cases stay in the suite and are listed in
   were not replaced by new draws.
 - Layout (`make pnr`) is incomplete, so `make pnr` and `make pnr-report`
   fail. `bw_reg`, `bw_cmd`, `bw_wr`, `bw_dma`, `bw_dcache`, `bw_mx_pe`,
-  `bw_vec_lanes_fma` and `bw_smp_dot` meet every target under the port
+  `bw_mx`, `bw_vec_lanes_fma` and `bw_smp_dot` meet every target under the port
   constraints of `syn/bw_top.sdc` (a `BUFx2` driving every input, 5 fF on
   every output, the reset on the 40 percent input budget) and are proved
   equal to their RTL. The routed netlists of `bw_reg`, `bw_cmd`, `bw_wr`
@@ -427,10 +427,28 @@ with its reason. Failing top-level cases stay in the suite and are listed in
   too large for a flat layout within the 9 GB a layout job may take, so
   only their repeated elements are laid out: the 32 fused multiply-adds
   that the vector chain places twice, the probe lane of the tile, and the
-  matching-cost dot product of the sampler. The rest of `bw_mx`, `bw_ggu`,
-  `bw_vec`, `bw_tile` and `bw_smp` around the repeated element has no
-  target, because it needs an abstract of the element, and the sampler
-  channels are written inline in `bw_smp_exec`, not as a module.
+  matching-cost dot product of the sampler. The rest of `bw_ggu`, `bw_vec`,
+  `bw_tile` and `bw_smp` around the repeated element has no layout yet. The
+  hierarchical flow of `bw_mx` (`PNR_MACROS_<unit>`) serves them once each
+  names its element, and the sampler channels are written inline in
+  `bw_smp_exec`, not as a module. Elements are now laid out with their
+  grid and routes on M5 and below, and the layout report now counts ports
+  and endpoints without constraints, so every element row and every row
+  laid out before these changes must be laid out again. Of them only
+  `bw_mx_pe` was.
+- `bw_mx` at `DIM=8` is laid out hierarchically, with its 64 `bw_mx_pe`
+  as macros (`make pnr-mx`), and meets every layout target: +33 ps setup at
+  WC, +18 ps hold at BC, every net routed, no DRC violation, every port and
+  endpoint constrained (355,284 cells, 3.8 GB). The routed parent is proved
+  equal to its RTL with the elements compared at their pins (`make
+  pnr-equiv-mx`, 858 s and 3.0 GB for the first job). Its clock tree
+  reaches 255 to 521 ps at WC on a 480 um die, so every input, which starts
+  at the 60 ps minimum delay, is padded by about that latency at each of
+  its registers. Hold repair needs 80,432 buffers, about a quarter of the
+  cells, past the flow's own cap of 20 percent of the instances, so the
+  unit raises the cap to 50 percent in two hooks of the flow. The margins
+  and constraints are unchanged. Registering each input once before its
+  fan-out would cut the buffers but adds a cycle at the unit's ports.
 - `prev_word` (512 bits) of `bw_dma_st` never reaches an output, because on
   odd beats the window shift drops the half it feeds. Synthesis keeps it and
   the router removes it.

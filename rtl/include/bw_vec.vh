@@ -155,6 +155,7 @@ localparam [4:0] BW_VEC_P_ST9 = 5'd25;
 localparam [4:0] BW_VEC_P_END = 5'd26;
 
 localparam BW_VEC_ADD_LAT = BW_FP32_ADD_LAT;
+localparam BW_VEC_LANES_ADD_LAT = BW_VEC_ADD_LAT + 1;  // operands registered at the lanes' inputs
 localparam BW_VEC_FMA_LAT = BW_FP32_FMA_LAT;
 localparam BW_VEC_MUL_LAT = BW_FP32_MUL_LAT;
 localparam BW_VEC_ROOT_LAT = (BW_FP32_RECIP_LAT > BW_FP32_RSQRT_LAT) ? BW_FP32_RECIP_LAT :
@@ -164,7 +165,7 @@ localparam BW_VEC_CONTEXTS = 8;
 localparam BW_VEC_SLOTS = BW_VEC_GROUP * BW_VEC_CONTEXTS;
 localparam BW_VEC_ACC_SPACING = BW_VEC_FMA_LAT + 2;  // accumulator RAM read a cycle ahead
 localparam BW_VEC_EXP_LAT = BW_FP32_EXP_LAT;
-localparam BW_VEC_CHAIN_LAT = 2 * BW_VEC_FMA_LAT + BW_VEC_EXP_LAT + BW_VEC_ADD_LAT +
+localparam BW_VEC_CHAIN_LAT = 2 * BW_VEC_FMA_LAT + BW_VEC_EXP_LAT + BW_VEC_LANES_ADD_LAT +
     BW_VEC_ROOT_LAT + BW_VEC_MUL_LAT + 1;
 localparam BW_VEC_WQ_DEPTH = 64;  // entries of one or two words
 localparam BW_VEC_CQ_DEPTH = 32;  // entries of one or two commits

@@ -46,7 +46,7 @@ module bw_vec_chain #(
   localparam LAST = BW_VEC_CHAIN_LAT;
   localparam C_E = BW_VEC_FMA_LAT;
   localparam C_A2 = C_E + BW_VEC_EXP_LAT;
-  localparam C_R = C_A2 + BW_VEC_ADD_LAT;
+  localparam C_R = C_A2 + BW_VEC_LANES_ADD_LAT;
   localparam C_M2 = C_R + BW_VEC_ROOT_LAT;
   localparam C_F3 = C_M2 + BW_VEC_MUL_LAT;
   localparam C_O = C_F3 + BW_VEC_FMA_LAT;
@@ -237,15 +237,12 @@ module bw_vec_chain #(
   wire [1023:0] a1_bypass;
 
   generate
-    for (g = 0; g < 32; g = g + 1) begin : g_exp
-      bw_fp32_exp u_exp (
+    for (g = 0; g < 2; g = g + 1) begin : g_exp
+      bw_vec_lanes_exp u_exp (
           .clk(clk),
           .rst_n(rst_n),
-          .en(1'b1),
-          .in_valid(1'b0),
-          .a(f1_y[g*32+:32]),
-          .out_valid(),
-          .y(e_y[g*32+:32])
+          .a(f1_y[g*512+:512]),
+          .y(e_y[g*512+:512])
       );
     end
   endgenerate
@@ -282,7 +279,7 @@ module bw_vec_chain #(
 
   bw_vec_delay #(
       .W(1024),
-      .N(BW_VEC_ADD_LAT)
+      .N(BW_VEC_LANES_ADD_LAT)
   ) u_e_bypass (
       .clk(clk),
       .d  (v_a2),
@@ -303,15 +300,12 @@ module bw_vec_chain #(
   wire [1023:0] a2_bypass;
 
   generate
-    for (g = 0; g < 32; g = g + 1) begin : g_recip
-      bw_fp32_recip u_recip (
+    for (g = 0; g < 2; g = g + 1) begin : g_recip
+      bw_vec_lanes_recip u_recip (
           .clk(clk),
           .rst_n(rst_n),
-          .en(1'b1),
-          .in_valid(1'b0),
-          .a(v_r[g*32+:32]),
-          .out_valid(),
-          .y(recip_y[g*32+:32])
+          .a(v_r[g*512+:512]),
+          .y(recip_y[g*512+:512])
       );
     end
 

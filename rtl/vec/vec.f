@@ -3,6 +3,8 @@ rtl/vec/bw_vec_delay.v
 rtl/vec/bw_vec_lanes_add.v
 rtl/vec/bw_vec_lanes_mul.v
 rtl/vec/bw_vec_lanes_fma.v
+rtl/vec/bw_vec_lanes_exp.v
+rtl/vec/bw_vec_lanes_recip.v
 rtl/vec/bw_vec_tree.v
 rtl/vec/bw_vec_acc.v
 rtl/vec/bw_vec_out.v

@@ -140,6 +140,12 @@ PNR_UNITS := reg cmd wr dma dcache spm mx_pe ggu_pipe vec_lanes_fma tile_lane sm
 PNR_TOP_mx_pe := bw_mx_pe
 PNR_TOP_ggu_pipe := bw_ggu_pipe
 PNR_TOP_vec_lanes_fma := bw_vec_lanes_fma
+# The other operator stages of the vector chain, as lanes of one operator
+PNR_UNITS += vec_lanes_add vec_lanes_mul vec_lanes_exp vec_lanes_recip
+PNR_TOP_vec_lanes_add := bw_vec_lanes_add
+PNR_TOP_vec_lanes_mul := bw_vec_lanes_mul
+PNR_TOP_vec_lanes_exp := bw_vec_lanes_exp
+PNR_TOP_vec_lanes_recip := bw_vec_lanes_recip
 PNR_PARAMS_reg := MX_DIM=8 GGU_PIPES=8
 PNR_PARAMS_spm := $(SYN_PARAMS_spm)
 PNR_TOP_tile_lane := bw_tile_lane

@@ -156,7 +156,7 @@ localparam [4:0] BW_VEC_P_END = 5'd26;
 
 localparam BW_VEC_ADD_LAT = BW_FP32_ADD_LAT;
 localparam BW_VEC_LANES_ADD_LAT = BW_VEC_ADD_LAT + 1;  // operands registered at the lanes' inputs
-localparam BW_VEC_FMA_LAT = BW_FP32_FMA_LAT;
+localparam BW_VEC_FMA_LAT = BW_FP32_FMA_LAT + 1;  // operands registered at the lanes' inputs
 localparam BW_VEC_MUL_LAT = BW_FP32_MUL_LAT;
 localparam BW_VEC_ROOT_LAT = (BW_FP32_RECIP_LAT > BW_FP32_RSQRT_LAT) ? BW_FP32_RECIP_LAT :
     BW_FP32_RSQRT_LAT;  // reciprocal and root stage

@@ -151,14 +151,15 @@ PNR_PARAMS_reg := MX_DIM=8 GGU_PIPES=8
 PNR_PARAMS_spm := $(SYN_PARAMS_spm)
 PNR_PARAMS_mx := DIM=8
 PNR_MACROS_mx := mx_pe
-PNR_UNITS += vec_lanes_add vec_lanes_mul vec_lanes_exp vec_lanes_recip
+PNR_UNITS += vec_lanes_add vec_lanes_mul vec_lanes_exp vec_lanes_recip vec
 PNR_TOP_vec_lanes_add := bw_vec_lanes_add
 PNR_TOP_vec_lanes_mul := bw_vec_lanes_mul
 PNR_TOP_vec_lanes_exp := bw_vec_lanes_exp
 PNR_TOP_vec_lanes_recip := bw_vec_lanes_recip
-# High effort for the two elements whose worst paths start at a port: the probe lane's read-out
-# select runs from input to output, and the multiply-add lanes align the addend straight from c.
-# At medium effort their routed setup at WC was -67 and -19 ps.
+PNR_MACROS_vec := vec_lanes_fma vec_lanes_add vec_lanes_mul vec_lanes_exp vec_lanes_recip
+# High effort for the two elements whose worst paths started at a port: the probe lane's read-out
+# select runs from input to output, and the multiply-add lanes aligned the addend straight from c,
+# before their operands were registered. At medium effort their routed setup at WC was -67 and -19 ps.
 pnr-tile_lane pnr-vec_lanes_fma: SYN_EFFORT = high
 
 # ELEMENTS AND PARENTS

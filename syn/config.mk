@@ -59,6 +59,8 @@ UTILIZATION_bw_tile = 10
 # bw_mx at 40 percent had a die of 587 um and a clock tree of 496 to 734 ps at WC. At 60 percent the
 # die is 480 um and every input needs less hold padding.
 UTILIZATION_bw_mx = 60
+# The macros of bw_vec (its eight elements and 18 RAMs) take about half of its core at 60 percent.
+UTILIZATION_bw_vec = 60
 export CORE_UTILIZATION ?= $(or $(UTILIZATION_$(DESIGN_NAME)),40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
@@ -70,6 +72,7 @@ export PLACE_DENSITY ?= 0.55
 # the tree's latency, which runs past that cap, so such a unit names a higher one and the hooks go on
 # with the same margin.
 HOLD_BUFFER_PERCENT_bw_mx = 50
+HOLD_BUFFER_PERCENT_bw_vec = 50
 ifneq ($(HOLD_BUFFER_PERCENT_$(DESIGN_NAME)),)
 export HOLD_BUFFER_PERCENT = $(HOLD_BUFFER_PERCENT_$(DESIGN_NAME))
 export POST_CTS_TCL = $(abspath $(SYN_DIR))/hold_cts.tcl

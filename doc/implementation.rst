@@ -1786,13 +1786,16 @@ That is far past the 40,000 cells at which a layout is taken unit by unit, so
   gives it at the layout size, runs the flow to the final layout, and proves
   the routed netlist equal to the RTL. The units are ``reg``, ``cmd``,
   ``wr``, ``dma``, ``dcache`` and ``spm``.
-* ``bw_mx``, ``bw_ggu`` and ``bw_vec`` are laid out as their repeated
-  element (``make pnr-mx_pe``, ``make pnr-ggu_pipe`` and
-  ``make pnr-vec_lanes_fma``), because a flat layout of any of them would not
-  finish within an hour. The rest of those units (the drain, the issue logic,
-  the pipeline scheduler, and the other stages, the accumulators and the
-  sequencers of the vector unit) has no target yet, because it needs an
-  abstract of the element to be placed around.
+* ``bw_mx`` and ``bw_ggu`` are laid out as their repeated element
+  (``make pnr-mx_pe`` and ``make pnr-ggu_pipe``), because a flat layout of
+  either would not finish within an hour. The rest of those units (the
+  drain, the issue logic and the pipeline scheduler) has no target yet,
+  because it needs an abstract of the element to be placed around.
+* ``bw_vec`` is laid out hierarchically. The operator stages of its chain
+  are five elements (``make pnr-vec_lanes_fma``, ``make pnr-vec_lanes_add``,
+  ``make pnr-vec_lanes_mul``, ``make pnr-vec_lanes_exp`` and
+  ``make pnr-vec_lanes_recip``), and ``make pnr-vec`` lays out the rest of
+  the unit with their eight instances as macros.
 * ``bw_tile`` and ``bw_smp`` are laid out as their repeated elements, the
   probe lane ``bw_tile_lane`` (ten in a tile, ``make pnr-tile_lane``) and the
   matching-cost dot product ``bw_smp_dot`` (``make pnr-smp_dot``). Their flat
@@ -1929,10 +1932,10 @@ Results
 Every row was synthesized with the aim inside the clock (``SYN_AIM``), as
 ``make synth-<unit>`` does, and taken with the make target in its last
 column and ``make pnr-report``. The rows of ``bw_wr``, ``bw_dma``,
-``bw_mx_pe``, ``bw_vec_lanes_fma``, ``bw_tile_lane``, ``bw_smp_dot`` and
-``bw_ggu_pipe`` were laid out on two threads under the constraints above.
-Runs of ``make pnr-tile_lane`` and ``make pnr-vec_lanes_fma`` after the
-effort was set in the Makefile gave the same figures. The rows of
+``bw_mx_pe``, ``bw_tile_lane``, ``bw_smp_dot`` and ``bw_ggu_pipe`` were
+laid out on two threads under the constraints above, and so were the five
+elements of ``bw_vec``, as elements. A run of ``make pnr-tile_lane`` after
+the effort was set in the Makefile gave the same figures. The rows of
 ``bw_reg``, ``bw_cmd`` and ``bw_dcache`` were laid out again after their RTL
 changes, as their paragraphs below describe. The rows of the units that were
 not laid out read "not run" in the generated table and are left out here:
@@ -2061,17 +2064,65 @@ not laid out read "not run" in the generated table and are left out here:
      - undecided
      - ``make pnr-ggu_pipe``
    * - ``bw_vec_lanes_fma``
-     - 175,267
-     - 20,769
-     - 47.6
-     - +25
-     - +65
-     - +832
-     - +16
+     - 193,678
+     - 23,403
+     - 50.9
+     - +473
+     - +58
+     - +1228
+     - +18
      - 0
      - 0
      - proved
      - ``make pnr-vec_lanes_fma``
+   * - ``bw_vec_lanes_add``
+     - 71,482
+     - 9,014
+     - 52.9
+     - +866
+     - +53
+     - +1297
+     - +16
+     - 0
+     - 0
+     - proved
+     - ``make pnr-vec_lanes_add``
+   * - ``bw_vec_lanes_mul``
+     - 137,101
+     - 16,448
+     - 49.3
+     - +337
+     - +54
+     - +980
+     - +18
+     - 0
+     - 0
+     - proved
+     - ``make pnr-vec_lanes_mul``
+   * - ``bw_vec_lanes_exp``
+     - 195,387
+     - 25,133
+     - 45.0
+     - +358
+     - +49
+     - +1000
+     - +15
+     - 0
+     - 0
+     - proved
+     - ``make pnr-vec_lanes_exp``
+   * - ``bw_vec_lanes_recip``
+     - 102,546
+     - 13,201
+     - 43.4
+     - +188
+     - +50
+     - +897
+     - +16
+     - 0
+     - 0
+     - proved
+     - ``make pnr-vec_lanes_recip``
 
 ``bw_reg`` was laid out again with ``make pnr-reg`` after BUSY became a
 register of the unit, set by the START write and cleared with DONE or a fault
@@ -2147,48 +2198,150 @@ setup at WC. The first layout, on the RTL with the ring in a
 stopped at the ring's second macro copy, which was never written, so
 synthesis had removed it.
 
-The vector unit synthesizes to 1.33 million cells (``make synth-vec``). The
-layout of its lanes below peaked at 2.0 GB for 175,267 cells, and the other
-layouts of the table at about the same memory per cell, so a flat layout of
-the unit would need some 16 to 20 GB. We lay out its repeated element instead.
-The chain has no module for one lane, because each of its stages is 32 copies
-of one shared operator, so the element is ``bw_vec_lanes_fma``, the 32 fused
-multiply-adds that the chain places twice (``u_chain.u_f1`` and
-``u_chain.u_f3``). It meets every target, and its routed netlist is proved
-equal to the RTL. Its reference has no unknown value, so the check took no
-value as don't-care. The worst paths start at the input ``c`` and end in the
-aligned addend of stage 1 (``s1_addend``). We made two attempts under the
-new constraints:
+The vector unit synthesizes to 1.35 million cells (``make synth-vec``), far
+past what one layout job can hold, so it is laid out hierarchically. Each
+stage of its chain is a row of one shared operator, and these rows are its
+elements. Each is laid out once (``make pnr-<element>``), and ``make
+pnr-vec`` lays out the rest of the unit with the eight instances as macros:
 
 .. list-table::
    :header-rows: 1
 
-   * - Synthesis effort
-     - Cells
-     - Input to register in synthesis (ps)
-     - Setup WC (ps)
-     - Hold BC (ps)
-   * - medium
-     - 185,948
-     - -124
-     - -19
-     - +16
-   * - high
-     - 175,267
-     - -75
-     - +25
-     - +16
+   * - Element
+     - Contents
+     - Instances in ``bw_vec_chain``
+   * - ``bw_vec_lanes_fma``
+     - 32 fused multiply-adds
+     - ``u_f1``, ``u_f3``
+   * - ``bw_vec_lanes_add``
+     - 32 adders (the sigmoid's one plus)
+     - ``u_a2``
+   * - ``bw_vec_lanes_mul``
+     - 32 multipliers
+     - ``u_m2``
+   * - ``bw_vec_lanes_exp``
+     - 16 exponentials
+     - ``g_exp[0].u_exp``, ``g_exp[1].u_exp``
+   * - ``bw_vec_lanes_recip``
+     - 16 reciprocals
+     - ``g_recip[0].u_recip``, ``g_recip[1].u_recip``
 
-``make pnr-vec_lanes_fma`` now synthesizes the lanes at high effort, and the
-row of the table is from that run. Between registers it keeps +373 ps at WC.
-Under the earlier constraints the lanes met setup at WC by 13 ps at medium
-effort. These input paths carry the unit-alone port budget of 40 percent of
-the cycle. In the chain every operand of the multiply-add comes from a
-register, apart from the accumulator lanes of ``u_f3``, which the RAM drives
-through one select. The other stages of the chain (the exponential, the
-adder, the reciprocal and root, the multiplier), the delay lines, the
-accumulators, the reduction tree, the step sequencers and the result queue
-have no layout.
+The exponential and the reciprocal are cut into halves, because 32
+exponentials are 330,639 cells in synthesis. Half of each stage is one
+element placed twice, and each layout stays near 200,000 cells. The root
+(one lane), the delay lines, the parameter RAMs, the accumulators with the
+reduction tree, the sequencers and the result queues stay in the parent.
+
+Laid out alone, an element sees its ports under the budgets of the unit
+(40 percent of the cycle on each side). Two elements missed them on their
+first-stage paths from an input, so their lanes now register the operands
+at the element boundary, and the chain counts the extra cycle in its slot
+latencies (``BW_VEC_FMA_LAT`` and ``BW_VEC_LANES_ADD_LAT``):
+
+* The one-plus lanes missed setup at WC by 7 ps, from ``b`` into the shift
+  count of the adder's first stage (``s1_shift``), at medium effort and
+  with the routing layers of a unit.
+* The multiply-add lanes missed by 36 ps as an element (routing up to M5),
+  from ``c`` into the aligned addend (``s1_addend``), where they had met by
+  25 ps with every routing layer.
+
+The chain is now three cycles longer (37 cycles), and an accumulator slot
+takes a beat every seven cycles instead of six. ``make test-vec`` passes
+(16 runs), and so do 25 top-level cases that run the unit (``make
+test-top-cases``, 50 runs at ``60:2`` and ``400:3``, 66 passed). ``make
+perf-vec`` gives 0.741, 0.812 and 0.802 vector passes per cycle, against
+0.730, 0.833 and 0.817 before. ``make synth-vec`` keeps +244 ps between
+registers.
+
+Every element meets every target as an element (routed up to M5 with the
+block power grid), and each routed netlist is proved equal to its RTL in
+both jobs. No reference had an unknown value, so no value was taken as
+don't-care:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Element
+     - Cells in synthesis
+     - Worst setup path at WC
+     - Layout (min)
+     - Layout peak memory (GB)
+   * - ``bw_vec_lanes_fma``
+     - 141,676 (high effort)
+     - ``s1_sum`` into ``s2_magnitude`` (+473 ps)
+     - 8.2
+     - 2.2
+   * - ``bw_vec_lanes_add``
+     - 49,017
+     - ``s3_exp`` into ``s4_y`` (+866 ps)
+     - 3.4
+     - 0.9
+   * - ``bw_vec_lanes_mul``
+     - 101,764
+     - input ``b`` into ``s1_norm_exp`` (+337 ps)
+     - 5.5
+     - 1.6
+   * - ``bw_vec_lanes_exp``
+     - 165,295
+     - input ``a`` into ``s1_value_sum`` (+358 ps)
+     - 8.3
+     - 2.3
+   * - ``bw_vec_lanes_recip``
+     - 91,146
+     - input ``a`` into ``s1_seed`` (+188 ps)
+     - 5.5
+     - 1.3
+
+The layouts of the exponential and the reciprocal were started before the
+hierarchical flow was in the Makefile, with the same element settings
+(routing from M2 to M5, the block power grid) given to the flow's make on
+the command line. Their final reports were then written again by the
+report step of the present flow, on the same database, and their abstracts
+come from ``make pnr-abstract-vec_lanes_exp`` and
+``make pnr-abstract-vec_lanes_recip``. The other three were laid out by
+their make targets as they stand.
+
+``make pnr-vec`` does not pass. Its one run on this RTL was stopped after
+global routing, because the layout had already missed setup and hold by
+far and detailed routing could not have ended in the time left. It has no
+routed netlist, no DRC count and no proof, and its row in the generated
+table fails on the missing reports. The run, on four threads:
+
+* Synthesis with the eight elements as black boxes bound to their WC models
+  gave 409,170 cells (137,438 registers), +89 ps between registers, and
+  -41 ps at 25 endpoints from ``spmw_req_ready`` into the read address of
+  the write-queue RAM (``u_out.u_write_queue``) under the unit-alone input
+  budget. Flat, ``make synth-vec`` keeps +256 ps on its worst input path.
+* At 60 percent utilization the die is 862 um a side (735,063 um2 of core).
+  The automatic macro placer took 15.5 minutes to place the 26 macros, and
+  it split the copies of the accumulator RAM and of the write-queue RAM
+  between two corners of the die.
+* The clock tree has 137,460 sinks, 6,142 buffers and a latency of 714 to
+  1,088 ps at WC. Hold repair after the tree inserted about 248,000
+  buffers. The step took 19.5 minutes at a peak of 7.8 GB.
+* After the tree, setup misses by 342 ps at WC (total -51,691 ps), on the
+  path from ``u_out.u_commit_queue`` to the output ``commit_depth[26]``,
+  which starts after the tree's latency and must leave 40 percent of the
+  cycle. Hold misses by 843 ps at WC from ``spmb_req_ready`` into
+  ``u_issue.rd_port_b[0]``, whose clock arrives 1,065 ps after the root
+  against a minimum input delay of 60 ps. Between registers, wide buses
+  cross the die between the macros, and setup repair stopped at -351 ps on
+  ``u_chain.short_y[956]``, which is one select behind ``in_x``.
+* Global routing took 22 minutes at about 5 GB and ended with an overflow of
+  29,313 tracks, 1.8 percent of the die above capacity.
+
+The unit, with its elements as macros, lands in the situation of
+``bw_spm``. Its tree is about seven times that of the routed ``bw_reg``,
+so the port budgets, which count from the clock root, fail in both
+directions. The macros take about half of the core, because each element
+was laid out at 43 to 53 percent utilization. Denser elements, macros
+placed along the order of the chain, and the wide delay lines of the chain
+(56 stages of 1,024 bits) as RAMs were not tried.
+
+The proof of the parent's synthesized netlist against the RTL, with the
+elements as black boxes, was run by hand with the settings of ``make
+pnr-equiv-vec`` and ended undecided (exit code 2) within its 30-minute
+budget.
 
 The probe lane of ``bw_tile`` (``make pnr-tile_lane``) routes with no DRC
 violation and no unrouted net, meets hold at BC by 15 ps, and its routed
@@ -2325,8 +2478,20 @@ other jobs:
      - 0.4
      - 0.4
    * - ``bw_vec_lanes_fma``
-     - 4.4
-     - 2.0
+     - 8.2
+     - 2.2
+   * - ``bw_vec_lanes_add``
+     - 3.4
+     - 0.9
+   * - ``bw_vec_lanes_mul``
+     - 5.5
+     - 1.6
+   * - ``bw_vec_lanes_exp``
+     - 8.3
+     - 2.3
+   * - ``bw_vec_lanes_recip``
+     - 5.5
+     - 1.3
    * - ``bw_tile_lane``
      - 8.2
      - 1.6
@@ -2732,12 +2897,8 @@ Not run
 * ``bw_smp`` and ``bw_tile`` were not laid out on this RTL. They synthesize
   to 0.85 and 0.99 million cells, two to three times ``bw_spm``, so neither
   was started on the machine that could not hold the layout of ``bw_spm``.
-* ``bw_vec`` has no flat layout. Only its fused multiply-add lanes are laid
-  out (``make pnr-vec_lanes_fma``), and the rest of the unit has no target.
-  because another one could not have ended in the time left.
-* ``bw_vec`` was not laid out on this RTL. It synthesizes to 1.33 million
-  cells, about four times ``bw_spm``, so it was not started on the machine
-  that could not hold the layout of ``bw_spm``.
+* ``make pnr-vec`` was stopped after global routing, so ``bw_vec`` has no
+  routed layout and no proof of a routed netlist (section "Results" above).
 * ``bw_tile`` and ``bw_smp`` have no flat layout. Only the probe lane and
   the matching-cost dot product are laid out, and the rest of each unit has
   no layout target (see "Layout").

@@ -199,7 +199,7 @@ aim say so.
 | Same, through the top level | at least 0.9 | 0.977 (393,216 slices in 402,467 cycles) at full size with line fills served by the AXI memory model at 200 cycles of latency, with the tap-cache region in the feature banks | `make perf-smp-top` |
 | Sampler outside the hash condition (K = 32, V = 2, D = 128, R = 8) | the specification's (D/R)(V-1)/K = 0.5 | 0.499 | `make perf-smp` |
 | Gaussians per cycle at SH degree 3, no output backpressure | at least 1.8 at the unit's ports | 2.001 at the unit's ports with a scratchpad model behind its four attribute lanes; 2.000 with the core fed directly | `make perf-ggu` |
-| Vector passes per cycle, 64 pixels: softmax with expectation at D = 128 and 256, LayerNorm at 256 channels | at least 0.8 | 0.730, 0.833 and 0.817 | `make perf-vec` |
+| Vector passes per cycle, 64 pixels: softmax with expectation at D = 128 and 256, LayerNorm at 256 channels | at least 0.8 | 0.741, 0.812 and 0.802 (0.730, 0.833 and 0.817 before the chain grew by three cycles) | `make perf-vec` |
 | EMIT cycles per pixel on L0 and L1 tiles | the rate of a Full tile (3.0 measured) or better | 14.6 (L0) and 14.1 (L1) at 32 channels, 23.8 (L0, 64 channels), 35.6 (L1, 128 channels); the Full tile now takes 3.1 | `make perf-tile` |
 | Position error against float64 | within 2^-18 relative | 5.7e-8 largest over 16,488 Gaussian conversions and 1.3e-6 over 801 L0 and L1 representatives, every record of the cases | `make accuracy` |
 | SH error against float64 | within 4 FP16 ulp | 0.50 ulp largest over the conversions for coefficient magnitudes up to 2^8 and over the directed near-zero set; 0.63 ulp on the representatives of the cases; up to 63.7 ulp on the directed representatives whose SH cancel at magnitudes of 2^8, within the specification's bound (see known issues) | `make accuracy` |
@@ -210,7 +210,7 @@ aim say so.
 | FP operators alone at 384 MHz | no negative register-to-register slack | every operator met, before the synthesis aim: fused multiply-add +307 ps (+278 with the aim, after its exponent difference was written out), multiplier +890, adder +558, FP16 multiply-add +282 (with the aim, after the deferred rounding), reciprocal +424, root +45, exponential +176, integer conversion +422 ps | `make synth-fp32-fma`, `make synth-fp`, `make synth-fp-mac` |
 | Units at 384 MHz | no negative register-to-register slack | met with the synthesis aim by `bw_mx` at `MX_DIM=8` (+26 ps, was -172) and at `MX_DIM=32` (+50 ps, `make synth-part-mx`), `bw_mx_pe` +257, `bw_tile` +168, `bw_ggu_pipe` +190, `bw_ggu_backproj` +125, `bw_ggu_extrinsic` +212, `bw_dcache` +143, `bw_cmd` +243, `bw_vec` +244 and `bw_smp` +42 (in the third stage of the matching cost's `bw_fp16_mac`, which has missed by up to 54 ps in runs of nearly the same RTL, see known issues), `bw_reg` +1,044 | `make synth-<unit>` and the rows of `doc/implementation.rst` |
 | One Gaussian pipeline | at most 300,000 cells | 396,498 (381,217 before the sums of `bw_ggu_mul` were written out) | `make synth-ggu-pipe` |
-| Layout at `MX_DIM=8`, `GGU_PIPES=8`, unit by unit | routed, no DRC violation, no negative slack at WC and BC, proved equal to the RTL | under port constraints with a driving cell on every input, a load on every output and the reset on the common input budget, met in full by `bw_reg` (+204 ps setup at WC, +22 ps hold at BC), `bw_cmd` (+671, +18), `bw_wr` (+11, +21), `bw_dma` (+26, +11), `bw_dcache` (+148, +11), `bw_mx_pe` (+451, +19), `bw_vec_lanes_fma`, the multiply-add lanes of `bw_vec` (+25, +16), and `bw_smp_dot`, the matching-cost dot product of `bw_smp` (+738, +18); routed and proved but 19 ps short of setup at WC on an input-to-output path for `bw_tile_lane`, the probe lane of `bw_tile` (-19, +15); routed with no DRC violation and timing met for `bw_ggu_pipe` (+271, +17), whose routed netlist is proved equal to its synthesized one but whose proof against the RTL is undecided; `bw_spm` placed with its clock tree but not routed, under the earlier constraints without port drives and loads; and the rest of `bw_vec`, `bw_tile` and `bw_smp` without a target (see known issues) | `make pnr-<unit>`, `make pnr-report` |
+| Layout at `MX_DIM=8`, `GGU_PIPES=8`, unit by unit | routed, no DRC violation, no negative slack at WC and BC, proved equal to the RTL | under port constraints with a driving cell on every input, a load on every output and the reset on the common input budget, met in full by `bw_reg` (+204 ps setup at WC, +22 ps hold at BC), `bw_cmd` (+671, +18), `bw_wr` (+11, +21), `bw_dma` (+26, +11), `bw_dcache` (+148, +11), `bw_mx_pe` (+451, +19), the five elements of `bw_vec` laid out as macros (`bw_vec_lanes_fma` +473, +18; `bw_vec_lanes_add` +866, +16; `bw_vec_lanes_mul` +337, +18; `bw_vec_lanes_exp` +358, +15; `bw_vec_lanes_recip` +188, +16), and `bw_smp_dot`, the matching-cost dot product of `bw_smp` (+738, +18); routed and proved but 19 ps short of setup at WC on an input-to-output path for `bw_tile_lane`, the probe lane of `bw_tile` (-19, +15); routed with no DRC violation and timing met for `bw_ggu_pipe` (+271, +17), whose routed netlist is proved equal to its synthesized one but whose proof against the RTL is undecided; `bw_spm` placed with its clock tree but not routed, under the earlier constraints without port drives and loads; `bw_vec` around its elements (`make pnr-vec`) stopped after global routing, 342 ps short of setup and 843 ps short of hold at WC after its clock tree; and the rest of `bw_tile` and `bw_smp` without a target (see known issues) | `make pnr-<unit>`, `make pnr-report` |
 | RTL line and branch coverage | 90% | 98.9% of lines and 97.9% of branches merged over the unit and top-level tests, every unit above 90% (lowest `bw_mx`, 93.7% and 92.8%); 64 of 74 cover bins hit | `make coverage` (`make coverage-units`, `make coverage-top`, `make coverage-report`) |
 | Long top-level cases at 200 and 400 cycles of latency | complete, bit-exact | `e2e_medium` (13,558,112 and 13,912,439 cycles), `big_map` (4,387,713 and 4,445,735) and `t32_c256_d256` (6,377,196 and 6,830,252) pass at both on this RTL | `make test-top-long` |
 | Whole block at full size | no negative register-to-register slack at 384 MHz | by part on this RTL: `bw_ggu` -81 ps (12.8 million cells, was -558 from one dispatcher register broadcast to 32 pipelines and then -48), `bw_mx` +50 ps (was -294 in the elements and -274 in the drain); the other parts from the last whole run, where `bw_smp` missed by 27 ps and the rest met; the whole block was not summed again | `make synth-part-ggu`, `make synth-part-mx`, `make synth` |
@@ -289,10 +289,12 @@ with its reason. Failing top-level cases stay in the suite and are listed in
   `bilinear_projective_cost`. The unit tests of the drain (`make test-mx`)
   and of the homography alone (`make test-smp`) are the cover of those two
   changes.
-- `bw_vec` reaches 0.730 vector passes per cycle on softmax with expectation
+- `bw_vec` reaches 0.741 vector passes per cycle on softmax with expectation
   at D = 128 against 0.8 (`make perf-vec`), because the eight groups leave
-  no younger group to fill the waits. The unit is 1.32 million cells
-  (`make synth-vec`).
+  no younger group to fill the waits. The unit is 1.35 million cells
+  (`make synth-vec`). LayerNorm at 256 channels keeps only 0.002 above the
+  target (0.802), since the multiply-add and one-plus lanes register their
+  operands.
 - An L0 or L1 EMIT at 32 channels takes 14.6 (L0) and 14.1 (L1) cycles
   per absorbed pixel against 3.1 on the Full path (`make perf-tile`). The
   two probe scans and the nine moment products set the frame, each batch
@@ -397,7 +399,7 @@ with its reason. Failing top-level cases stay in the suite and are listed in
   were not replaced by new draws.
 - Layout (`make pnr`) is incomplete, so `make pnr` and `make pnr-report`
   fail. `bw_reg`, `bw_cmd`, `bw_wr`, `bw_dma`, `bw_dcache`, `bw_mx_pe`,
-  `bw_vec_lanes_fma` and `bw_smp_dot` meet every target under the port
+  the five elements of `bw_vec` and `bw_smp_dot` meet every target under the port
   constraints of `syn/bw_top.sdc` (a `BUFx2` driving every input, 5 fF on
   every output, the reset on the 40 percent input budget) and are proved
   equal to their RTL. The routed netlists of `bw_reg`, `bw_cmd`, `bw_wr`
@@ -423,14 +425,28 @@ with its reason. Failing top-level cases stay in the suite and are listed in
   of the unit alone, which count from the clock root, leave hold short by
   up to 527 ps at its inputs after 129,706 hold buffers and setup short by
   412 ps at `lane_req_ready`. It has no routed netlist and no proof.
-  `bw_vec`, `bw_tile` and `bw_smp` (1.33, 1.1 and 0.85 million cells) are
+  `bw_tile` and `bw_smp` (1.1 and 0.85 million cells) are
   too large for a flat layout within the 9 GB a layout job may take, so
-  only their repeated elements are laid out: the 32 fused multiply-adds
-  that the vector chain places twice, the probe lane of the tile, and the
+  only their repeated elements are laid out: the probe lane of the tile, and the
   matching-cost dot product of the sampler. The rest of `bw_mx`, `bw_ggu`,
-  `bw_vec`, `bw_tile` and `bw_smp` around the repeated element has no
+  `bw_tile` and `bw_smp` around the repeated element has no
   target, because it needs an abstract of the element, and the sampler
   channels are written inline in `bw_smp_exec`, not as a module.
+  `bw_vec` (1.35 million cells) is laid out hierarchically. Its five
+  elements (the multiply-add, one-plus and multiply lanes, and halves of
+  the exponential and reciprocal stages) pass as elements. The multiply-add
+  and one-plus lanes now register their operands, which lengthens the
+  chain by three cycles, because laid out alone they missed the input
+  budget by 36 and 7 ps. The rest of the unit (`make pnr-vec`, 409,170
+  cells around eight element instances and 18 RAMs on an 862 um die) was
+  stopped after global routing, which ended with an overflow of 29,313
+  tracks. After its clock tree (714 to 1,088 ps at WC, about 248,000 hold
+  buffers) it missed setup by 342 ps at WC on the output `commit_depth`
+  and hold by 843 ps at WC from `spmb_req_ready`. The port budgets count
+  from the clock root, as for `bw_spm`, and wide buses cross the die
+  between the macros (-351 ps into `u_chain.short_y`). It has no routed
+  netlist and no proof of one (`doc/implementation.rst`, section
+  "Layout").
 - `prev_word` (512 bits) of `bw_dma_st` never reaches an output, because on
   odd beats the window shift drops the half it feeds. Synthesis keeps it and
   the router removes it.

@@ -161,10 +161,15 @@ PNR_KEEP_ggu_pipe := bw_ggu_quat bw_ggu_norm bw_fp32_exp bw_fp32_add bw_fp32_rec
 pnr-ggu_pipe: SYN_KEEP_STYLE = in_place
 PNR_MACROS_tile := tile_lane
 PNR_MACROS_smp := smp_channels smp_dot
-# High effort for the two elements whose worst paths start at a port: the probe lane's mixing select
-# runs from input to output, and the multiply-add lanes align the addend straight from c. At medium
-# effort their routed setup at WC was -67 and -19 ps, the lane's then on its read-out select, which
-# is now registered.
+PNR_UNITS += vec_lanes_add vec_lanes_mul vec_lanes_exp vec_lanes_recip vec
+PNR_TOP_vec_lanes_add := bw_vec_lanes_add
+PNR_TOP_vec_lanes_mul := bw_vec_lanes_mul
+PNR_TOP_vec_lanes_exp := bw_vec_lanes_exp
+PNR_TOP_vec_lanes_recip := bw_vec_lanes_recip
+PNR_MACROS_vec := vec_lanes_fma vec_lanes_add vec_lanes_mul vec_lanes_exp vec_lanes_recip
+# High effort for the two elements whose worst paths started at a port: the probe lane's read-out
+# select runs from input to output, and the multiply-add lanes aligned the addend straight from c,
+# before their operands were registered. At medium effort their routed setup at WC was -67 and -19 ps.
 pnr-tile_lane pnr-vec_lanes_fma: SYN_EFFORT = high
 
 # ELEMENTS AND PARENTS

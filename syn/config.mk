@@ -70,6 +70,8 @@ UTILIZATION_bw_smp = 60
 # die is about 645 um, and the macro columns still leave about 250 um in the middle for the arbiter
 # and the response crossbar, which a higher utilization would squeeze into a region too narrow to route.
 UTILIZATION_bw_spm = 50
+# The macros of bw_vec (its eight elements and 18 RAMs) take about half of its core at 60 percent.
+UTILIZATION_bw_vec = 60
 export CORE_UTILIZATION ?= $(or $(UTILIZATION_$(DESIGN_NAME)),40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
@@ -85,6 +87,7 @@ HOLD_BUFFER_PERCENT_bw_ggu = 50
 HOLD_BUFFER_PERCENT_bw_tile = 50
 HOLD_BUFFER_PERCENT_bw_smp = 50
 HOLD_BUFFER_PERCENT_bw_spm = 50
+HOLD_BUFFER_PERCENT_bw_vec = 50
 ifneq ($(HOLD_BUFFER_PERCENT_$(DESIGN_NAME)),)
 export HOLD_BUFFER_PERCENT = $(HOLD_BUFFER_PERCENT_$(DESIGN_NAME))
 export POST_CTS_TCL = $(abspath $(SYN_DIR))/hold_cts.tcl

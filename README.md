@@ -141,7 +141,7 @@ is in the known issues at the end, with its best figure.
 | `make perf-mx-top`, `perf-mx-ring-top`, `perf-smp-top`, `perf-records-top` | throughput through the top level, from the performance counters |
 | `make coverage` | line and branch coverage of the unit and top-level tests in Verilator, and the test plan's cover points |
 | `make synth`, `make synth-<unit>`, `make synth-fp` | synthesis of the whole block at full size (bottom-up, by unit), of one unit, or of each FP operator alone |
-| `make pnr`, `make pnr-<unit>` | layout of each unit at `MX_DIM=8`, `GGU_PIPES=8`, with the equivalence check of the routed netlist, and the layout table (`make pnr-report`) |
+| `make pnr`, `make pnr-<unit>` | layout of each unit at `MX_DIM=8`, `GGU_PIPES=8`, from one configuration and one set of constraints: the small units flat, and `bw_mx`, `bw_ggu`, `bw_vec`, `bw_tile` and `bw_smp` in two levels, each repeated element laid out once and placed as a macro by its unit; each routed netlist proved equal to its RTL, then the layout table (`make pnr-report`). `PNR_JOBS` runs layouts side by side |
 | `make gate-reset`, `make gate-reset-<unit>` | the synthesized (and, where laid out, routed) netlists of `bw_reg`, `bw_cmd`, `bw_wr`, `bw_dma` and `bw_spm`, and the stitched netlist of the layout build (`gate-reset-top`), leaving reset from unknown values |
 | `make gate-top` | top-level cases on the stitched netlist of the layout build (every unit's routed or synthesized netlist under the synthesized top-level glue), on lean cell models (`GATE_MODELS=kit` for the kit's) |
 | `make gate-cells` | each lean cell model of the gate-level runs compared with the kit's own model in the simulator |
@@ -200,7 +200,7 @@ aim say so.
 | Same, through the top level | at least 0.9 | 0.977 (393,216 slices in 402,467 cycles) at full size with line fills served by the AXI memory model at 200 cycles of latency, with the tap-cache region in the feature banks | `make perf-smp-top` |
 | Sampler outside the hash condition (K = 32, V = 2, D = 128, R = 8) | the specification's (D/R)(V-1)/K = 0.5 | 0.499 | `make perf-smp` |
 | Gaussians per cycle at SH degree 3, no output backpressure | at least 1.8 at the unit's ports | 2.001 at the unit's ports with a scratchpad model behind its four attribute lanes; 2.000 with the core fed directly | `make perf-ggu` |
-| Vector passes per cycle, 64 pixels: softmax with expectation at D = 128 and 256, LayerNorm at 256 channels | at least 0.8 | 0.730, 0.833 and 0.817 | `make perf-vec` |
+| Vector passes per cycle, 64 pixels: softmax with expectation at D = 128 and 256, LayerNorm at 256 channels | at least 0.8 | 0.741, 0.812 and 0.802 | `make perf-vec` |
 | EMIT cycles per pixel on L0 and L1 tiles | the rate of a Full tile (3.0 measured) or better | 14.6 (L0) and 14.1 (L1) at 32 channels, 23.8 (L0, 64 channels), 35.6 (L1, 128 channels); the Full tile now takes 3.1 | `make perf-tile` |
 | Position error against float64 | within 2^-18 relative | 5.7e-8 largest over 16,488 Gaussian conversions and 1.3e-6 over 801 L0 and L1 representatives, every record of the cases | `make accuracy` |
 | SH error against float64 | within 4 FP16 ulp | 0.50 ulp largest over the conversions for coefficient magnitudes up to 2^8 and over the directed near-zero set; 0.63 ulp on the representatives of the cases; up to 63.7 ulp on the directed representatives whose SH cancel at magnitudes of 2^8, within the specification's bound (see known issues) | `make accuracy` |
@@ -211,7 +211,7 @@ aim say so.
 | FP operators alone at 384 MHz | no negative register-to-register slack | every operator met, before the synthesis aim: fused multiply-add +307 ps (+278 with the aim, after its exponent difference was written out), multiplier +890, adder +558, FP16 multiply-add +282 (with the aim, after the deferred rounding), reciprocal +424, root +45, exponential +176, integer conversion +422 ps | `make synth-fp32-fma`, `make synth-fp`, `make synth-fp-mac` |
 | Units at 384 MHz | no negative register-to-register slack | met with the synthesis aim by `bw_mx` at `MX_DIM=8` (+26 ps, was -172) and at `MX_DIM=32` (+50 ps, `make synth-part-mx`), `bw_mx_pe` +257, `bw_tile` +168, `bw_ggu_pipe` +190, `bw_ggu_backproj` +125, `bw_ggu_extrinsic` +212, `bw_dcache` +143, `bw_cmd` +243, `bw_vec` +244 and `bw_smp` +124 at high effort (in the third stage of the matching cost's `bw_fp16_mac`, which has missed by up to 54 ps in runs of nearly the same RTL, see known issues), `bw_reg` +1,044 | `make synth-<unit>` and the rows of `doc/implementation.rst` |
 | One Gaussian pipeline | at most 300,000 cells | 396,498 (381,217 before the sums of `bw_ggu_mul` were written out) | `make synth-ggu-pipe` |
-| Layout at `MX_DIM=8`, `GGU_PIPES=8`, unit by unit | routed, no DRC violation, no negative slack at WC and BC, proved equal to the RTL | under port constraints with a driving cell on every input, a load on every output and the reset on the common input budget, met in full by `bw_reg` (+204 ps setup at WC, +22 ps hold at BC), `bw_cmd` (+671, +18), `bw_wr` (+11, +21), `bw_dma` (+26, +11), `bw_dcache` (+148, +11), `bw_mx_pe` (+451, +19), `bw_vec_lanes_fma`, the multiply-add lanes of `bw_vec` (+25, +16), `bw_smp_dot`, the matching-cost dot product of `bw_smp` (+730, +18), and `bw_smp_channels`, one group of eight sampler channels (+359, +14); routed and proved but 19 ps short of setup at WC on an input-to-output path for `bw_tile_lane`, the probe lane of `bw_tile` (-19, +15); routed with no DRC violation and timing met for `bw_ggu_pipe` (+271, +17), whose routed netlist is proved equal to its synthesized one but whose proof against the RTL is undecided; `bw_spm` placed with its clock tree but not routed, 900 ps short of setup at `lane_req_ready` and 577 ps short of hold at its inputs; `bw_smp` laid out around its elements but failing setup and hold after its clock tree (-718 ps setup at WC) and killed in global routing at 10.5 GB; and the rest of `bw_vec` and `bw_tile` without a target (see known issues) | `make pnr-<unit>`, `make pnr-report` |
+| Layout at `MX_DIM=8`, `GGU_PIPES=8`, unit by unit | routed, no DRC violation, no negative slack at WC and BC, proved equal to the RTL | met in full (setup at WC, hold at BC) by `bw_reg` (+204 ps, +21), `bw_cmd` (+671, +18), `bw_wr` (+11, +21), `bw_dma` (+26, +11), `bw_dcache` (+148, +11), `bw_mx_pe` (+542, +19) and `bw_mx` with its 64 elements as macros (+33, +18), the chain elements of `bw_vec` (`bw_vec_lanes_fma` +473, +18; `_add` +866, +16; `_mul` +337, +18; `_exp` +358, +15; `_recip` +188, +16), `bw_smp_dot` (+730, +18) and `bw_smp_channels` (+359, +14); routed and timed but not proved for `bw_ggu_pipe` (+29, +17); failing: `bw_spm`, `bw_tile_lane`, `bw_smp`, `bw_vec` and `bw_ggu`; not run: `bw_tile` (see known issues) | `make pnr-<unit>`, `make pnr-report` |
 | RTL line and branch coverage | 90% | 98.9% of lines and 97.9% of branches merged over the unit and top-level tests, every unit above 90% (lowest `bw_mx`, 93.7% and 92.8%); 64 of 74 cover bins hit | `make coverage` (`make coverage-units`, `make coverage-top`, `make coverage-report`) |
 | Long top-level cases at 200 and 400 cycles of latency | complete, bit-exact | `e2e_medium` (13,558,112 and 13,912,439 cycles), `big_map` (4,387,713 and 4,445,735) and `t32_c256_d256` (6,377,196 and 6,830,252) pass at both on this RTL | `make test-top-long` |
 | Whole block at full size | no negative register-to-register slack at 384 MHz | by part on this RTL: `bw_ggu` -81 ps (12.8 million cells, was -558 from one dispatcher register broadcast to 32 pipelines and then -48), `bw_mx` +50 ps (was -294 in the elements and -274 in the drain); the other parts from the last whole run, where `bw_smp` missed by 27 ps and the rest met; the whole block was not summed again | `make synth-part-ggu`, `make synth-part-mx`, `make synth` |
@@ -300,7 +300,7 @@ with its reason. Failing top-level cases stay in the suite and are listed in
   `bilinear_projective_cost`. The unit tests of the drain (`make test-mx`)
   and of the homography alone (`make test-smp`) are the cover of those two
   changes.
-- `bw_vec` reaches 0.730 vector passes per cycle on softmax with expectation
+- `bw_vec` reaches 0.741 vector passes per cycle on softmax with expectation
   at D = 128 against 0.8 (`make perf-vec`), because the eight groups leave
   no younger group to fill the waits. The unit is 1.32 million cells
   (`make synth-vec`).
@@ -406,98 +406,97 @@ with its reason. Failing top-level cases stay in the suite and are listed in
   kill its row, and were not run again against the whole unit test. M03 left the table because its line
   is gone. Rows of code rewritten in earlier releases that left the table
   were not replaced by new draws.
-- Layout (`make pnr`) is incomplete, so `make pnr` and `make pnr-report`
-  fail. `bw_reg`, `bw_cmd`, `bw_wr`, `bw_dma`, `bw_dcache`, `bw_mx_pe`,
-  `bw_vec_lanes_fma`, `bw_smp_dot` and `bw_smp_channels` meet every target under the port
-  constraints of `syn/bw_top.sdc` (a `BUFx2` driving every input, 5 fF on
-  every output, the reset on the 40 percent input budget) and are proved
-  equal to their RTL. The routed netlists of `bw_reg`, `bw_cmd`, `bw_wr`
-  and `bw_dma` leave reset from unknown values (`make gate-reset-<unit>`
-  with the routed netlist as `GATE_NETLIST`). A routed netlist is checked in two proofs, the RTL
-  against the synthesized netlist with the synthesis stages as hints, then
-  the synthesized netlist against the routed one (`tools/README.rst`).
-  `bw_ggu_pipe` routed with no DRC violation and met setup (+271 ps at
-  WC) and hold (+17 ps at BC) as a flat netlist (462,603 cells, 5.9 GB),
-  but its flat proof against the RTL got no answer in three runs, because
-  its synthesis stages are too large for the checker to use. It is now
-  synthesized with its large stages kept as modules and proved module by
-  module (Implementation, section "Layout"). That layout routes with no
-  DRC violation and meets setup (+29 ps at WC) and hold (+17 ps at BC)
-  (562,270 cells, 6.1 GB, `make pnr-ggu_pipe`), and its routed netlist is
-  proved equal to the synthesized one. Nine kept modules (on a trial
-  netlist that kept the bands whole) and three of the six Wigner-D lanes
-  (on the netlist of the layout) are proved equal to their RTL, but
-  `bw_ggu_shrot`, lane 1 of band 3 and the pipeline around the lanes got
-  no answer within their budgets (600 s, and 2,700 s for `bw_ggu_shrot`,
-  which left 192 compare points open), so the pipeline remains
-  undecided. `make pnr-ggu`, which places the eight pipelines as macros in
-  `bw_ggu` (203,363 cells around them), has not been run. `bw_tile_lane`
-  now registers its read port, which removes the input-to-output path from
-  `rd_attr` to `rd_data` that had missed setup at WC by 19 ps. As an
-  element routed up to M5 it has no passing layout. At 40 percent
-  utilization detailed routing still had 184 to 274 DRC violations after 21
-  iterations, and at 30 percent it ended with unrouted nets (`make
-  pnr-tile_lane`). `bw_tile` is set up as the parent of its ten lanes
-  (`PNR_MACROS_tile`), but `make pnr-tile` was not run, because the lane has
-  no abstract.
-  `make pnr-spm` fails. At 50 percent utilization the die is 647 um a side (723 um at 40
-  percent), and the clock tree has a latency of 733 to 759 ps at WC (809 to
-  836 ps before). The port budgets of the unit alone count from the clock
-  root, so they are short in both directions. After the tree, setup at WC
-  met everywhere but at the 15 `lane_req_ready` outputs, the worst by 862
-  ps from `lane_req_addr[80]` to `lane_req_ready[4]`. Hold repair put in
-  253,700 buffers in two passes (the second past the usual cap) and still
-  left the inputs up to 577 ps short, the worst into
-  `g_response[9].bank_pipe[0][4]`, with setup at `lane_req_ready` down to
-  -900 ps. The padding fights setup in the packed rows beside the
-  crossbar. The run was stopped in the legalization after that repair, 83
-  minutes in, at 9.7 GB, so global routing was not reached on this die. The
-  last routing, on the 723 um die, was far over capacity. It has no routed
-  netlist and no proof.
-  `bw_vec` and `bw_tile` (1.33 and 1.1 million cells) are too large for a
-  flat layout within the 9 GB a layout job may take, so only their
-  repeated elements are laid out: the 32 fused multiply-adds that the
-  vector chain places twice and the probe lane of the tile. The rest of
-  `bw_mx`, `bw_ggu`, `bw_vec` and `bw_tile` around the repeated element has
-  no target, because it needs an abstract of the element.
-- `bw_smp` is laid out hierarchically. Its 32 sampler channels are four
-  groups of eight (`bw_smp_channels`), and the group and the matching-cost
-  dot product are elements with layouts and abstracts of their own
-  (`make pnr-smp_channels`, `make pnr-smp_dot`), which meet every target.
-  `make pnr-smp` lays out the rest of the unit (473,405 cells, above the
-  aim of about 400,000, and 32 RAMs) with four groups and one dot product
-  as macros, and fails. The macros set a core of 702 um a side at 60
-  percent utilization, the clock tree has a latency of 531 to 920 ps at WC
-  with 388 ps of skew, and the port budgets of the unit alone, which count
-  from the clock root, then fail in both directions, as on `bw_spm`. After
-  the clock tree the worst setup check was -718 ps (register to the output
-  `dc_slice_data`), and hold, met after 146,817 hold buffers, was lost
-  again to setup repair (-1,012 ps into the lanes' returned words). The clock-tree
-  step ended at -605 ps setup at WC after 74 minutes at 10.6 GB, and global
-  routing was killed by signal 9 at 10.5 GB, so the parent has no routed
-  netlist and no proof. The
-  homography (85,275 cells) and the lanes (95,221) are the next candidates
-  for elements, and the elements could be laid out denser to shrink the
-  die. The proof that the channel groups left `bw_smp_exec` unchanged
-  (Yosys, operators as black boxes) has no make target.
-- The layout table (`make pnr-report`) now also fails on a port without
-  both a minimum and a maximum delay, an unconstrained endpoint, a timing
-  exception, a clock other than 2,604 ps, a check with no timed path, an
-  unrouted clock net, an antenna violation and reports left from an earlier
-  run (Implementation, section "Checks of the layout table"). Layouts made
-  before that change lack the new report lines and fail the table until
-  they are laid out again. The reports of `bw_reg`, `bw_cmd`, `bw_wr`,
-  `bw_dma`, `bw_mx_pe` and `bw_dcache` were written again from their final
-  layouts with the present scripts and pass it. What the table still cannot
-  see:
-  - It checks only the units that the Makefile lists, so `make pnr` passes
-    with no layout of `bw_ggu`, `bw_vec`, `bw_tile` and `bw_smp` around
-    their elements, nor of the top-level glue.
-  - `make pnr` runs no gate-level test. The reset from unknown values is
-    checked per unit for `bw_reg`, `bw_cmd`, `bw_wr`, `bw_dma` and `bw_spm`
-    only, and on the whole layout build by `make gate-reset-top`, and the
-    top-level test on the synthesized netlist is `make gate-top`. Neither
-    of the last two was run on this RTL.
+- Layout (`make pnr`) fails, because five of its layouts miss, one is not
+  proved and one was not run. Every unit is laid out at `MX_DIM=8` and `GGU_PIPES=8` from
+  `syn/config.mk` and `syn/bw_top.sdc` (Implementation, section "Layout").
+  These meet every target and are proved equal to their RTL: `bw_reg`,
+  `bw_cmd`, `bw_wr`, `bw_dma`, `bw_dcache`, `bw_mx_pe`, `bw_mx` (its 64
+  elements as macros), the five chain elements of `bw_vec`
+  (`bw_vec_lanes_fma`, `_add`, `_mul`, `_exp`, `_recip`), `bw_smp_dot` and
+  `bw_smp_channels`. The misses, each with its best figure:
+  - `bw_spm` (`make pnr-spm`) has no routed layout. Its clock tree has a
+    latency of 733 to 759 ps at WC on a 647 um die at 50 percent
+    utilization, and the port budgets count from the clock root, so after
+    the tree setup misses by 862 ps on the 15 `lane_req_ready` outputs
+    (from `lane_req_addr`) and hold repair left the inputs up to 577 ps
+    short after 253,700 buffers. Global routing was not reached on that
+    die; on the 723 um die it was far over capacity, because each lane's
+    request goes to all 28 banks and each bank's data back to all 15 lanes.
+    A register slice at the lanes would take the ready off the address,
+    but the read latency of four cycles is fixed at the interface and the
+    clients count on it, so the mend changes the scratchpad interface and
+    was not made.
+  - `bw_tile_lane` now registers its read port, which removed the
+    input-to-output path that had missed setup by 19 ps (`make test-tile`
+    and 24 top-level cases pass). As an element, routed on M5 and below, it
+    does not route: detailed routing stalled at 184 DRC violations at 40
+    percent utilization (setup +0.2 ps at WC after global routing), and
+    ended with unrouted nets at 30 percent. So it has no abstract, and
+    `make pnr-tile` (the tile with its ten lanes as macros, 311,730 cells
+    around them in a trial synthesis) was not run.
+  - `bw_smp` (`make pnr-smp`, 473,405 cells and 32 RAMs around four channel
+    groups and the dot product) fails after its clock tree: a 702 um core,
+    a tree of 531 to 920 ps at WC with 388 ps of skew, setup -605 ps at WC
+    at the end of that step (-718 ps at `dc_slice_data` during repair),
+    and global routing killed at 10.5 GB. It has no routed netlist.
+  - `bw_vec` (`make pnr-vec`, its eight chain elements and 18 RAMs as
+    macros) stopped in global routing. Around the
+    macros its synthesis gives 409,170 cells, on a die of 862 um a side. The
+    clock tree has a latency of 714 to 1,088 ps at WC, and after about
+    248,000 hold buffers setup missed by 342 ps at WC (register to the
+    output `commit_depth[26]`) and hold by 843 ps (from `spmb_req_ready`).
+    Global routing ended with an overflow of 29,313 tracks, and the run was
+    stopped there. The proof of its synthesized netlist against the RTL was
+    undecided at its 30-minute budget. To make its elements pass alone under
+    the port budgets, the one-plus and multiply-add lanes now register their
+    operands (the chain is 37 cycles instead of 34), and the exponential and
+    reciprocal stages are two blocks of 16 lanes each. `make test-vec` and
+    25 top-level cases that use the vector unit pass on this RTL.
+  - `bw_ggu_pipe` routes with no DRC violation and meets setup (+29 ps at
+    WC) and hold (+17 ps at BC) (562,270 cells, 6.1 GB), and its routed
+    netlist is proved equal to the synthesized one, but the proof of the
+    synthesized netlist against the RTL is undecided. The pipeline is
+    synthesized with its large stages kept as modules so that the proof
+    can go module by module. Nine of them and three of the six Wigner-D
+    lanes are proved, but `bw_ggu_shrot` (192 compare points open after
+    2,700 s), lane 1 of band 3 and the pipeline around the lanes got no
+    answer. The flat proof cannot use the synthesis stages at all, because
+    each is larger than the checker takes.
+  - `bw_ggu` (`make pnr-ggu`, eight pipelines as macros, 203,363 cells
+    around them) was stopped in its clock-tree step. The
+    die is about 1,450 um a side at 55 percent utilization, and the tree has
+    a latency of 994 to 1,712 ps at WC with 718 ps of skew. Hold repair
+    began at -6,026 ps on 47,307 endpoints (into `in_item` of a pipeline
+    macro), so the run was ended there, with no global routing.
+  - The large units share one cause: a parent's clock tree is several
+    hundred ps long, while the minimum input delays count from the clock
+    root and assume a tree of about 40 ps. Every input then needs hold
+    padding of about the tree's latency, and register-to-output paths lose
+    as much setup. `bw_mx` met its targets only with 80,432 hold buffers
+    (about a quarter of its cells) and a hold repair cap raised to 50
+    percent of its instances (`HOLD_BUFFER_PERCENT`), which is also set for
+    `bw_ggu`, `bw_tile`, `bw_smp`, `bw_vec` and `bw_spm`.
+  - Layouts taken before the report gained its constraint, exception,
+    clock and antenna lines fail the table until laid out again. The
+    reports of `bw_reg`, `bw_cmd`, `bw_wr`, `bw_dma`, `bw_dcache` and
+    `bw_mx_pe` were written again from their final layouts, and `bw_mx`,
+    the chain elements and the sampler elements were laid out with them.
+    `bw_reg`, `bw_cmd`, `bw_wr`, `bw_dma` and `bw_dcache` were laid out on
+    the RTL before this release's changes to `bw_tile`, `bw_smp` and
+    `bw_vec`, which they do not contain, and were not laid out again. A
+    plain `make pnr` was not run from start to end; each row comes from its
+    own `make pnr-<unit>`.
+  - The routed netlists of `bw_reg`, `bw_cmd`, `bw_wr` and `bw_dma` leave
+    reset from unknown values (`make gate-reset-<unit>` with the routed
+    netlist as `GATE_NETLIST`). No other unit or element has a reset test
+    of its own, and `make pnr` runs no gate-level test.
+- The layout table (`make pnr-report`) fails on a missed slack at any
+  corner (also one printed as -0.0), a port without both a minimum and a
+  maximum delay, an unconstrained endpoint, a timing exception, a clock
+  other than 2,604 ps, a check with no timed path, an unrouted signal or
+  clock net, a DRC or antenna violation, a proof other than a proof, and
+  reports left from an earlier run (Implementation, section "Checks of the
+  layout table"). What it cannot see:
   - The stitched netlist of `make gate-top` takes any routed netlist it
     finds under `build/pnr`, even one whose layout failed or is older than
     the RTL.
@@ -506,6 +505,7 @@ with its reason. Failing top-level cases stay in the suite and are listed in
   - A unit folder is not cleared before its layout, so the table relies on
     the files' times to find reports of an earlier run, and a copy must keep
     those times (`cp -a`).
+  - The top-level glue of `bw_top` has no layout.
 - `prev_word` (512 bits) of `bw_dma_st` never reaches an output, because on
   odd beats the window shift drops the half it feeds. Synthesis keeps it and
   the router removes it.

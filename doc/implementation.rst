@@ -2432,12 +2432,12 @@ four threads at a peak of 3.8 GB. The worst setup check at WC is the input path 
 (``make pnr-equiv-mx``), with the 64 elements and the two RAMs compared at
 their pins: the RTL against the synthesized netlist in 858 s at 3.0 GB, and
 the synthesized netlist against the routed one in 18 s at 0.9 GB. Before
-the stage files got the box declarations, eqcheck left the whole ladder out
+the stage files got the box declarations, the equivalence checker left the
+synthesis stages out
 and the first job was still searching after about 10 minutes, when it was
 stopped.
-A run with ``EQ_RSS_GB=3.5`` lost its ladder to the memory share after
-about 15 minutes. With ``EQ_RSS_GB=4`` the ladder was read in part ("time
-or memory ran short while it was read") and the job still ended with a
+A run with ``EQ_RSS_GB=3.5`` lost its stages to the memory share after
+about 15 minutes. With ``EQ_RSS_GB=4`` the stages were read in part and the job still ended with a
 proof.
 
 The clock tree sets the cost of this layout. In the final timing its latency

@@ -1779,7 +1779,7 @@ Layout
 The whole block at the layout size (``MX_DIM=8``, ``GGU_PIPES=8``) is
 millions of cells. The units that do not scale with these parameters add up
 to about 1.7 million (``bw_smp``, ``bw_vec``, ``bw_spm``, ``bw_wr``,
-``bw_dcache``), and the eight Gaussian pipelines to about 3.2 million more.
+``bw_dcache``), and the eight Gaussian pipelines to about 4.5 million more.
 That is far past the 40,000 cells at which a layout is taken unit by unit, so
 ``make pnr`` lays out each unit of ``bw_top`` on its own, from the one
 ``syn/config.mk`` and ``syn/bw_top.sdc``:
@@ -3391,12 +3391,17 @@ Not run
   "undecided" (section "Results" above). Its layout with the kept modules
   meets every other target, and the routed netlist is proved equal to the
   synthesized one.
-* ``make pnr-ggu``, the whole of ``bw_ggu`` with its pipelines as macros,
-  has not been run.
+* ``make pnr-ggu``, the whole of ``bw_ggu`` with its eight pipelines as
+  macros, was stopped in its clock-tree step, on the abstract of the pipeline
+  layout above. Synthesis gave 203,363 cells around the macros. The die is
+  about 1,450 um a side at 55 percent utilization, and the clock tree has a
+  latency of 994 to 1,712 ps at WC with 718 ps of skew. Hold repair began at
+  -6,026 ps on 47,307 endpoints (the worst into ``in_item`` of a pipeline
+  macro), so the run was ended there, with no global routing and no proof.
 * ``make pnr`` as a whole was not run. ``make pnr-report`` fails on the
-  undecided proof of ``bw_ggu_pipe`` and on the missing reports of the units
-  without a layout.
-* The part of ``bw_ggu`` around the repeated element has no layout target.
+  undecided proof of ``bw_ggu_pipe``, on the units that miss, and on the
+  missing reports of ``bw_tile``, ``bw_ggu`` and the other parents without
+  a routed layout.
 * ``fence_only`` is the only case of ``make gate-top`` that has run on the
   whole stitched netlist, and neither stitched target has run on the kit's
   cell models (``GATE_MODELS=kit``).

@@ -3395,8 +3395,8 @@ Not run
   macros, was stopped in its clock-tree step, on the abstract of the pipeline
   layout above. Synthesis gave 203,363 cells around the macros. The die is
   about 1,450 um a side at 55 percent utilization, and the clock tree has a
-  latency of 994 to 1,712 ps at WC with 718 ps of skew. Hold repair began at
-  -6,026 ps on 47,307 endpoints (the worst into ``in_item`` of a pipeline
+  latency of 994 to 1,712 ps at WC with 718 ps of skew. Timing repair after
+  the tree began at a worst slack of -6,026 ps on 47,307 endpoints (the worst into ``in_item`` of a pipeline
   macro), so the run was ended there, with no global routing and no proof.
 * ``make pnr`` as a whole was not run. ``make pnr-report`` fails on the
   undecided proof of ``bw_ggu_pipe``, on the units that miss, and on the

@@ -465,8 +465,8 @@ with its reason. Failing top-level cases stay in the suite and are listed in
   - `bw_ggu` (`make pnr-ggu`, eight pipelines as macros, 203,363 cells
     around them) was stopped in its clock-tree step. The
     die is about 1,450 um a side at 55 percent utilization, and the tree has
-    a latency of 994 to 1,712 ps at WC with 718 ps of skew. Hold repair
-    began at -6,026 ps on 47,307 endpoints (into `in_item` of a pipeline
+    a latency of 994 to 1,712 ps at WC with 718 ps of skew. Timing repair
+    after the tree began at a worst slack of -6,026 ps on 47,307 endpoints (into `in_item` of a pipeline
     macro), so the run was ended there, with no global routing.
   - The large units share one cause: a parent's clock tree is several
     hundred ps long, while the minimum input delays count from the clock

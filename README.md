@@ -214,7 +214,7 @@ aim say so.
 | Layout at `MX_DIM=8`, `GGU_PIPES=8`, unit by unit | routed, no DRC violation, no negative slack at WC and BC, proved equal to the RTL | met in full (setup at WC, hold at BC) by `bw_reg` (+204 ps, +21), `bw_cmd` (+671, +18), `bw_wr` (+11, +21), `bw_dma` (+26, +11), `bw_dcache` (+148, +11), `bw_mx_pe` (+542, +19) and `bw_mx` with its 64 elements as macros (+33, +18), the chain elements of `bw_vec` (`bw_vec_lanes_fma` +473, +18; `_add` +866, +16; `_mul` +337, +18; `_exp` +358, +15; `_recip` +188, +16), `bw_smp_dot` (+730, +18) and `bw_smp_channels` (+359, +14); routed and timed but not proved for `bw_ggu_pipe` (+29, +17); failing: `bw_spm`, `bw_tile_lane`, `bw_smp`, `bw_vec` and `bw_ggu`; not run: `bw_tile` (see known issues) | `make pnr-<unit>`, `make pnr-report` |
 | RTL line and branch coverage | 90% | 98.9% of lines and 97.9% of branches merged over the unit and top-level tests, every unit above 90% (lowest `bw_mx`, 93.7% and 92.8%); 64 of 74 cover bins hit | `make coverage` (`make coverage-units`, `make coverage-top`, `make coverage-report`) |
 | Long top-level cases at 200 and 400 cycles of latency | complete, bit-exact | `e2e_medium` (13,558,112 and 13,912,439 cycles), `big_map` (4,387,713 and 4,445,735) and `t32_c256_d256` (6,377,196 and 6,830,252) pass at both on this RTL | `make test-top-long` |
-| Whole block at full size | no negative register-to-register slack at 384 MHz | by part on this RTL: `bw_ggu` -81 ps (12.8 million cells, was -558 from one dispatcher register broadcast to 32 pipelines and then -48), `bw_mx` +50 ps (was -294 in the elements and -274 in the drain); the other parts from the last whole run, where `bw_smp` missed by 27 ps and the rest met; the whole block was not summed again | `make synth-part-ggu`, `make synth-part-mx`, `make synth` |
+| Whole block at full size | no negative register-to-register slack at 384 MHz | `make synth` on this RTL (21.4 million cells, 20.5 minutes on eight threads beside other jobs, every part at most 4.7 GB): met by every part but `bw_ggu` (-94 ps between registers, was -81 in its last run) and `bw_mx` (-5 ps, +50 in the run before on the same RTL of the unit); `bw_spm` -55 ps on its input-to-output path under the unit-alone port budgets; layout estimates met everywhere | `make synth` |
 
 The accuracy figures are taken on the reference model's records. The RTL
 writes the same bytes wherever its top-level case passes (`make
@@ -230,26 +230,22 @@ with its reason. Failing top-level cases stay in the suite and are listed in
 
 - The third stage of the matching cost's `bw_fp16_mac` in `bw_smp` (the
   normalizing shift and the rounding increment) keeps no margin to rely on:
-  `make synth-smp`, which now runs at high effort, meets the clock there by
-  124 ps on this RTL, but at medium effort, as in the sampler part of `make
-  synth`, it missed by 14 ps at one endpoint (`u_mac10`), and runs of
-  nearly the same RTL have missed there by up to 54 ps. Leaving the rounding
-  of each row's multiply-adds to a stage of its own, as the MAC-array
-  elements do, takes one more cycle of the sampler pipeline and was not done.
-- The whole block at full size was synthesized by part on this RTL, not
-  summed again. The `bw_ggu` part (`make synth-part-ggu`, 12.8 million
-  cells) misses by 81 ps register to register inside the pipelines (27.9 ns
-  of total negative slack), which meet the clock alone by 190 ps. Its worst
-  stages each hold more than one step of the pipeline rule: the products of
-  operand pieces in `bw_ggu_local`, the sums and products of the SH
-  rotation, and the seed of the reciprocal. One path outside the pipelines,
-  the rounding add of the view rotation, misses by 56 ps. Writing out the
-  sum stage of `bw_ggu_mul`, which had missed by 48 ps in the run before,
-  cleared that stage but not the unit. Its inputs meet the clock by 291 ps.
-  The `bw_mx` part (`make synth-part-mx`) meets the clock by 50 ps (was
-  -294 ps in the elements and -274 ps in the drain). The other parts come
-  from the last whole run, where `bw_smp` missed by 27 ps. A flat run of the
-  whole block does not finish, so no stitched full-size netlist is written.
+  `make synth-smp` and the sampler part of `make synth` now run at high
+  effort and meet the clock by 124 ps on this RTL, but at medium effort it
+  missed by 14 ps at one endpoint (`u_mac10`), and runs of nearly the same
+  RTL have missed there by up to 54 ps. Leaving the rounding of each row's
+  multiply-adds to a stage of its own, as the MAC-array elements do, takes
+  one more cycle of the sampler pipeline and was not done.
+- `make synth` on this RTL misses the clock between registers in two parts.
+  The `bw_ggu` part (12.8 million cells) misses by 94 ps inside the
+  pipelines (81 ps in its run before), which meet the clock alone by 190
+  ps. Its worst stages each hold more than one step of the pipeline rule:
+  the products of operand pieces in `bw_ggu_local`, the sums and products
+  of the SH rotation, and the seed of the reciprocal. The `bw_mx` part
+  misses by 5 ps, where the run before on the same RTL of the unit met the
+  clock by 50 ps, so its margin is within the spread between runs. A flat
+  run of the whole block does not finish, so no stitched full-size netlist
+  is written.
 - One Gaussian pipeline is 396,498 cells against a budget of 300,000 (`make
   synth-ggu-pipe`), and had 381,217 in the run before the sums of
   `bw_ggu_mul` were written out. It needs 46 wide multipliers at the widths of the SH

@@ -209,7 +209,7 @@ aim say so.
 | Record write rate against min(32, 4096 / (latency + 16)) B per cycle | reported against the bound | 15.23, 11.51 and 6.65 B per cycle at 60, 200 and 400 cycles (48, 61 and 68 percent of the bound) | `make perf-records-top` |
 | Scratchpad grant bound | stated bound | 23 cycles with fifteen lanes on one bank; proved at 4 lanes and 2 banks | `make test-spm`, `make formal-spm` |
 | FP operators alone at 384 MHz | no negative register-to-register slack | every operator met, before the synthesis aim: fused multiply-add +307 ps (+278 with the aim, after its exponent difference was written out), multiplier +890, adder +558, FP16 multiply-add +282 (with the aim, after the deferred rounding), reciprocal +424, root +45, exponential +176, integer conversion +422 ps | `make synth-fp32-fma`, `make synth-fp`, `make synth-fp-mac` |
-| Units at 384 MHz | no negative register-to-register slack | met with the synthesis aim by `bw_mx` at `MX_DIM=8` (+26 ps, was -172) and at `MX_DIM=32` (+50 ps, `make synth-part-mx`), `bw_mx_pe` +257, `bw_tile` +168, `bw_ggu_pipe` +190, `bw_ggu_backproj` +125, `bw_ggu_extrinsic` +212, `bw_dcache` +143, `bw_cmd` +243, `bw_vec` +244 and `bw_smp` +124 at high effort (in the third stage of the matching cost's `bw_fp16_mac`, which has missed by up to 54 ps in runs of nearly the same RTL, see known issues), `bw_reg` +1,044 | `make synth-<unit>` and the rows of `doc/implementation.rst` |
+| Units at 384 MHz | no negative register-to-register slack | met with the synthesis aim by `bw_mx` at `MX_DIM=8` (+26 ps, was -172) and at `MX_DIM=32` (+50 ps, `make synth-part-mx`), `bw_mx_pe` +257, `bw_tile` +65, `bw_ggu_pipe` +190, `bw_ggu_backproj` +125, `bw_ggu_extrinsic` +212, `bw_dcache` +143, `bw_cmd` +243, `bw_vec` +244 and `bw_smp` +124 at high effort (in the third stage of the matching cost's `bw_fp16_mac`, which has missed by up to 54 ps in runs of nearly the same RTL, see known issues), `bw_reg` +1,044 | `make synth-<unit>` and the rows of `doc/implementation.rst` |
 | One Gaussian pipeline | at most 300,000 cells | 396,498 (381,217 before the sums of `bw_ggu_mul` were written out) | `make synth-ggu-pipe` |
 | Layout at `MX_DIM=8`, `GGU_PIPES=8`, unit by unit | routed, no DRC violation, no negative slack at WC and BC, proved equal to the RTL | met in full (setup at WC, hold at BC) by `bw_reg` (+204 ps, +21), `bw_cmd` (+671, +18), `bw_wr` (+11, +21), `bw_dma` (+26, +11), `bw_dcache` (+148, +11), `bw_mx_pe` (+542, +19) and `bw_mx` with its 64 elements as macros (+33, +18), the chain elements of `bw_vec` (`bw_vec_lanes_fma` +473, +18; `_add` +866, +16; `_mul` +337, +18; `_exp` +358, +15; `_recip` +188, +16), `bw_smp_dot` (+730, +18) and `bw_smp_channels` (+359, +14); routed and timed but not proved for `bw_ggu_pipe` (+29, +17); failing: `bw_spm`, `bw_tile_lane`, `bw_smp`, `bw_vec` and `bw_ggu`; not run: `bw_tile` (see known issues) | `make pnr-<unit>`, `make pnr-report` |
 | RTL line and branch coverage | 90% | 98.9% of lines and 97.9% of branches merged over the unit and top-level tests, every unit above 90% (lowest `bw_mx`, 93.7% and 92.8%); 64 of 74 cover bins hit | `make coverage` (`make coverage-units`, `make coverage-top`, `make coverage-report`) |

@@ -1822,45 +1822,6 @@ That is far past the 40,000 cells at which a layout is taken unit by unit, so
   ``build/pnr/table.rst``. Any of
   the misses listed under "Checks of the layout table" fails the target.
 
-Hierarchical layout" below.
-* ``bw_ggu`` and ``bw_vec`` are laid out as their repeated element
-  (``make pnr-ggu_pipe`` and ``make pnr-vec_lanes_fma``), because a flat
-  layout of either would not finish within an hour. The rest of those units
-  (the pipeline scheduler, and the other stages, the accumulators and the
-  sequencers of the vector unit) has no target yet. It can be laid out with
-  the same hierarchical flow once the unit names its element.
-* ``bw_tile`` and ``bw_smp`` are laid out as their repeated elements, the
-  probe lane ``bw_tile_lane`` (ten in a tile, ``make pnr-tile_lane``) and the
-  matching-cost dot product ``bw_smp_dot`` (``make pnr-smp_dot``). Their flat
-  netlists have 1.1 and 0.85 million cells. The layouts in the table below
-  peaked at 2.2 to 2.3 GB for 150,000 to 165,000 cells, and ``bw_spm`` passed
-  5.2 GB in global placement at 353,000, so a flat layout of either unit
-  would need more than the 9 GB that one layout job can be given. The rest of
-  ``bw_tile`` (the distance datapath, the serial sums, the position chains,
-  the tile program and the scheduler) and of ``bw_smp`` (the 32 sampler
-  channels, the homography, the tap cache and the control) has no layout
-  target. The sampler channels are written inline in ``bw_smp_exec`` and
-  are not a module that could be laid out alone.
-* ``make pnr`` lays out the elements and the other units first, then the
-  units that place elements, and then runs ``make pnr-report``. A unit that
-  fails does not stop the others, and the target fails at the end.
-  ``PNR_JOBS`` (1 by default) sets how many layouts run at once within each
-  of the two rounds. ``make pnr-report`` runs ``syn/pnr_table.py``, which
-  reads each unit's reports and writes the table below to
-  ``build/pnr/table.rst``. A missing report, a line it cannot parse, a
-  failed or undecided proof, a negative slack, an unrouted net, a DRC
-  violation, or a port or endpoint without its constraints fails the target.
-
-The figures come from a report that ``syn/pnr_report.tcl`` writes at the end
-of the flow (``POST_FINAL_REPORT_TCL``): the worst setup and hold slack at
-each corner, the cells without fill and taps (macros included) and the
-number of macros, their area and the core utilization, and the signal nets
-with pins but no wire. It also runs ``check_setup`` and counts the inputs
-that lack a minimum or a maximum delay, the outputs that lack either, and the
-unconstrained endpoints (``6_check_setup.rpt`` lists them). DRC violations
-are counted in the router's own report. Rows laid out before the count was
-added have no such lines and fail the table until they are laid out again.
-
 Hierarchical layout
 ~~~~~~~~~~~~~~~~~~~
 
@@ -1918,8 +1879,6 @@ channels on whole rows and whole M5 stripe pitches, and its two activation
 RAMs in a column to the left of the grid. The automatic placer had left
 channels of uneven width, and in one of them a RAM stood 1 um from another
 macro, where the power grid could not reach the rows (PDN-0179).
-
-Checks of the layout table" fails the target.
 
 The figures come from a report that ``syn/pnr_report.tcl`` writes at the end
 of the flow (``POST_FINAL_REPORT_TCL``): the worst setup and hold slack at

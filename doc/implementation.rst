@@ -2218,7 +2218,8 @@ not laid out read "not run" in the generated table and are left out here:
      - 0
      - proved
      - ``make pnr-mx``
-   * - ``bw_tile_lane``
+   * - ``bw_tile_lane`` (earlier RTL, flat, before its read port was
+       registered)
      - 110,731
      - 14,165
      - 49.5

@@ -328,9 +328,9 @@ steps over the whole operation.
 
 A group is four accumulator slots, that is four pixels, or four pairs for
 softmax and the expectation. Within a step the group issues word by word,
-slot after slot. A beat may enter an accumulator only six cycles after the
+slot after slot. A beat may enter an accumulator only seven cycles after the
 previous beat of the same accumulator, when that sum has been written back,
-so a group alone issues four beats in six cycles and another group fills
+so a group alone issues four beats in seven cycles and another group fills
 the rest.
 
 Eight contexts each run one group at a time, and group ``k`` of an
@@ -364,26 +364,27 @@ unit's own ports with a scratchpad model that never stalls:
      - Vectors per cycle
    * - softmax and expectation, ``D`` = 128
      - 1,024
-     - 1,402
-     - 0.730
+     - 1,382
+     - 0.741
    * - softmax and expectation, ``D`` = 256
      - 2,048
-     - 2,458
-     - 0.833
+     - 2,523
+     - 0.812
    * - LayerNorm, 256 channels
      - 1,536
-     - 1,881
-     - 0.817
+     - 1,916
+     - 0.802
 
 The target is 0.8 for each, and softmax with expectation at ``D`` = 128
 misses it. At ``D`` = 128 the 64 pixels make eight groups, one per context,
 so no younger group is left to fill the waits of the last ones. A wait for a
-sum takes about 68 cycles (read, chain with its accumulating multiply-add,
-and tree) and a wait for a scalar step about 40. Softmax needs 800 beats and 512 result words, and its
-output step writes two words a beat on the one write lane. The first output
-step can start only after about 330 cycles of one group's dependent steps,
-so the write lane finishes well after the last read, and softmax alone takes
-about 1,030 cycles. The expectation cannot start before softmax retires,
-because it reads the probabilities softmax writes.
+sum takes at least 69 cycles (read, chain with its accumulating
+multiply-add, and tree) and a wait for a scalar step at least 44. Softmax
+needs 800 beats and 512 result words, and its output step writes two words
+a beat on the one write lane. The first output step can start only after
+about 290 cycles of one group's dependent steps, so the write lane finishes
+well after the last read, and softmax alone takes 1,004 cycles. The
+expectation cannot start before softmax retires, because it reads the
+probabilities softmax writes.
 
 Results do not depend on the timing.

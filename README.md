@@ -39,14 +39,11 @@ model on the release RTL, and were not run again after the corrections. No
 data corruption or hang is known. The release does not meet every target:
 the full-size `bw_ggu` and `bw_mx` miss 384 MHz in synthesis (`make
 synth`), one Gaussian pipeline is over its cell budget, coverage is
-measured but not part of CI, `make pnr` fails, and the gate-level runs
-cover four short cases and reset. Every unit is in `make pnr`, but five
-layouts miss (`bw_spm`, `bw_tile_lane` and the parents `bw_smp`, `bw_vec`
-and `bw_ggu`), `bw_tile` was not run because its lane has no layout, and
-`bw_ggu_pipe` meets timing but is not proved equal to its RTL. The clock
-trees of the large layouts take 0.5 to 1.7 ns, while the port budgets count
-from the clock root, and `bw_tile_lane` does not route on the layers of an
-element. Each miss is in the known issues at the end, with its best figure.
+measured but not part of CI, and the gate-level runs cover four short cases
+and reset. `make pnr` fails, because the clock trees of the large units are
+several hundred ps long while the port budgets count from the clock root,
+`bw_tile_lane` does not route as an element, and the proof of `bw_ggu_pipe`
+is undecided. Each miss is in the known issues at the end, with its best figure.
 
 ## Features
 

@@ -866,9 +866,8 @@ with 32 FP32 lanes: a fused multiply-add, the exponential, an add, the
 reciprocal beside one root, a multiply and a second fused multiply-add, all of
 them the shared blocks. The second multiply-add is also the accumulator adder.
 It takes the accumulator, read from its RAM a cycle ahead, as its addend, so
-every sum of products fuses each product into its lane. With a multiply-add
-at each end in place of a multiply and an add, the chain takes 37 cycles.
-Every stage of the chain carries 1,024 bits, and a stage
+every sum of products fuses each product into its lane. The chain takes 37
+cycles. Every stage of the chain carries 1,024 bits, and a stage
 that a step does not use delays them in registers. Beats that use no stage
 and accumulate nothing leave by a short path beside the chain. The 32
 accumulators of 1,024 bits are a RAM, and the eight step sequencers, the
